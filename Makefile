@@ -1,0 +1,30 @@
+BUILDS ?= large small formal
+BUILD_DIR ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all lint elab test coverage formal mutants synth pnr clean
+
+all: lint test elab
+
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint $$build: verilator"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -F rtl/$$build.f --top-module mv_switch; \
+	  echo "lint $$build: slang"; \
+	  $(SLANG) -q -F rtl/$$build.f --top mv_switch; \
+	done
+
+elab:
+	@set -e; mkdir -p $(BUILD_DIR)/elab; for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  MV_BUILD=$$build $(YOSYS) -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl; \
+	done
+
+include $(wildcard dv/*.mk)
+
+test: $(TEST_TARGETS)
+
+clean:
+	rm -rf $(BUILD_DIR)

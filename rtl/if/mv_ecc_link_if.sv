@@ -1,0 +1,14 @@
+interface mv_ecc_link_if;
+  import mv_pkg::*;
+
+  // next-pointer memory errors, reported to the tile's admission unit
+  logic sbe;
+  logic dbe;
+  ptr_t dbe_addr;
+  logic fenced;
+  logic inject_valid;
+  logic inject_double;
+
+  modport voq(output sbe, output dbe, output dbe_addr, input fenced, input inject_valid, input inject_double);
+  modport admission(input sbe, input dbe, input dbe_addr, output fenced, output inject_valid, output inject_double);
+endinterface

@@ -1,0 +1,36 @@
+interface mv_err_if;
+  import mv_pkg::*;
+
+  // per-input memory error reports
+  port_mask_t sbe;
+  port_mask_t dbe;
+  mem_id_t dbe_mem[NumPorts];
+  ptr_t dbe_addr[NumPorts];
+
+  // one-shot bit flip on the next write to one memory of one input
+  logic inject_valid;
+  port_t inject_input;
+  mem_id_t inject_mem;
+  logic inject_double;
+
+  modport csr(
+      input sbe,
+      input dbe,
+      input dbe_mem,
+      input dbe_addr,
+      output inject_valid,
+      output inject_input,
+      output inject_mem,
+      output inject_double
+  );
+  modport admission(
+      output sbe,
+      output dbe,
+      output dbe_mem,
+      output dbe_addr,
+      input inject_valid,
+      input inject_input,
+      input inject_mem,
+      input inject_double
+  );
+endinterface

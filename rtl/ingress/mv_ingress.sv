@@ -1,0 +1,23 @@
+module mv_ingress
+  import mv_pkg::*;
+#(
+    parameter int Index = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    mv_slot_if.unit slot,
+    input logic sweep_done,
+    input logic rx_tvalid,
+    output logic rx_tready,
+    input data_t rx_tdata,
+    input keep_t rx_tkeep,
+    input logic rx_tlast,
+    input logic rx_tuser,
+    mv_alloc_if.ingress alloc,
+    mv_group_lookup_if.ingress lookup,
+    mv_enq_req_if.ingress enq,
+    mv_cbuf_if.ingress cbuf,
+    mv_stats_if.ingress stats
+);
+
+endmodule

@@ -1,0 +1,2 @@
++define+MV_BUILD_LARGE
+-F sources.f

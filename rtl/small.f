@@ -1,0 +1,2 @@
++define+MV_BUILD_SMALL
+-F sources.f

@@ -1,0 +1,148 @@
+module mv_switch
+  import mv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // receive, one AXI4-Stream port per input
+    input  logic [NumPorts-1:0]                rx_tvalid,
+    output logic [NumPorts-1:0]                rx_tready,
+    input  logic [NumPorts-1:0][DataWidth-1:0] rx_tdata,
+    input  logic [NumPorts-1:0][BeatBytes-1:0] rx_tkeep,
+    input  logic [NumPorts-1:0]                rx_tlast,
+    input  logic [NumPorts-1:0]                rx_tuser,
+
+    // per-input per-class pause toward the line card
+    output logic [NumPorts-1:0][NumClasses-1:0] xoff,
+
+    // transmit, one AXI4-Stream port per output
+    output logic [NumPorts-1:0]                tx_tvalid,
+    input  logic [NumPorts-1:0]                tx_tready,
+    output logic [NumPorts-1:0][DataWidth-1:0] tx_tdata,
+    output logic [NumPorts-1:0][BeatBytes-1:0] tx_tkeep,
+    output logic [NumPorts-1:0]                tx_tlast,
+
+    // apb
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+
+    output logic irq
+);
+
+  mv_slot_if slot ();
+  mv_cfg_if cfg ();
+  mv_sched_if sched ();
+  mv_group_lookup_if lookup ();
+  mv_group_cfg_if group_cfg ();
+  mv_xbar_if xbar ();
+  mv_cell_stream_if cells ();
+  mv_credit_if credit ();
+  mv_err_if err ();
+  mv_stats_if stats ();
+
+  mv_slot_timer u_slot_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot.timer)
+  );
+
+  // input tiles
+  for (genvar input_index = 0; input_index < NumPorts; input_index++) begin : g_input
+    mv_input_tile #(
+        .Index(input_index)
+    ) u_tile (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .slot            (slot.unit),
+        .cfg             (cfg.unit),
+        .sweep_done      (group_cfg.sweep_done),
+        .rx_tvalid       (rx_tvalid[input_index]),
+        .rx_tready       (rx_tready[input_index]),
+        .rx_tdata        (rx_tdata[input_index]),
+        .rx_tkeep        (rx_tkeep[input_index]),
+        .rx_tlast        (rx_tlast[input_index]),
+        .rx_tuser        (rx_tuser[input_index]),
+        .xoff            (xoff[input_index]),
+        .lookup          (lookup.ingress),
+        .sched_voq       (sched.voq),
+        .sched_weight    (sched.weight),
+        .sched_admission (sched.admission),
+        .xbar            (xbar.reader),
+        .err             (err.admission),
+        .stats_ingress   (stats.ingress),
+        .stats_replicator(stats.replicator),
+        .stats_admission (stats.admission)
+    );
+  end
+
+  mv_group_table u_group_table (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lookup   (lookup.store),
+      .group_cfg(group_cfg.store)
+  );
+
+  mv_scheduler u_scheduler (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .slot  (slot.unit),
+      .cfg   (cfg.unit),
+      .sched (sched.sched),
+      .credit(credit.sched)
+  );
+
+  mv_crossbar u_crossbar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot.unit),
+      .sched(sched.xbar),
+      .xbar (xbar.xbar),
+      .cells(cells.xbar)
+  );
+
+  // output units
+  for (genvar output_index = 0; output_index < NumPorts; output_index++) begin : g_output
+    mv_egress #(
+        .Index(output_index)
+    ) u_egress (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .slot     (slot.unit),
+        .cfg      (cfg.unit),
+        .cells    (cells.egress),
+        .credit   (credit.egress),
+        .stats    (stats.egress),
+        .tx_tvalid(tx_tvalid[output_index]),
+        .tx_tready(tx_tready[output_index]),
+        .tx_tdata (tx_tdata[output_index]),
+        .tx_tkeep (tx_tkeep[output_index]),
+        .tx_tlast (tx_tlast[output_index])
+    );
+  end
+
+  mv_csr u_csr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .cfg      (cfg.csr),
+      .group_cfg(group_cfg.csr),
+      .err      (err.csr),
+      .stats    (stats.csr),
+      .irq      (irq)
+  );
+
+endmodule

@@ -1,0 +1,14 @@
+module mv_cell_read
+  import mv_pkg::*;
+#(
+    parameter int Index = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    mv_slot_if.unit slot,
+    mv_read_if.reader read,
+    mv_cbuf_if.reader cbuf,
+    mv_xbar_if.reader xbar
+);
+
+endmodule

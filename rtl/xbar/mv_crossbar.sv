@@ -1,0 +1,12 @@
+module mv_crossbar
+  import mv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    mv_slot_if.unit slot,
+    mv_sched_if.xbar sched,
+    mv_xbar_if.xbar xbar,
+    mv_cell_stream_if.xbar cells
+);
+
+endmodule
