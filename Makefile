@@ -1,4 +1,6 @@
 BUILDS ?= large small formal
+# the large build flattens to about 1.2 million wires and takes Yosys over 20 minutes
+ELAB_BUILDS ?= small formal
 BUILD_DIR ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -17,12 +19,13 @@ lint:
 	done
 
 elab:
-	@set -e; mkdir -p $(BUILD_DIR)/elab; for build in $(BUILDS); do \
+	@set -e; mkdir -p $(BUILD_DIR)/elab; for build in $(ELAB_BUILDS); do \
 	  echo "elab $$build"; \
 	  MV_BUILD=$$build $(YOSYS) -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl; \
 	done
 
 include $(wildcard dv/*.mk)
+include syn/synth.mk
 
 test: $(TEST_TARGETS)
 

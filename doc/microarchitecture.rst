@@ -190,20 +190,26 @@ Iteration r (0, 1, 2):
   other input i' it requested. In iteration 0 only, ``gp[j] = (i+1) mod N``
   and ``ap[i] = (j+1) mod N`` for every accepted pair.
 
-A grant or accept stage reads ``gp`` and ``ap`` as they stand at the start
-of its sampling cycle. Engines never issue to one pipeline in the same
+Every value is taken as it stands at the start of the cycle that samples
+it, so a ``credit_return`` pulse or a counter change in cycle X is first
+seen in cycle X+1. A grant or accept stage reads ``gp`` and ``ap`` the same
+way. Engines never issue to one pipeline in the same
 cycle, because 5 is prime to S.
 
 Commit in slot s+L:
 
 * ``PhMatch``: ``match_valid[i]`` and ``match_out[i]`` for every matched
-  pair whose input is not fenced and whose output is still enabled;
+  pair whose input is not fenced and whose output is still enabled, both
+  taken in the ``PhMatch`` cycle;
 * ``PhBind``: the tiles return ``ext_cand``;
 * ``PhCommit``: every enabled output j that is not matched in this commit,
   with ``credit[j] > pend_out[j] - own_out[j]``, is given to the first input
   i, in rotating order from ``slot_count mod N``, with ``match_valid[i]``,
   ``ext_cand[i][j]`` and ``voq_len[i][j] > pend[i][j] - own[i][j]``, where
-  ``own`` is the committing engine's own reservation. The scheduler presents
+  ``own`` is the committing engine's own reservation. Lengths, reservations
+  and credits are those of the ``PhCommit`` cycle, and an output counts as
+  matched only through a pair presented in ``PhMatch``, so the output of a
+  pair dropped for a fenced input can still be extended. The scheduler presents
   ``commit_bitmap[i]`` (the matched output and every extension) and the
   crossbar source of every served output, decrements ``credit`` for every
   served output and drops every reservation the committing engine still

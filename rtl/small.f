@@ -1,2 +1,3 @@
 +define+MV_BUILD_SMALL
 -F sources.f
+-F checkers.f

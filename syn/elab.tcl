@@ -1,6 +1,8 @@
 set build $::env(MV_BUILD)
+set define MV_BUILD_[string toupper $build]
 
-yosys read_slang -F rtl/$build.f --top mv_switch
+# the design without its bound checkers, which are for simulation
+yosys read_slang -D $define -F rtl/sources.f --top mv_switch
 yosys hierarchy -check -top mv_switch
 yosys proc
 yosys flatten

@@ -1,5 +1,8 @@
 package mv_pkg;
 
+  // constants are shared by every build, and not every unit uses all of them
+  /* verilator lint_off UNUSEDPARAM */
+
   // build selection
 `ifdef MV_BUILD_LARGE
   localparam int NumPorts = 32;
@@ -72,7 +75,7 @@ package mv_pkg;
   localparam int PendWidth = $clog2(NumEngines + 1);
 
   // phases within a slot
-  localparam int PhSnapshot = 0;
+  localparam int PhSnapshot = 3;
   localparam int PhMatch = 0;
   localparam int PhBind = 1;
   localparam int PhCommit = 2;
@@ -114,7 +117,7 @@ package mv_pkg;
     logic [7:0] crc_low;        // byte 15
     logic [7:0] crc_high;       // byte 14
     logic [63:0] reserved_tail; // bytes 13..6
-    logic [15:0] flow_hash;     // bytes 5..4, byte 4 low
+    logic [FlowHashWidth-1:0] flow_hash;  // bytes 5..4, byte 4 low
     logic [7:0] payload_len;    // byte 3
     logic [3:0] reserved_dest;  // byte 2 bits 7:4
     logic [3:0] dest_high;      // byte 2 bits 3:0
@@ -165,5 +168,7 @@ package mv_pkg;
   function automatic phase_t read_phase(input int beat);
     return phase_t'((PhRead + beat) % SlotCycles);
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
