@@ -12,4 +12,78 @@ module mv_weight_gen
     mv_sched_if.weight sched
 );
 
+  localparam int LaneOutputs = (NumPorts < 8) ? NumPorts : 8;
+  localparam int NumLanes = (NumPorts + LaneOutputs - 1) / LaneOutputs;
+
+  // lanes of up to eight outputs by eight classes
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    localparam int FirstOutput = lane * LaneOutputs;
+
+    logic [LaneOutputs-1:0][NumClasses-1:0] head_change;
+    len_t class_len[LaneOutputs][NumClasses];
+    key_t class_key[LaneOutputs][NumClasses];
+
+    always_comb begin
+      for (int output_index = 0; output_index < LaneOutputs; output_index++) begin
+        head_change[output_index] = weight.head_change[FirstOutput+output_index];
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          class_len[output_index][class_index] = weight.class_len[FirstOutput+output_index][class_index];
+        end
+      end
+    end
+
+    mv_weight_lane #(
+        .Outputs(LaneOutputs)
+    ) u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .phase          (slot.phase),
+        .slot_count     (slot.slot_count),
+        .rate_shift     (cfg.active.rate_shift),
+        .rate_floor     (cfg.active.rate_floor),
+        .age_limit      (cfg.active.age_limit),
+        .class_tier     (cfg.active.class_tier),
+        .arrival_valid  (arrival.valid),
+        .arrival_dropped(arrival.dropped),
+        .arrival_class  (arrival.cls),
+        .arrival_bitmap (arrival.bitmap[FirstOutput+:LaneOutputs]),
+        .head_change    (head_change),
+        .class_len      (class_len),
+        .class_key      (class_key)
+    );
+
+    for (genvar output_index = 0; output_index < LaneOutputs; output_index++) begin : g_output
+      for (genvar class_index = 0; class_index < NumClasses; class_index++) begin : g_class
+        assign weight.class_key[FirstOutput+output_index][class_index] =
+            class_key[output_index][class_index];
+      end
+    end
+  end
+
+  // voq key, the largest key among the non-empty classes
+  key_t voq_key_q[NumPorts];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int output_index = 0; output_index < NumPorts; output_index++)
+      voq_key_q[output_index] <= '0;
+    end else begin
+      for (int output_index = 0; output_index < NumPorts; output_index++) begin
+        key_t largest;
+        largest = '0;
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          if ((weight.class_len[output_index][class_index] != '0)
+              && (weight.class_key[output_index][class_index] > largest)) begin
+            largest = weight.class_key[output_index][class_index];
+          end
+        end
+        voq_key_q[output_index] <= largest;
+      end
+    end
+  end
+
+  for (genvar output_index = 0; output_index < NumPorts; output_index++) begin : g_voq
+    assign sched.voq_key[Index][output_index] = voq_key_q[output_index];
+  end
+
 endmodule

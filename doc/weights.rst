@@ -1,0 +1,160 @@
+Class-queue weights
+===================
+
+Each input has a weight generator that turns the events of its class queues
+into the 19-bit class keys used for class choice and the VOQ keys used for
+scheduling. A class queue (output j, class c) keeps an offered-rate estimate,
+a drop backlog, a head-wait timestamp and an age override. The generator has
+ceil(N/8) lanes, and each lane owns up to 8 outputs by 8 classes, so E = 64
+queues per lane (E = 32 in the formal build). A lane visits one queue per
+cycle. Phase 0 of every slot is kept for a refresh visit that steps through
+the lane's queues in order, and the other S-1 cycles visit queues with
+pending events, in rotating order from the last queue visited.
+
+Events
+------
+
+Events are counted per queue in flops and folded in at the next visit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - source
+     - effect
+   * - arrival
+     - ``arrival.valid`` with the output in ``arrival.bitmap`` and class
+       ``arrival.cls``
+     - adds one to the pending-arrival count p
+   * - drop
+     - an arrival with ``arrival.dropped`` set
+     - adds one to p and to the pending-drop count q
+   * - head change
+     - ``weight.head_change[j][c]``
+     - records the low six bits of the slot count and restarts the head wait
+
+Both counts are 5 bits and saturate, which the lag bound below never lets
+happen. A queue with a nonzero count or a recorded head change is visited
+before any queue without events.
+
+Rate and drop backlog
+---------------------
+
+The estimates follow the per-slot recurrences
+
+.. math::
+
+   r_t = r_{t-1} + (a_t - r_{t-1})\,2^{-k}, \qquad
+   b_t = b_{t-1}\,(1 - 2^{-k}) + d_t
+
+where a_t is 1 when the queue had an offered arrival (admitted or dropped)
+in slot t, d_t is 1 when that arrival was dropped at admission, and k is
+``RATE_CFG[3:0]``. Arrivals are dated by the slot in which the replicator
+reports them.
+
+A visit brings the queue from its stored slot to the effective slot e,
+which is the current slot count in phases at or after ``PhEnqueue`` and the
+count minus one in phase 0. With n = e - stamp slots,
+
+.. math::
+
+   D = (1 - 2^{-k})^n, \qquad T = (1 - D) / n \;(T = 0 \text{ for } n = 0)
+
+   r \leftarrow r\,D + p\,T, \qquad b \leftarrow b\,D + q\,T\,2^{k}
+
+and the stamp becomes e. For k = 0, D is 0 for every n of 1 or more. The
+result equals the recurrences exactly when the p arrivals and q drops were
+spread evenly over the n slots. The rate is a 16-bit fraction of one cell
+per slot, rounded to nearest and saturating at 0xFFFF. The backlog has 16
+integer and 8 fraction bits and saturates.
+
+D is computed as 2^(-n x), with x = -log2(1 - 2^-k) from a 16-entry table
+with 28 fraction bits, and 2^-f from a 64-entry table with linear
+interpolation. 1/n comes from a 128-entry table. n never exceeds E + 3, which
+the checker asserts.
+
+Age override
+------------
+
+The head wait is w = (now - head_since) mod 2^16, where head_since is the
+slot of the last head change. A visit sets the override when w exceeds
+``AGE_LIMIT``, or when the previous visit saw w of 2^15 or more and this one
+sees less, which can only happen when the wait wrapped past 2^16 slots. The
+override stays set until the next head change, so the wrap of the 16-bit
+timestamps never clears it.
+
+Key
+---
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 18
+     - age override
+   * - 17:15
+     - ``CLASS_TIER[c]``
+   * - 14:0
+     - L, log2 of the normalised length, 5.10 fixed point
+
+With the numerator m = class length + floor(b) and the denominator
+R = max(r, ``RATE_FLOOR``, 1) in units of 2^-16 cells per slot,
+
+.. math::
+
+   L = \min\left(2^{15} - 1,\; \left\lfloor 1024 \log_2 \frac{m \cdot 2^{16}}{R} \right\rfloor\right)
+
+and L = 0 when m = 0. A queue that never had an arrival has r = 0 and meets
+the floor, and a zero floor is taken as one unit. Each logarithm is a
+leading-one detect plus a 32-entry table of log2(1 + i/32) with linear
+interpolation, and the two are subtracted. The class length is sampled from
+``weight.class_len`` when the key is formed. The key of a queue is written
+eight cycles after its visit.
+
+The VOQ key ``sched.voq_key[i][j]`` is the largest class key among the
+classes of VOQ (i, j) whose exact length is nonzero, and zero when every
+class is empty. It is registered one cycle after the class keys.
+
+Lag and tolerance
+-----------------
+
+A queue with pending events is visited within ceil(E/(S-1)) + 1 slots of its
+first event, and its key reflects every event at most
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - E
+     - S
+     - event lag (slots)
+     - age lag (slots)
+   * - large
+     - 64
+     - 4
+     - 25
+     - 67
+   * - small
+     - 64
+     - 8
+     - 13
+     - 67
+   * - formal
+     - 32
+     - 8
+     - 8
+     - 35
+
+slots old (ceil(E/(S-1)) + 3). The age lag, E + 3, bounds how long after w
+passes ``AGE_LIMIT`` the override appears in the key, because a queue
+without events is visited only by the refresh. This holds under line-rate
+fanout-N multicast with a head change on every queue in every slot.
+
+A model should compare against the recurrences above as follows. For
+arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
+units of 2^-16) of the model rate at some slot of the last event-lag
+window, the backlog lies within 1% of the model backlog in the same window,
+and L lies within 3 units of 2^-10 of the exact logarithm of those values.
+Bursts that are uneven within a visit interval are averaged over that
+interval.

@@ -1,0 +1,163 @@
+module tb_weight;
+  import mv_pkg::*;
+
+  localparam int LaneQueues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int LagSlots = (LaneQueues + SlotCycles - 2) / (SlotCycles - 1) + 3;
+  localparam int AgeLagSlots = LaneQueues + 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   errors = 0;
+  int   checks = 0;
+
+  always #5 clk = !clk;
+
+  // slot timing
+  mv_slot_if slot ();
+  phase_t phase_q;
+  slot_count_t count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+      count_q <= '0;
+    end else begin
+      phase_q <= phase_q + phase_t'(1);
+      if (phase_q == phase_t'(SlotCycles - 1)) count_q <= count_q + slot_count_t'(1);
+    end
+  end
+
+  assign slot.phase = phase_q;
+  assign slot.slot_start = (phase_q == '0);
+  assign slot.slot_count = count_q;
+
+  // units under test
+  mv_cfg_if cfg ();
+  mv_arrival_if arrival ();
+  mv_arrival_if replicated ();
+  mv_weight_if weight ();
+  mv_sched_if sched ();
+  mv_group_lookup_if lookup ();
+  mv_group_cfg_if group_cfg ();
+  mv_enq_req_if enq_req ();
+  mv_voq_enq_if voq_enq ();
+  mv_refcnt_if refcnt ();
+  mv_stats_if stats ();
+
+  mv_weight_gen #(
+      .Index(0)
+  ) u_weight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slot   (slot),
+      .cfg    (cfg),
+      .arrival(arrival),
+      .weight (weight),
+      .sched  (sched)
+  );
+
+  mv_replicator #(
+      .Index(0)
+  ) u_replicator (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slot   (slot),
+      .cfg    (cfg),
+      .enq_req(enq_req),
+      .voq_enq(voq_enq),
+      .refcnt (refcnt),
+      .arrival(replicated),
+      .stats  (stats)
+  );
+
+  mv_group_table u_group_table (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lookup   (lookup),
+      .group_cfg(group_cfg)
+  );
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("FAIL slot %0d: %s", count_q, what);
+    end
+  endtask
+
+  task automatic to_phase(input int target);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (phase_q != phase_t'(target));
+  endtask
+
+  task automatic next_slot();
+    to_phase(0);
+  endtask
+
+  // reference rate model, the per-slot recurrence in real arithmetic
+  real model_rate[NumPorts][NumClasses];
+  real model_backlog[NumPorts][NumClasses];
+
+  function automatic real model_log(input real numerator, input real rate);
+    real floor_value;
+    real result;
+    floor_value = real'(cfg.active.rate_floor) / 65536.0;
+    if (rate < floor_value) rate = floor_value;
+    if (rate < 1.0 / 65536.0) rate = 1.0 / 65536.0;
+    if (numerator < 1.0) return 0.0;
+    result = $ln(numerator / rate) / $ln(2.0);
+    if (result > 32767.0 / 1024.0) result = 32767.0 / 1024.0;
+    return result;
+  endfunction
+
+  function automatic real key_log(input key_t key);
+    return real'(key[LogWidth-1:0]) / 1024.0;
+  endfunction
+
+  `include "tb_weight_tests.svh"
+
+  initial begin
+    cfg.active = '0;
+    cfg.active.out_enable = '1;
+    for (int c = 0; c < NumClasses; c++) cfg.active.class_tier[c] = tier_t'(c);
+    cfg.active.rate_shift = 4'd4;
+    cfg.active.rate_floor = 16'h0040;
+    cfg.active.age_limit = 16'd512;
+    arrival.valid = 1'b0;
+    arrival.dropped = 1'b0;
+    arrival.cls = '0;
+    arrival.bitmap = '0;
+    weight.head_change = '0;
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) weight.class_len[j][c] = '0;
+    end
+    lookup.req = '0;
+    for (int i = 0; i < NumPorts; i++) lookup.group[i] = '0;
+    group_cfg.wr_valid = 1'b0;
+    group_cfg.wr_group = '0;
+    group_cfg.wr_bitmap = '0;
+    group_cfg.rd_req = 1'b0;
+    group_cfg.rd_group = '0;
+    enq_req.valid = 1'b0;
+    enq_req.kind = EnqAdmit;
+    enq_req.ptr = '0;
+    enq_req.cls = '0;
+    enq_req.bitmap = '0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    test_group_table();
+    test_replicator();
+    test_broadcast();
+    test_floor();
+    test_age();
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,418 @@
+// group table: sweep, writes, lookups at full rate on every lane, register reads
+task automatic test_group_table();
+  port_mask_t table_model[NumGroups];
+  port_mask_t expected[NumPorts];
+  int deadline[NumPorts];
+  int next_request[NumPorts];
+  int sweep_cycles;
+  int read_deadline;
+  port_mask_t read_expected;
+  int cycle;
+  int lookups;
+
+  sweep_cycles = 0;
+  while (!group_cfg.sweep_done) begin
+    @(posedge clk);
+    #1 sweep_cycles++;
+  end
+  check(sweep_cycles >= NumGroups && sweep_cycles <= NumGroups + 4, $sformatf(
+        "sweep took %0d cycles", sweep_cycles));
+
+  for (int group = 0; group < NumGroups; group++) table_model[group] = '0;
+  for (int write = 0; write < 40; write++) begin
+    group_t group;
+    port_mask_t bitmap;
+    group = group_t'($urandom_range(NumGroups / 2 - 1, 0));
+    bitmap = port_mask_t'({$urandom(), $urandom()});
+    group_cfg.wr_valid = 1'b1;
+    group_cfg.wr_group = group;
+    group_cfg.wr_bitmap = bitmap;
+    table_model[group] = bitmap;
+    @(posedge clk);
+    #1;
+  end
+  group_cfg.wr_valid = 1'b0;
+
+  for (int lane = 0; lane < NumPorts; lane++) begin
+    deadline[lane] = -1;
+    next_request[lane] = int'($urandom_range(SlotCycles - 1, 0));
+  end
+  read_deadline = -1;
+  lookups = 0;
+  for (cycle = 0; cycle < 60 * SlotCycles; cycle++) begin
+    @(posedge clk);
+    #1;
+    for (int lane = 0; lane < NumPorts; lane++) begin
+      if (lookup.rsp_valid[lane]) begin
+        check(deadline[lane] >= cycle, $sformatf("unexpected or late answer on lane %0d", lane));
+        check(lookup.rsp_bitmap[lane] == expected[lane], $sformatf(
+              "lane %0d bitmap %h, expected %h", lane, lookup.rsp_bitmap[lane], expected[lane]));
+        deadline[lane] = -1;
+      end else begin
+        check(deadline[lane] == -1 || deadline[lane] > cycle, $sformatf(
+              "lane %0d not answered within %0d cycles", lane, SlotCycles));
+      end
+    end
+    if (group_cfg.rd_valid) begin
+      check(read_deadline >= cycle && group_cfg.rd_bitmap == read_expected, $sformatf(
+            "register read %h, expected %h", group_cfg.rd_bitmap, read_expected));
+      read_deadline = -1;
+    end else begin
+      check(read_deadline == -1 || read_deadline > cycle, "register read not answered");
+    end
+
+    lookup.req = '0;
+    group_cfg.rd_req = 1'b0;
+    for (int lane = 0; lane < NumPorts; lane++) begin
+      if (cycle == next_request[lane]) begin
+        group_t group;
+        group = group_t'($urandom_range(NumGroups - 1, 0));
+        lookup.req[lane] = 1'b1;
+        lookup.group[lane] = group;
+        expected[lane] = table_model[group];
+        deadline[lane] = cycle + SlotCycles;
+        next_request[lane] = cycle + SlotCycles +
+            (($urandom_range(1, 0) == 0) ? 0 : int'($urandom_range(3, 1)));
+        lookups++;
+      end
+    end
+    if (read_deadline == -1 && $urandom_range(3, 0) == 0) begin
+      group_t group;
+      group = group_t'($urandom_range(NumGroups - 1, 0));
+      group_cfg.rd_req = 1'b1;
+      group_cfg.rd_group = group;
+      read_expected = table_model[group];
+      read_deadline = cycle + 8;
+    end
+  end
+  lookup.req = '0;
+  group_cfg.rd_req = 1'b0;
+  repeat (2 * SlotCycles) @(posedge clk);
+  #1;
+  check(lookups > 40 * NumPorts, "too few lookups issued");
+  $display("group table: sweep %0d cycles, %0d lookups", sweep_cycles, lookups);
+endtask
+
+// replicator: masking by the enables of the enqueue slot, admit, drop and release
+task automatic test_replicator();
+  logic pending;
+  enq_kind_e kind;
+  ptr_t ptr;
+  class_t cls;
+  port_mask_t bitmap;
+  int events;
+
+  pending = 1'b0;
+  events  = 0;
+  next_slot();
+  for (int slot_index = 0; slot_index < 300; slot_index++) begin
+    logic new_request;
+    int request_phase;
+    enq_kind_e new_kind;
+    ptr_t new_ptr;
+    class_t new_cls;
+    port_mask_t new_bitmap;
+    port_mask_t masked;
+
+    // enables change at the slot boundary
+    cfg.active.out_enable = port_mask_t'({$urandom(), $urandom()}) | port_mask_t'({$urandom(), $urandom()});
+    new_request = ($urandom_range(3, 0) != 0);
+    request_phase = int'($urandom_range(SlotCycles - 1, 0));
+    case ($urandom_range(
+        9, 0
+    ))
+      0, 1: new_kind = EnqDrop;
+      2: new_kind = EnqRelease;
+      default: new_kind = EnqAdmit;
+    endcase
+    new_ptr = ptr_t'($urandom());
+    new_cls = class_t'($urandom());
+    new_bitmap = ($urandom_range(2, 0) == 0) ? port_mask_t'(1) << $urandom_range(NumPorts - 1, 0) :
+        port_mask_t'({$urandom(), $urandom()});
+    masked = bitmap & cfg.active.out_enable;
+
+    for (int phase = 0; phase < SlotCycles; phase++) begin
+      logic expect_enq;
+      logic expect_init;
+      logic expect_release;
+      logic expect_arrival;
+      logic expect_accepted;
+      logic expect_dropped;
+
+      expect_enq = pending && (phase == PhEnqueue) && (kind == EnqAdmit) && (masked != '0);
+      expect_release = pending && (phase == PhEnqueue)
+          && ((kind == EnqRelease) || ((kind == EnqAdmit) && (masked == '0)));
+      expect_arrival = pending && (phase == PhEnqueue) && (expect_enq || (kind == EnqDrop));
+      expect_init = expect_enq;
+      expect_accepted = expect_enq;
+      expect_dropped = pending && (phase == PhEnqueue)
+          && ((kind == EnqDrop) || ((kind == EnqAdmit) && (masked == '0)));
+
+      check(voq_enq.valid == expect_enq, "voq enqueue valid");
+      check(refcnt.init_valid == expect_init, "reference count init valid");
+      check(refcnt.release_valid == expect_release, "release valid");
+      check(replicated.valid == expect_arrival, "arrival valid");
+      check(stats.accepted[0] == expect_accepted, "accepted count");
+      check(stats.dropped[0] == expect_dropped, "dropped count");
+      if (expect_enq) begin
+        check(voq_enq.bitmap == masked && voq_enq.ptr == ptr && voq_enq.cls == cls,
+              "voq enqueue fields");
+        check(refcnt.init_ptr == ptr && refcnt.init_count == refcount_t'($countones(masked)),
+              "reference count fields");
+        events++;
+      end
+      if (expect_release) check(refcnt.release_ptr == ptr, "release pointer");
+      if (expect_arrival) begin
+        check(
+            replicated.bitmap == masked && replicated.cls == cls
+              && replicated.dropped == (kind == EnqDrop),
+            "arrival fields");
+      end
+      if (expect_accepted || expect_dropped) check(stats.in_class[0] == cls, "statistics class");
+
+      enq_req.valid = new_request && (phase == request_phase);
+      enq_req.kind = new_kind;
+      enq_req.ptr = new_ptr;
+      enq_req.cls = new_cls;
+      enq_req.bitmap = new_bitmap;
+      @(posedge clk);
+      #1;
+    end
+    enq_req.valid = 1'b0;
+    pending = new_request;
+    kind = new_kind;
+    ptr = new_ptr;
+    cls = new_cls;
+    bitmap = new_bitmap;
+  end
+  cfg.active.out_enable = '1;
+  check(events > 100, "too few enqueues");
+  $display("replicator: %0d enqueues checked", events);
+endtask
+
+// lane layout, one lane per eight outputs
+task automatic test_lanes();
+  int entries;
+  entries = $bits(u_weight.g_lane[0].u_lane.arrival_hit);
+  check(entries == ((NumPorts < 8) ? NumPorts : 8) * NumClasses, $sformatf(
+        "first lane holds %0d queues", entries));
+endtask
+
+// line-rate broadcast against the per-slot rate recurrence
+localparam int Window = LagSlots + 1;
+
+real history_rate[Window][NumPorts][2];
+real history_backlog[Window][NumPorts][2];
+real worst_rate_error = 0.0;
+
+task automatic broadcast_check(input int slot_index, input real tolerance);
+  for (int j = 0; j < NumPorts; j++) begin
+    for (int c = 0; c < 2; c++) begin
+      real rate_low;
+      real rate_high;
+      real backlog_low;
+      real backlog_high;
+      real length;
+      real key_low;
+      real key_high;
+      real observed;
+      rate_low = 2.0;
+      rate_high = 0.0;
+      backlog_low = 1.0e9;
+      backlog_high = 0.0;
+      for (int age = 0; age < Window; age++) begin
+        if (history_rate[age][j][c] < rate_low) rate_low = history_rate[age][j][c];
+        if (history_rate[age][j][c] > rate_high) rate_high = history_rate[age][j][c];
+        if (history_backlog[age][j][c] < backlog_low) backlog_low = history_backlog[age][j][c];
+        if (history_backlog[age][j][c] > backlog_high) backlog_high = history_backlog[age][j][c];
+      end
+      length = real'(weight.class_len[j][c]);
+      key_low = model_log(
+          length + $floor(
+              backlog_low * (1.0 - tolerance)
+          ),
+          rate_high * (1.0 + tolerance) + 2.0 / 65536.0
+      ) - 3.0 / 1024.0;
+      key_high = model_log(
+          length + $floor(
+              backlog_high * (1.0 + tolerance) + 0.01
+          ),
+          rate_low * (1.0 - tolerance) - 2.0 / 65536.0
+      ) + 3.0 / 1024.0;
+      observed = key_log(weight.class_key[j][c]);
+      check(observed >= key_low && observed <= key_high, $sformatf(
+            "slot %0d queue (%0d,%0d) key %f outside [%f, %f]",
+            slot_index,
+            j,
+            c,
+            observed,
+            key_low,
+            key_high
+            ));
+      check(weight.class_key[j][c][KeyWidth-2-:TierWidth] == tier_t'(c), "key tier");
+    end
+  end
+endtask
+
+task automatic test_broadcast();
+  real rate[NumPorts][2];
+  real backlog[NumPorts][2];
+  real decay;
+  int checked;
+
+  test_lanes();
+  cfg.active.rate_shift = 4'd6;
+  cfg.active.age_limit = 16'hFFFF;
+  decay = 1.0 - 1.0 / 64.0;
+  for (int j = 0; j < NumPorts; j++) begin
+    weight.class_len[j][0] = len_t'(100 + j);
+    weight.class_len[j][1] = len_t'(3);
+    for (int c = 0; c < 2; c++) begin
+      rate[j][c] = 0.0;
+      backlog[j][c] = 0.0;
+      for (int age = 0; age < Window; age++) begin
+        history_rate[age][j][c] = 0.0;
+        history_backlog[age][j][c] = 0.0;
+      end
+    end
+  end
+
+  checked = 0;
+  next_slot();
+  for (int slot_index = 0; slot_index < 700; slot_index++) begin
+    class_t cls;
+    logic   dropped;
+    cls = (slot_index % 4 == 3) ? class_t'(1) : class_t'(0);
+    dropped = (cls == class_t'(1)) && (slot_index % 8 == 3);
+
+    // every output in every slot, class 0 heads move at each slot
+    to_phase(PhEnqueue);
+    arrival.valid = 1'b1;
+    arrival.dropped = dropped;
+    arrival.cls = cls;
+    arrival.bitmap = '1;
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+    to_phase(PhDequeue);
+    for (int j = 0; j < NumPorts; j++) weight.head_change[j][0] = 1'b1;
+    @(posedge clk);
+    #1 weight.head_change = '0;
+
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < 2; c++) begin
+        real arrived;
+        arrived = (class_t'(c) == cls) ? 1.0 : 0.0;
+        rate[j][c] = rate[j][c] + (arrived - rate[j][c]) / 64.0;
+        backlog[j][c] = backlog[j][c] * decay + (((class_t'(c) == cls) && dropped) ? 1.0 : 0.0);
+        for (int age = Window - 1; age > 0; age--) begin
+          history_rate[age][j][c] = history_rate[age-1][j][c];
+          history_backlog[age][j][c] = history_backlog[age-1][j][c];
+        end
+        history_rate[0][j][c] = rate[j][c];
+        history_backlog[0][j][c] = backlog[j][c];
+      end
+    end
+
+    if (slot_index >= Window && slot_index % 10 == 0) begin
+      broadcast_check(slot_index, 0.01);
+      checked++;
+    end
+  end
+
+  // voq key is the largest key of the non-empty classes, one cycle later
+  for (int sample = 0; sample < 20; sample ++) begin
+    key_t largest[NumPorts];
+    for (int j = 0; j < NumPorts; j++) begin
+      largest[j] = (weight.class_key[j][0] > weight.class_key[j][1]) ? weight.class_key[j][0]
+                                                                    : weight.class_key[j][1];
+    end
+    @(posedge clk);
+    #1;
+    for (int j = 0; j < NumPorts; j++) begin
+      check(sched.voq_key[0][j] == largest[j], $sformatf("voq key of output %0d", j));
+    end
+  end
+  $display("broadcast: %0d slots checked", checked);
+endtask
+
+// a queue that never had an arrival meets the floor
+task automatic floor_case(input int output_index, input logic [RateWidth-1:0] rate_floor);
+  real expected;
+  real observed;
+  cfg.active.rate_floor = rate_floor;
+  weight.class_len[output_index][5] = len_t'(21);
+  to_phase(PhDequeue);
+  weight.head_change[output_index][5] = 1'b1;
+  @(posedge clk);
+  #1 weight.head_change = '0;
+  repeat (LagSlots) next_slot();
+  expected = $ln(21.0 / (real'((rate_floor == 0) ? 1 : rate_floor) / 65536.0)) / $ln(2.0);
+  observed = key_log(weight.class_key[output_index][5]);
+  check(observed >= expected - 3.0 / 1024.0 && observed <= expected + 3.0 / 1024.0, $sformatf(
+        "floor %h: key %f, expected %f", rate_floor, observed, expected));
+endtask
+
+task automatic test_floor();
+  floor_case(NumPorts - 1, 16'h0040);
+  floor_case(NumPorts - 2, 16'h1234);
+  floor_case(NumPorts - 2, 16'h0000);
+  cfg.active.rate_floor = 16'h0040;
+  $display("floor: done");
+endtask
+
+// age override after the limit, held across the slot count wrap
+task automatic pulse_head(input int output_index, input int class_index);
+  to_phase(PhDequeue);
+  weight.head_change[output_index][class_index] = 1'b1;
+  @(posedge clk);
+  #1 weight.head_change = '0;
+endtask
+
+function automatic logic aged(input int output_index, input int class_index);
+  return weight.class_key[output_index][class_index][KeyWidth-1];
+endfunction
+
+task automatic test_age();
+  int start;
+  int late;
+  int output_c;
+  int output_a;
+  output_c = NumPorts - 1;
+  output_a = 0;
+  weight.class_len[output_c][2] = len_t'(1);
+  weight.class_len[output_a][3] = len_t'(1);
+
+  // short limit
+  cfg.active.age_limit = 16'd100;
+  pulse_head(output_c, 2);
+  start = 0;
+  for (int wait_slots = 1; wait_slots <= 100 + AgeLagSlots + 2; wait_slots++) begin
+    next_slot();
+    if (wait_slots >= LagSlots && wait_slots <= 100)
+      check(!aged(output_c, 2), $sformatf("aged after %0d slots", wait_slots));
+    if (wait_slots > 100 + AgeLagSlots) check(aged(output_c, 2), "not aged after the limit");
+  end
+
+  // longest limit, set only by the wrap
+  cfg.active.age_limit = 16'hFFFF;
+  pulse_head(output_a, 3);
+  late = 0;
+  for (int wait_slots = 1; wait_slots <= 65536 + AgeLagSlots + 100; wait_slots++) begin
+    next_slot();
+    check(aged(output_c, 2), "age override lost while the head stayed");
+    if (wait_slots >= LagSlots && wait_slots <= 65535) begin
+      if (aged(output_a, 3)) late++;
+    end
+    if (wait_slots >= 65536 + AgeLagSlots) check(aged(output_a, 3), "not aged after the wrap");
+  end
+  check(late == 0, $sformatf("aged too early in %0d slots", late));
+
+  // head change clears it
+  pulse_head(output_c, 2);
+  repeat (LagSlots) next_slot();
+  for (int wait_slots = 0; wait_slots < 50; wait_slots++) begin
+    check(!aged(output_c, 2), "age override kept after a head change");
+    next_slot();
+  end
+  $display("age: done");
+endtask

@@ -1,0 +1,26 @@
+WEIGHT_BUILD_DIR := $(BUILD_DIR)/weight
+WEIGHT_UNIT := dv/units/weight
+WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
+  rtl/if/mv_slot_if.sv rtl/if/mv_cfg_if.sv rtl/if/mv_arrival_if.sv rtl/if/mv_weight_if.sv \
+  rtl/if/mv_sched_if.sv rtl/if/mv_group_lookup_if.sv rtl/if/mv_group_cfg_if.sv \
+  rtl/if/mv_enq_req_if.sv rtl/if/mv_voq_enq_if.sv rtl/if/mv_refcnt_if.sv rtl/if/mv_stats_if.sv \
+  rtl/common/mv_ram_1r1w.sv rtl/common/mv_popcount.sv \
+  rtl/replicator/mv_group_table.sv rtl/replicator/mv_group_table_checker.sv \
+  rtl/replicator/mv_replicator.sv rtl/replicator/mv_replicator_checker.sv \
+  rtl/weight/mv_weight_log.sv rtl/weight/mv_weight_decay.sv rtl/weight/mv_weight_lane.sv \
+  rtl/weight/mv_weight_gen.sv rtl/weight/mv_weight_checker.sv \
+  $(WEIGHT_UNIT)/tb_weight.sv
+
+.PHONY: test-weight
+
+test-weight: $(WEIGHT_BUILD_DIR)/large/Vtb_weight $(WEIGHT_BUILD_DIR)/formal/Vtb_weight
+	$(WEIGHT_BUILD_DIR)/large/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2
+	$(WEIGHT_BUILD_DIR)/formal/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2
+
+$(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh
+	$(VERILATOR) --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) -I$(WEIGHT_UNIT) \
+	  --top-module tb_weight -Mdir $(WEIGHT_BUILD_DIR)/$* -o Vtb_weight $(WEIGHT_SOURCES) >/dev/null
+
+TEST_TARGETS += test-weight

@@ -1,0 +1,64 @@
+module mv_replicator_checker
+  import mv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic slot_start,
+    input phase_t phase,
+    input logic request_valid,
+    input logic received_valid,
+    input port_mask_t out_enable,
+    input logic enq_valid,
+    input port_mask_t enq_bitmap,
+    input logic init_valid,
+    input refcount_t init_count,
+    input logic release_valid,
+    input logic arrival_valid,
+    input port_mask_t arrival_bitmap
+);
+
+  // one request per slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid && !slot_start |-> !received_valid)
+  else $error("second enqueue request in one slot");
+
+  // enqueue only in its phase, never empty, never to a disabled output
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> phase == phase_t'(PhEnqueue) && enq_bitmap != '0)
+  else $error("enqueue out of phase or with an empty bitmap");
+
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> (enq_bitmap & ~out_enable) == '0)
+  else $error("enqueue to a disabled output");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_valid |-> (arrival_bitmap & ~out_enable) == '0)
+  else $error("arrival reported for a disabled output");
+
+  // reference count from the enqueued bitmap
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid |-> enq_valid && init_count == refcount_t'($countones(
+      enq_bitmap
+  )))
+  else $error("reference count differs from the enqueue fanout");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_valid && release_valid))
+  else $error("one cell both queued and released");
+
+endmodule
+
+bind mv_replicator mv_replicator_checker u_replicator_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_start    (slot.slot_start),
+    .phase         (slot.phase),
+    .request_valid (enq_req.valid),
+    .received_valid(received_valid_q),
+    .out_enable    (cfg.active.out_enable),
+    .enq_valid     (voq_enq.valid),
+    .enq_bitmap    (voq_enq.bitmap),
+    .init_valid    (refcnt.init_valid),
+    .init_count    (refcnt.init_count),
+    .release_valid (refcnt.release_valid),
+    .arrival_valid (arrival.valid),
+    .arrival_bitmap(arrival.bitmap)
+);

@@ -1,0 +1,82 @@
+module mv_weight_checker
+  import mv_pkg::*;
+#(
+    parameter int Entries = 64,
+    parameter int EntryWidth = 6,
+    parameter int CountWidth = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input slot_count_t slot_count,
+    input logic clearing,
+    input logic [Entries-1:0] dirty,
+    input logic visit,
+    input logic [EntryWidth-1:0] visit_entry,
+    input logic [CountWidth-1:0] arrival_count[Entries],
+    input logic [CountWidth-1:0] drop_count[Entries],
+    input logic [Entries-1:0] in_flight,
+    input logic visit_read,
+    input slot_count_t interval_full
+);
+
+  localparam int ScanSlots = (Entries + SlotCycles - 2) / (SlotCycles - 1) + 1;
+
+  // event counts never reach saturation
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n) arrival_count[entry] != '1)
+    else $error("arrival count of entry %0d saturated", entry);
+
+    assert property (@(posedge clk) disable iff (!rst_n) drop_count[entry] != '1)
+    else $error("drop count of entry %0d saturated", entry);
+  end
+
+  // a visit never reads a queue whose update is still in flight
+  assert property (@(posedge clk) disable iff (!rst_n) visit |-> !in_flight[visit_entry])
+  else $error("visit of a queue in flight");
+
+  // the refresh bounds the interval since the last visit
+  assert property (@(posedge clk) disable iff (!rst_n || clearing)
+      visit_read |-> interval_full <= slot_count_t'(Entries + 3))
+  else $error("visit interval %0d beyond the refresh period", interval_full);
+
+  // every dirty queue is visited within the scan bound
+  slot_count_t dirty_since_q[Entries];
+  logic [Entries-1:0] dirty_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dirty_q <= '0;
+    end else begin
+      dirty_q <= dirty;
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (dirty[entry] && !dirty_q[entry]) dirty_since_q[entry] <= slot_count;
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_lag
+    assert property (@(posedge clk) disable iff (!rst_n || clearing)
+        dirty_q[entry] |-> (slot_count - dirty_since_q[entry]) <= slot_count_t'(ScanSlots))
+    else $error("queue %0d waited beyond %0d slots for a visit", entry, ScanSlots);
+  end
+
+endmodule
+
+bind mv_weight_lane mv_weight_checker #(
+    .Entries   (Entries),
+    .EntryWidth(EntryWidth),
+    .CountWidth(CountWidth)
+) u_weight_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_count   (slot_count),
+    .clearing     (clearing_q),
+    .dirty        (dirty),
+    .visit        (visit),
+    .visit_entry  (visit_entry),
+    .arrival_count(arrival_count_q),
+    .drop_count   (drop_count_q),
+    .in_flight    (in_flight),
+    .visit_read   (stage_valid_q[0]),
+    .interval_full(interval_full)
+);

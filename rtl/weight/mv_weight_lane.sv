@@ -1,0 +1,466 @@
+module mv_weight_lane
+  import mv_pkg::*;
+#(
+    parameter int Outputs = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input phase_t phase,
+    input slot_count_t slot_count,
+    input logic [RateShiftWidth-1:0] rate_shift,
+    input logic [RateWidth-1:0] rate_floor,
+    input logic [AgeWidth-1:0] age_limit,
+    input tier_t [NumClasses-1:0] class_tier,
+
+    input logic arrival_valid,
+    input logic arrival_dropped,
+    input class_t arrival_class,
+    input logic [Outputs-1:0] arrival_bitmap,
+    input logic [Outputs-1:0][NumClasses-1:0] head_change,
+    input len_t class_len[Outputs][NumClasses],
+
+    output key_t class_key[Outputs][NumClasses]
+);
+
+  localparam int Entries = Outputs * NumClasses;
+  localparam int EntryWidth = $clog2(Entries);
+  localparam int CountWidth = 5;
+  localparam int StampWidth = 6;
+  localparam int IntervalWidth = 7;
+  localparam int DecayWidth = 25;
+  localparam int DecayFrac = DecayWidth - 1;
+  localparam int BacklogFrac = 8;
+  localparam int BacklogWidth = 16 + BacklogFrac;
+  localparam int RateFrac = RateWidth;
+  localparam int WideRateWidth = DecayFrac + 1;
+  localparam int NumeratorWidth = ((LenWidth > 16) ? LenWidth : 16) + 1;
+  localparam int RefreshPhase = 0;
+  localparam int Stages = 8;
+  localparam int WriteStage = 6;
+  localparam int OutputIndexWidth = EntryWidth - ClassWidth;
+  localparam logic [LogWidth-1:0] LogMax = '1;
+
+  typedef logic [EntryWidth-1:0] entry_index_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [StampWidth-1:0] stamp_t;
+  typedef logic [IntervalWidth-1:0] interval_t;
+  typedef logic [DecayWidth-1:0] decay_t;
+  typedef logic [BacklogWidth-1:0] backlog_t;
+  typedef logic [WideRateWidth-1:0] wide_rate_t;
+
+  typedef struct packed {
+    logic [RateWidth-1:0] rate;
+    slot_count_t stamp;
+    backlog_t backlog;
+    slot_count_t head_since;
+    logic aged;
+    logic late;
+  } entry_t;
+
+  // state memory clear after reset
+  logic clearing_q;
+  entry_index_t clear_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clearing_q <= 1'b1;
+      clear_index_q <= '0;
+    end else if (clearing_q) begin
+      clear_index_q <= clear_index_q + entry_index_t'(1);
+      if (clear_index_q == entry_index_t'(Entries - 1)) clearing_q <= 1'b0;
+    end
+  end
+
+  // arrival, drop and head events
+  logic [Entries-1:0] arrival_hit;
+  logic [Entries-1:0] drop_hit;
+  logic [Entries-1:0] head_hit;
+
+  always_comb begin
+    for (int output_index = 0; output_index < Outputs; output_index++) begin
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        arrival_hit[output_index*NumClasses+class_index] = arrival_valid
+            && arrival_bitmap[output_index] && (arrival_class == class_t'(class_index));
+        drop_hit[output_index*NumClasses+class_index] = arrival_hit[output_index*NumClasses+class_index]
+            && arrival_dropped;
+        head_hit[output_index*NumClasses+class_index] = head_change[output_index][class_index];
+      end
+    end
+  end
+
+  // effective slot, the last slot whose arrivals are all counted
+  slot_count_t effective_slot;
+
+  assign effective_slot = (phase >= phase_t'(PhEnqueue)) ? slot_count : slot_count - slot_count_t'(1);
+
+  // visit selection, dirty queues first, one refresh per slot
+  logic [Stages-1:0] stage_valid_q;
+  entry_index_t stage_entry_q[Stages];
+  count_t arrival_count_q[Entries];
+  count_t drop_count_q[Entries];
+  logic [Entries-1:0] head_pending_q;
+  stamp_t head_stamp_q[Entries];
+  logic [Entries-1:0] dirty;
+  logic [Entries-1:0] in_flight;
+  logic [Entries-1:0] candidates;
+  entry_index_t scan_q;
+  entry_index_t refresh_q;
+  logic dirty_found;
+  entry_index_t dirty_entry;
+  logic refresh_slot;
+  logic visit;
+  entry_index_t visit_entry;
+
+  always_comb begin
+    in_flight = '0;
+    for (int stage = 0; stage <= WriteStage; stage++) begin
+      if (stage_valid_q[stage]) in_flight[stage_entry_q[stage]] = 1'b1;
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      dirty[entry] = (arrival_count_q[entry] != '0) || (drop_count_q[entry] != '0)
+          || head_pending_q[entry];
+    end
+  end
+
+  assign candidates = dirty & ~in_flight;
+
+  // first candidate at or after the scan position, wrapping
+  always_comb begin
+    logic [2*Entries-1:0] doubled;
+    doubled = {candidates, candidates};
+    dirty_found = |candidates;
+    dirty_entry = '0;
+    for (int position = 2 * Entries - 1; position >= 0; position--) begin
+      if (doubled[position] && (position >= int'(scan_q))) begin
+        dirty_entry = entry_index_t'(position % Entries);
+      end
+    end
+  end
+
+  assign refresh_slot = (phase == phase_t'(RefreshPhase));
+
+  always_comb begin
+    if (clearing_q) begin
+      visit = 1'b0;
+      visit_entry = clear_index_q;
+    end else if (refresh_slot) begin
+      visit = !in_flight[refresh_q];
+      visit_entry = refresh_q;
+    end else begin
+      visit = dirty_found;
+      visit_entry = dirty_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_q <= '0;
+      refresh_q <= '0;
+    end else if (!clearing_q) begin
+      if (refresh_slot) refresh_q <= refresh_q + entry_index_t'(1);
+      if (!refresh_slot && dirty_found) scan_q <= dirty_entry + entry_index_t'(1);
+    end
+  end
+
+  // pending event counts, emptied by a visit
+  function automatic count_t count_up(input count_t count, input logic hit);
+    if (hit && (count != '1)) return count + count_t'(1);
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        arrival_count_q[entry] <= '0;
+        drop_count_q[entry] <= '0;
+      end
+      head_pending_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (visit && (visit_entry == entry_index_t'(entry))) begin
+          arrival_count_q[entry] <= '0;
+          drop_count_q[entry] <= '0;
+          head_pending_q[entry] <= 1'b0;
+        end else begin
+          arrival_count_q[entry] <= count_up(arrival_count_q[entry], arrival_hit[entry]);
+          drop_count_q[entry] <= count_up(drop_count_q[entry], drop_hit[entry]);
+          if (head_hit[entry]) head_pending_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (head_hit[entry]) head_stamp_q[entry] <= slot_count[StampWidth-1:0];
+    end
+  end
+
+  // pipeline occupancy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[Stages-2:0], visit};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_entry_q[0] <= visit_entry;
+    for (int stage = 1; stage < Stages; stage++) stage_entry_q[stage] <= stage_entry_q[stage-1];
+  end
+
+  // capture of the visited queue
+  count_t arrivals_1_q;
+  count_t drops_1_q;
+  logic head_1_q;
+  stamp_t head_age_1_q;
+  slot_count_t effective_1_q;
+  slot_count_t now_1_q;
+
+  always_ff @(posedge clk) begin
+    arrivals_1_q <= count_up(arrival_count_q[visit_entry], arrival_hit[visit_entry]);
+    drops_1_q <= count_up(drop_count_q[visit_entry], drop_hit[visit_entry]);
+    head_1_q <= head_pending_q[visit_entry] || head_hit[visit_entry];
+    head_age_1_q <= head_hit[visit_entry] ? '0 : slot_count[StampWidth-1:0] - head_stamp_q[visit_entry];
+    effective_1_q <= effective_slot;
+    now_1_q <= slot_count;
+  end
+
+  // state memory
+  logic write_enable;
+  entry_index_t write_entry;
+  entry_t write_data;
+  entry_t write_stage_q;
+  entry_t read_data;
+
+  always_comb begin
+    if (clearing_q) begin
+      write_enable = 1'b1;
+      write_entry = clear_index_q;
+      write_data = '{
+          rate: '0,
+          stamp: effective_slot,
+          backlog: '0,
+          head_since: slot_count,
+          aged: 1'b0,
+          late: 1'b0
+      };
+    end else begin
+      write_enable = stage_valid_q[WriteStage];
+      write_entry  = stage_entry_q[WriteStage];
+      write_data   = write_stage_q;
+    end
+  end
+
+  mv_ram_1r1w #(
+      .Depth(Entries),
+      .Width($bits(entry_t))
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (write_enable),
+      .wr_addr(write_entry),
+      .wr_data(write_data),
+      .rd_en  (visit),
+      .rd_addr(visit_entry),
+      .rd_data(read_data)
+  );
+
+  // interval since the last visit and head wait
+  slot_count_t interval_full;
+  interval_t interval;
+  slot_count_t head_since;
+  slot_count_t head_wait;
+  logic aged;
+
+  assign interval_full = effective_1_q - read_data.stamp;
+  assign interval = (interval_full > slot_count_t'({IntervalWidth{1'b1}})) ? '1
+                                                                          : interval_t'(interval_full);
+  assign head_since = head_1_q ? now_1_q - slot_count_t'(head_age_1_q) : read_data.head_since;
+  assign head_wait = now_1_q - head_since;
+
+  // a wait that wrapped past 2^16 slots is still over the limit
+  assign aged = (!head_1_q && (read_data.aged || (read_data.late && !head_wait[AgeWidth-1])))
+      || (head_wait > age_limit);
+
+  count_t arrivals_2_q;
+  count_t drops_2_q;
+  interval_t interval_2_q;
+  entry_t entry_2_q;
+
+  always_ff @(posedge clk) begin
+    arrivals_2_q <= arrivals_1_q;
+    drops_2_q <= drops_1_q;
+    interval_2_q <= interval;
+    entry_2_q <= '{
+        rate: read_data.rate,
+        stamp: effective_1_q,
+        backlog: read_data.backlog,
+        head_since: head_since,
+        aged: aged,
+        late: head_wait[AgeWidth-1]
+    };
+  end
+
+  // decay over the interval, three cycles
+  logic [RateShiftWidth-1:0] rate_shift_q[3];
+  decay_t decay;
+  decay_t share;
+
+  mv_weight_decay #(
+      .IntervalWidth(IntervalWidth),
+      .DecayWidth   (DecayWidth)
+  ) u_decay (
+      .clk       (clk),
+      .interval  (interval_2_q),
+      .rate_shift(rate_shift),
+      .decay     (decay),
+      .share     (share)
+  );
+
+  count_t arrivals_q[3];
+  count_t drops_q[3];
+  entry_t entry_q[3];
+
+  always_ff @(posedge clk) begin
+    arrivals_q[0] <= arrivals_2_q;
+    drops_q[0] <= drops_2_q;
+    entry_q[0] <= entry_2_q;
+    rate_shift_q[0] <= rate_shift;
+    for (int stage = 1; stage < 3; stage++) begin
+      arrivals_q[stage] <= arrivals_q[stage-1];
+      drops_q[stage] <= drops_q[stage-1];
+      entry_q[stage] <= entry_q[stage-1];
+      rate_shift_q[stage] <= rate_shift_q[stage-1];
+    end
+  end
+
+  // decayed state and folded arrivals
+  localparam int ProductWidth = DecayWidth + BacklogWidth;
+  localparam int AddWidth = DecayWidth + CountWidth;
+  localparam int DropShiftWidth = AddWidth + (1 << RateShiftWidth);
+
+  logic [ProductWidth-1:0] rate_product;
+  logic [ProductWidth-1:0] backlog_product;
+  wide_rate_t rate_decayed_q;
+  backlog_t backlog_decayed_q;
+  logic [AddWidth-1:0] arrival_part_q;
+  logic [AddWidth-1:0] drop_part_q;
+  logic [RateShiftWidth-1:0] rate_shift_6_q;
+  entry_t entry_6_q;
+
+  assign rate_product = ProductWidth'({entry_q[2].rate, BacklogFrac'(0)}) * ProductWidth'(decay);
+  assign backlog_product = ProductWidth'(entry_q[2].backlog) * ProductWidth'(decay);
+
+  always_ff @(posedge clk) begin
+    rate_decayed_q <= wide_rate_t'(rate_product >> DecayFrac);
+    backlog_decayed_q <= backlog_t'(backlog_product >> DecayFrac);
+    arrival_part_q <= AddWidth'(arrivals_q[2]) * AddWidth'(share);
+    drop_part_q <= AddWidth'(drops_q[2]) * AddWidth'(share);
+    rate_shift_6_q <= rate_shift_q[2];
+    entry_6_q <= entry_q[2];
+  end
+
+  // new rate and backlog, rounded and saturated
+  logic [AddWidth:0] rate_sum;
+  logic [RateWidth:0] rate_rounded;
+  logic [DropShiftWidth-1:0] drop_scaled;
+  logic [DropShiftWidth:0] backlog_sum;
+  entry_t entry_next;
+
+  assign rate_sum = (AddWidth + 1)'(rate_decayed_q) + (AddWidth + 1)'(arrival_part_q)
+      + (AddWidth + 1)'(1 << (DecayFrac - RateFrac - 1));
+  assign rate_rounded = (RateWidth + 1)'(rate_sum >> (DecayFrac - RateFrac));
+  assign drop_scaled = (DropShiftWidth'(drop_part_q) << rate_shift_6_q) >> (DecayFrac - BacklogFrac);
+  assign backlog_sum = (DropShiftWidth + 1)'(backlog_decayed_q) + (DropShiftWidth + 1)'(drop_scaled);
+
+  always_comb begin
+    entry_next = entry_6_q;
+    entry_next.rate = rate_rounded[RateWidth] ? '1 : rate_rounded[RateWidth-1:0];
+    entry_next.backlog = (backlog_sum > (DropShiftWidth + 1)'({BacklogWidth{1'b1}})) ? '1
+                                                                                   : backlog_t'(backlog_sum);
+  end
+
+  always_ff @(posedge clk) write_stage_q <= entry_next;
+
+  // key terms
+  logic [OutputIndexWidth-1:0] key_output;
+  class_t key_class;
+  logic [NumeratorWidth-1:0] numerator;
+  logic [RateWidth-1:0] denominator;
+  logic [LogWidth-1:0] numerator_log;
+  logic [LogWidth-1:0] denominator_log;
+  logic [LogWidth-1:0] numerator_log_q;
+  logic [LogWidth-1:0] denominator_log_q;
+  logic numerator_zero_q;
+  logic aged_q;
+  tier_t tier_q;
+
+  assign key_output = stage_entry_q[WriteStage][EntryWidth-1:ClassWidth];
+  assign key_class = stage_entry_q[WriteStage][ClassWidth-1:0];
+  assign numerator = NumeratorWidth'(class_len[key_output][key_class])
+      + NumeratorWidth'(write_stage_q.backlog[BacklogWidth-1:BacklogFrac]);
+
+  always_comb begin
+    denominator = write_stage_q.rate;
+    if (denominator < rate_floor) denominator = rate_floor;
+    if (denominator == '0) denominator = RateWidth'(1);
+  end
+
+  mv_weight_log #(
+      .Width(NumeratorWidth)
+  ) u_numerator_log (
+      .value (numerator),
+      .result(numerator_log)
+  );
+
+  mv_weight_log #(
+      .Width(RateWidth)
+  ) u_denominator_log (
+      .value (denominator),
+      .result(denominator_log)
+  );
+
+  always_ff @(posedge clk) begin
+    numerator_log_q <= numerator_log;
+    denominator_log_q <= denominator_log;
+    numerator_zero_q <= (numerator == '0);
+    aged_q <= write_stage_q.aged;
+    tier_q <= class_tier[key_class];
+  end
+
+  // key, log2(numerator / (denominator * 2^-16)) saturating
+  logic [LogWidth+1:0] log_sum;
+  logic [LogWidth-1:0] key_log;
+  key_t key_q[Entries];
+
+  assign log_sum = (LogWidth + 2)'(numerator_log_q) + (LogWidth + 2)'(RateFrac << LogFracWidth)
+      - (LogWidth + 2)'(denominator_log_q);
+
+  always_comb begin
+    if (numerator_zero_q) begin
+      key_log = '0;
+    end else if (log_sum > (LogWidth + 2)'(LogMax)) begin
+      key_log = LogMax;
+    end else begin
+      key_log = LogWidth'(log_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < Entries; entry++) key_q[entry] <= '0;
+    end else if (stage_valid_q[Stages-1]) begin
+      key_q[stage_entry_q[Stages-1]] <= {aged_q, tier_q, key_log};
+    end
+  end
+
+  always_comb begin
+    for (int output_index = 0; output_index < Outputs; output_index++) begin
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        class_key[output_index][class_index] = key_q[output_index*NumClasses+class_index];
+      end
+    end
+  end
+
+endmodule
