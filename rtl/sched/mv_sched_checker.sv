@@ -1,0 +1,221 @@
+module mv_sched_checker
+  import mv_pkg::*;
+#(
+    parameter int StepBits = 5
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        at_match,
+    input logic                        at_commit,
+    input logic                        at_snapshot,
+    input logic       [NumEngines-1:0] busy,
+    input logic       [  StepBits-1:0] step         [NumEngines],
+    input logic       [NumEngines-1:0] engine_start,
+    input logic       [NumEngines-1:0] commit_select,
+    input logic       [NumEngines-1:0] grant_issue,
+    input logic       [NumEngines-1:0] grant_finish,
+    input logic       [NumEngines-1:0] accept_issue,
+    input logic       [NumEngines-1:0] accept_finish,
+    input logic       [NumEngines-1:0] engine_update,
+    input port_mask_t                  request      [  NumPorts],
+    input port_mask_t                  request_out,
+    input port_mask_t                  update_drop  [  NumPorts],
+    input port_mask_t                  own          [  NumPorts],
+    input port_mask_t                  own_out,
+    input pend_t                       pend         [  NumPorts][NumPorts],
+    input pend_t                       pend_out     [  NumPorts],
+    input credit_t                     out_credit   [  NumPorts],
+    input port_mask_t                  served,
+    input port_mask_t                  match_valid,
+    input port_t                       match_out    [  NumPorts],
+    input port_mask_t                  commit_valid,
+    input port_mask_t                  commit_bitmap[  NumPorts],
+    input port_mask_t                  src_valid,
+    input port_t                       src          [  NumPorts]
+);
+
+  // pipeline stages hold one engine at most
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_issue))
+  else $error("two engines issue to the grant arbiters");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_finish))
+  else $error("two engines in the second grant stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept_issue))
+  else $error("two engines issue to the accept arbiters");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept_finish))
+  else $error("two engines in the second accept stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_update))
+  else $error("two engines update in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      engine_start
+  ) && $onehot0(
+      commit_select
+  ))
+  else $error("engine selection is not one-hot");
+
+  // an engine commits only after its last update
+  logic commit_early;
+
+  always_comb begin
+    commit_early = 1'b0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (at_match && commit_select[engine] && int'(step[engine]) < EngineCycles - 1) begin
+        commit_early = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_early)
+  else $error("engine commits before its matching is complete");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (busy & engine_start) == '0)
+  else $error("engine restarted before its commit");
+
+  // reservation counters stay within 0..L
+  logic pend_bad;
+  logic pend_out_bad;
+
+  always_comb begin
+    pend_bad = 1'b0;
+    pend_out_bad = 1'b0;
+    for (int out = 0; out < NumPorts; out++) begin
+      for (int in = 0; in < NumPorts; in++) begin
+        int next_pend;
+        next_pend = int'(pend[in][out]) + int'(at_snapshot && request[in][out])
+            - int'(update_drop[in][out]) - int'(at_commit && own[in][out]);
+        if (next_pend < 0 || next_pend > NumEngines) pend_bad = 1'b1;
+      end
+      begin
+        int next_out;
+        next_out = int'(pend_out[out]) + int'(at_snapshot && request_out[out])
+            - int'(at_commit && own_out[out]);
+        if (next_out < 0 || next_out > NumEngines) pend_out_bad = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pend_bad)
+  else $error("voq reservation count out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pend_out_bad)
+  else $error("output reservation count out of range");
+
+  // credits stay within 0..E and cover the reservations
+  logic credit_bad;
+
+  always_comb begin
+    credit_bad = 1'b0;
+    for (int out = 0; out < NumPorts; out++) begin
+      if (int'(out_credit[out]) > EgressCells) credit_bad = 1'b1;
+      if (int'(pend_out[out]) > int'(out_credit[out])) credit_bad = 1'b1;
+      if (served[out] && out_credit[out] == '0) credit_bad = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !credit_bad)
+  else $error("output credit out of range");
+
+  // outputs only in their phase
+  assert property (@(posedge clk) disable iff (!rst_n) !at_match |-> match_valid == '0)
+  else $error("match outside its phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !at_commit |-> commit_valid == '0 && src_valid == '0)
+  else $error("commit outside its phase");
+
+  // a commit follows a presented match and includes the matched output
+  port_mask_t last_match_valid;
+  port_t last_match_out[NumPorts];
+
+  always_ff @(posedge clk) begin
+    if (at_match) begin
+      last_match_valid <= match_valid;
+      last_match_out   <= match_out;
+    end
+  end
+
+  for (genvar in = 0; in < NumPorts; in++) begin : g_in
+    assert property (@(posedge clk) disable iff (!rst_n) commit_bitmap[in] != '0 |-> commit_valid[in])
+    else $error("commit bitmap without commit_valid on input %0d", in);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid[in] |-> last_match_valid[in] && commit_bitmap[in][last_match_out[in]])
+    else $error("commit on input %0d without its match", in);
+  end
+
+  // one cell per output per slot, from the source given to the crossbar
+  logic out_bad;
+
+  always_comb begin
+    out_bad = 1'b0;
+    for (int out = 0; out < NumPorts; out++) begin
+      int holders;
+      holders = 0;
+      for (int in = 0; in < NumPorts; in++) begin
+        if (commit_bitmap[in][out]) begin
+          holders++;
+          if (src[out] != port_t'(in)) out_bad = 1'b1;
+        end
+      end
+      if (holders > 1 || (holders == 1) != src_valid[out]) out_bad = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !out_bad)
+  else $error("output given more than one cell or a wrong source");
+
+`ifdef FORMAL
+  // the same invariants as immediate assertions for the proof flow
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert ((grant_issue & (grant_issue - 1'b1)) == '0);
+      assert ((accept_issue & (accept_issue - 1'b1)) == '0);
+      assert ((engine_update & (engine_update - 1'b1)) == '0);
+      assert (!commit_early);
+      assert (!pend_bad);
+      assert (!pend_out_bad);
+      assert (!credit_bad);
+      assert (!out_bad);
+    end
+  end
+`endif
+
+endmodule
+
+bind mv_scheduler mv_sched_checker #(
+    .StepBits(StepBits)
+) u_sched_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .at_match     (at_match),
+    .at_commit    (at_commit),
+    .at_snapshot  (at_snapshot),
+    .busy         (busy),
+    .step         (step),
+    .engine_start (engine_start),
+    .commit_select(commit_select),
+    .grant_issue  (grant_issue),
+    .grant_finish (grant_finish),
+    .accept_issue (accept_issue),
+    .accept_finish(accept_finish),
+    .engine_update(engine_update),
+    .request      (request),
+    .request_out  (request_out),
+    .update_drop  (update_drop),
+    .own          (own),
+    .own_out      (own_out),
+    .pend         (pend),
+    .pend_out     (pend_out),
+    .out_credit   (out_credit),
+    .served       (served),
+    .match_valid  (match_valid),
+    .match_out    (match_out),
+    .commit_valid (commit_valid),
+    .commit_bitmap(commit_bitmap),
+    .src_valid    (src_valid),
+    .src          (src)
+);

@@ -1,0 +1,35 @@
+MV_ROOT ?= $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = mv_sched_synth_top
+export DESIGN_NICKNAME = sched
+
+export VERILOG_FILES = \
+	$(MV_ROOT)/rtl/pkg/mv_pkg.sv \
+	$(MV_ROOT)/rtl/if/mv_slot_if.sv \
+	$(MV_ROOT)/rtl/if/mv_cfg_if.sv \
+	$(MV_ROOT)/rtl/if/mv_sched_if.sv \
+	$(MV_ROOT)/rtl/if/mv_credit_if.sv \
+	$(MV_ROOT)/rtl/sched/mv_sched_max_arb.sv \
+	$(MV_ROOT)/rtl/sched/mv_sched_arb_bank.sv \
+	$(MV_ROOT)/rtl/sched/mv_sched_engine.sv \
+	$(MV_ROOT)/rtl/sched/mv_sched_reserve.sv \
+	$(MV_ROOT)/rtl/sched/mv_sched_extend.sv \
+	$(MV_ROOT)/rtl/sched/mv_scheduler.sv \
+	$(MV_ROOT)/syn/sched/mv_sched_synth_top.sv
+export VERILOG_DEFINES = -DMV_BUILD_LARGE
+export SDC_FILE = $(MV_ROOT)/syn/sched/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE =
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5
