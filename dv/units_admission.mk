@@ -1,0 +1,46 @@
+ADMISSION_DIR := $(BUILD_DIR)/admission
+ADMISSION_BUILDS ?= large formal
+ADMISSION_SEEDS ?= 1 2
+ADMISSION_SOURCES := \
+  rtl/pkg/mv_pkg.sv \
+  rtl/common/mv_secded_pkg.sv \
+  rtl/if/mv_slot_if.sv \
+  rtl/if/mv_cfg_if.sv \
+  rtl/if/mv_alloc_if.sv \
+  rtl/if/mv_refcnt_if.sv \
+  rtl/if/mv_ecc_link_if.sv \
+  rtl/if/mv_err_if.sv \
+  rtl/if/mv_sched_if.sv \
+  rtl/if/mv_stats_if.sv \
+  rtl/common/mv_ram_1r1w.sv \
+  rtl/common/mv_secded_enc.sv \
+  rtl/common/mv_secded_dec.sv \
+  rtl/admission/mv_free_list.sv \
+  rtl/admission/mv_refcount.sv \
+  rtl/admission/mv_admission_release.sv \
+  rtl/admission/mv_admission.sv \
+  rtl/admission/mv_admission_checker.sv \
+  rtl/top/mv_slot_timer.sv \
+  dv/units/admission/tb_admission.sv
+
+.PHONY: test-admission
+
+test-admission:
+	@set -e; mkdir -p $(ADMISSION_DIR); for build in $(ADMISSION_BUILDS); do \
+	  echo "admission $$build: build"; \
+	  define=$$(grep -o 'MV_BUILD_[A-Z]*' rtl/$$build.f); \
+	  $(VERILATOR) --binary -j 2 --assert --timing -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
+	    +define+$$define --top-module tb_admission \
+	    --Mdir $(ADMISSION_DIR)/$$build -o tb_admission $(ADMISSION_SOURCES) \
+	    > $(ADMISSION_DIR)/$$build.build.log 2>&1 || { cat $(ADMISSION_DIR)/$$build.build.log; exit 1; }; \
+	  for seed in $(ADMISSION_SEEDS); do \
+	    echo "admission $$build: seed $$seed"; \
+	    $(ADMISSION_DIR)/$$build/tb_admission +seed=$$seed > $(ADMISSION_DIR)/$$build.$$seed.log 2>&1 \
+	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
+	    grep -q '^PASS' $(ADMISSION_DIR)/$$build.$$seed.log \
+	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
+	    grep 'answers' $(ADMISSION_DIR)/$$build.$$seed.log; \
+	  done; \
+	done
+
+TEST_TARGETS += test-admission

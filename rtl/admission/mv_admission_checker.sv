@@ -1,0 +1,134 @@
+module mv_admission_checker
+  import mv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic alloc_req,
+    input logic rsp_valid,
+    input logic rsp_ok,
+    input ptr_t rsp_ptr,
+
+    input logic init_valid,
+    input ptr_t init_ptr,
+    input logic dec_valid,
+    input ptr_t dec_ptr,
+    input logic release_valid,
+    input ptr_t release_ptr,
+
+    input logic push_valid,
+    input ptr_t push_ptr,
+    input len_t fresh_used,
+    input len_t free_level,
+    input len_t used,
+    input len_t returning,
+
+    input logic queue_overflow,
+    input logic class_collision,
+    input logic underflow,
+    input logic [2:0] sbe_pending,
+    input logic [2:0] sbe_arrivals,
+
+    input logic fenced,
+    input logic dbe
+);
+
+  // immediate forms, also taken by the formal flow
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_conservation :
+      assert (fenced || 32'(used) + 32'(returning) + 32'(free_level) == 32'(fresh_used));
+      a_free_list_range :
+      assert (fresh_used <= len_t'(CellsPerInput) && free_level <= len_t'(CellsPerInput));
+      a_free_queue_room : assert (!queue_overflow);
+      a_class_port_free : assert (!class_collision);
+      a_no_underflow : assert (!underflow);
+      a_sbe_room : assert (32'(sbe_pending) + 32'(sbe_arrivals) <= 7);
+      a_one_count_op : assert (!(init_valid && dec_valid));
+      a_fenced_after_dbe : assert (!dbe || fenced);
+      a_no_push_when_fenced : assert (!(fenced && push_valid));
+      a_ok_in_answer : assert (!rsp_ok || rsp_valid);
+    end
+  end
+
+`ifndef SYNTHESIS
+
+  default clocking @(posedge clk);
+  endclocking
+
+  logic [CellsPerInput-1:0] owned_q;
+
+  // pointers handed out and not yet returned
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      if (rsp_valid && rsp_ok) owned_q[rsp_ptr] <= 1'b1;
+      if (push_valid) owned_q[push_ptr] <= 1'b0;
+    end
+  end
+
+  // allocation handshake
+  a_alloc_spacing :
+  assert property (disable iff (!rst_n) alloc_req |=> !alloc_req [* SlotCycles - 1]);
+
+  a_alloc_answer :
+  assert property (disable iff (!rst_n) alloc_req |-> ##AllocLatency rsp_valid);
+
+  a_alloc_no_stray_answer :
+  assert property (disable iff (!rst_n) rsp_valid |-> $past(alloc_req, AllocLatency));
+
+  // pointer ownership
+  a_no_double_grant :
+  assert property (disable iff (!rst_n) rsp_valid && rsp_ok |-> !owned_q[rsp_ptr]);
+
+  a_push_owned :
+  assert property (disable iff (!rst_n) push_valid |-> owned_q[push_ptr]);
+
+  a_init_owned :
+  assert property (disable iff (!rst_n) init_valid |-> owned_q[init_ptr]);
+
+  a_dec_owned :
+  assert property (disable iff (!rst_n) dec_valid |-> owned_q[dec_ptr]);
+
+  a_release_owned :
+  assert property (disable iff (!rst_n) release_valid |-> owned_q[release_ptr]);
+
+  // fence
+  a_fence_sticky :
+  assert property (disable iff (!rst_n) fenced |=> fenced);
+
+  a_no_grant_when_fenced :
+  assert property (disable iff (!rst_n) $past(fenced) && rsp_valid |-> !rsp_ok);
+
+`endif
+
+endmodule
+
+bind mv_admission mv_admission_checker u_admission_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .alloc_req      (alloc.req),
+    .rsp_valid      (rsp_valid_q),
+    .rsp_ok         (rsp_ok_q),
+    .rsp_ptr        (rsp_ptr_q),
+    .init_valid     (refcnt.init_valid),
+    .init_ptr       (refcnt.init_ptr),
+    .dec_valid      (refcnt.dec_valid),
+    .dec_ptr        (refcnt.dec_ptr),
+    .release_valid  (refcnt.release_valid),
+    .release_ptr    (refcnt.release_ptr),
+    .push_valid     (push_valid),
+    .push_ptr       (push_ptr),
+    .fresh_used     (fresh_used),
+    .free_level     (free_level),
+    .used           (used_q),
+    .returning      (returning_q),
+    .queue_overflow (queue_overflow),
+    .class_collision(class_collision),
+    .underflow      (rc_underflow),
+    .sbe_pending    (sbe_pending_q),
+    .sbe_arrivals   (sbe_arrivals),
+    .fenced         (fence_q),
+    .dbe            (dbe_q)
+);
