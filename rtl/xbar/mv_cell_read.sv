@@ -1,4 +1,3 @@
-// LEAD NOTE: before writing, read /work/brief/common.md (team rules: never run git commands, build only in build/ingress/, the Style paragraph, the registry rules, how to report). Remove this line when you write the file.
 module mv_cell_read
   import mv_pkg::*;
 #(
@@ -11,5 +10,32 @@ module mv_cell_read
     mv_cbuf_if.reader cbuf,
     mv_xbar_if.reader xbar
 );
+
+  logic reading_q;
+  ptr_t ptr_q;
+  logic out_valid_q;
+
+  // bank b is read in phase read_phase(b)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading_q <= 1'b0;
+      ptr_q <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (slot.phase == phase_t'(PhDequeue)) begin
+        reading_q <= read.valid;
+        ptr_q <= read.ptr;
+      end
+      out_valid_q <= reading_q;
+    end
+  end
+
+  assign cbuf.rd_en = reading_q;
+  assign cbuf.rd_beat = beat_t'(slot.phase - phase_t'(PhRead));
+  assign cbuf.rd_ptr = ptr_q;
+
+  // read data leaves one cycle after the read
+  assign xbar.in_valid[Index] = out_valid_q;
+  assign xbar.in_data[Index] = cbuf.rd_data;
 
 endmodule

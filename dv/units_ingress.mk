@@ -1,0 +1,26 @@
+INGRESS_DIR := $(BUILD_DIR)/ingress
+INGRESS_BUILDS ?= small large formal
+INGRESS_SEEDS ?= 1 2
+INGRESS_CELLS ?= 2000
+INGRESS_SOURCES := $(shell cat dv/units/ingress/sources.f)
+
+.PHONY: test-ingress
+
+$(INGRESS_DIR)/%/Vmv_ingress_tb: $(INGRESS_SOURCES) dv/units/ingress/sources.f
+	@mkdir -p $(INGRESS_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
+	  --top-module mv_ingress_tb -Mdir $(INGRESS_DIR)/$* -o Vmv_ingress_tb \
+	  --output-split 30000 -CFLAGS -O0 -f dv/units/ingress/sources.f \
+	  >$(INGRESS_DIR)/$*.build.log 2>&1 || { tail -n 30 $(INGRESS_DIR)/$*.build.log; exit 1; }
+
+test-ingress: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)
+	@set -e; for build in $(INGRESS_BUILDS); do for seed in $(INGRESS_SEEDS); do \
+	  log=$(INGRESS_DIR)/$$build.seed$$seed.log; \
+	  $(INGRESS_DIR)/$$build/Vmv_ingress_tb +seed=$$seed +cells=$(INGRESS_CELLS) >$$log 2>&1 \
+	    || { tail -n 30 $$log; echo "FAIL test-ingress $$build seed $$seed"; exit 1; }; \
+	  grep -q "^PASS ingress" $$log || { tail -n 30 $$log; echo "FAIL test-ingress $$build seed $$seed"; exit 1; }; \
+	  echo "ingress $$build seed $$seed: $$(grep -E '^cells' $$log)"; \
+	done; done
+
+TEST_TARGETS += test-ingress

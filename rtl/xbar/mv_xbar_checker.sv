@@ -1,0 +1,219 @@
+module mv_xbar_checker
+  import mv_pkg::*;
+#(
+    parameter string Unit = "buffer",
+    parameter int Index = 0
+) (
+    /* verilator lint_off UNUSEDSIGNAL */
+    // each unit's bind uses its own subset of the ports
+    input logic clk,
+    input logic rst_n,
+    input phase_t phase,
+    input logic wr_en,
+    input beat_t wr_beat,
+    input logic rd_en,
+    input beat_t rd_beat,
+    input ptr_t rd_ptr,
+    input logic read_valid,
+    input ptr_t read_ptr,
+    input port_mask_t in_valid,
+    input data_t in_data[NumPorts],
+    input port_mask_t src_valid,
+    input port_t src[NumPorts],
+    input port_mask_t cells_valid,
+    input port_mask_t cells_first,
+    input port_mask_t cells_last,
+    input data_t cells_data[NumPorts]
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam phase_t FirstPhase = phase_t'((PhDequeue + 4) % SlotCycles);
+  localparam phase_t LastPhase = phase_t'((PhDequeue + 3) % SlotCycles);
+  localparam int CommitToFirst = PhDequeue + 4 - PhCommit;
+
+  if (Unit == "buffer") begin : g_buffer
+    always_ff @(posedge clk) begin
+      a_bank_single_access : assert (!(wr_en && rd_en && wr_beat == rd_beat));
+    end
+
+`ifndef SYNTHESIS
+    a_no_bank_conflict :
+    assert property (@(posedge clk) wr_en && rd_en |-> wr_beat != rd_beat);
+`endif
+  end
+
+  if (Unit == "read") begin : g_read
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        a_read_phase : assert (!rd_en || phase == read_phase(int'(rd_beat)));
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_bank_in_its_phase :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> phase == read_phase(
+        int'(rd_beat)
+    ));
+
+    a_read_whole_cell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase == phase_t'(PhDequeue) && read_valid |=> rd_en [* SlotCycles]);
+
+    a_read_only_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase == phase_t'(PhDequeue) && !read_valid |=> !rd_en [* SlotCycles]);
+
+    a_read_pointer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase == phase_t'(PhDequeue) && read_valid |=> rd_ptr == $past(
+        read_ptr
+    ));
+
+    a_read_pointer_held :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_en && rd_beat != '0 |-> $stable(
+        rd_ptr
+    ));
+
+    a_beat_one_cycle_later :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd_en |=> in_valid[Index]);
+
+    a_no_beat_without_read :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rd_en |=> !in_valid[Index]);
+`endif
+  end
+
+  if (Unit == "crossbar") begin : g_crossbar
+`ifndef SYNTHESIS
+    // reference selection: committed sources, applied to the next window
+    port_mask_t commit_valid_q;
+    port_t commit_src_q[NumPorts];
+    port_mask_t window_valid_q;
+    port_t window_src_q[NumPorts];
+    data_t selected_q[NumPorts];
+    data_t expected_q[NumPorts];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        commit_valid_q <= '0;
+        window_valid_q <= '0;
+      end else begin
+        if (phase == phase_t'(PhCommit)) begin
+          commit_valid_q <= src_valid;
+          commit_src_q   <= src;
+        end
+        if (phase == phase_t'((PhDequeue + 1) % SlotCycles)) begin
+          window_valid_q <= commit_valid_q;
+          window_src_q   <= commit_src_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int out = 0; out < NumPorts; out++) begin
+        selected_q[out] <= in_data[window_src_q[out]];
+        expected_q[out] <= selected_q[out];
+      end
+    end
+
+    for (genvar out = 0; out < NumPorts; out++) begin : g_out
+      a_source_reads :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          window_valid_q[out] |-> in_valid[window_src_q[out]]);
+
+      a_first_marks_beat_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) cells_first[out] |-> phase == FirstPhase);
+
+      a_last_marks_last_beat :
+      assert property (@(posedge clk) disable iff (!rst_n) cells_last[out] |-> phase == LastPhase);
+
+      a_first_opens_cell :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cells_first[out] |-> cells_valid[out] [* SlotCycles] ##0 cells_last[out]);
+
+      a_valid_inside_cell :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cells_valid[out] && !cells_last[out] |=> cells_valid[out] && !cells_first[out]);
+
+      a_valid_from_commit :
+      assert property (@(posedge clk) disable iff (!rst_n) cells_first[out] |-> $past(
+          src_valid[out], CommitToFirst
+      ));
+
+      a_beat_data :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cells_valid[out] |-> cells_data[out] == expected_q[out]);
+    end
+`endif
+  end
+
+endmodule
+
+bind mv_cell_buffer mv_xbar_checker #(
+    .Unit("buffer")
+) u_xbar_checker (
+    .clk        (clk),
+    .rst_n      (1'b1),
+    .phase      ('0),
+    .wr_en      (cbuf.wr_en),
+    .wr_beat    (cbuf.wr_beat),
+    .rd_en      (cbuf.rd_en),
+    .rd_beat    (cbuf.rd_beat),
+    .rd_ptr     (cbuf.rd_ptr),
+    .read_valid (1'b0),
+    .read_ptr   ('0),
+    .in_valid   ('0),
+    .in_data    ('{default: '0}),
+    .src_valid  ('0),
+    .src        ('{default: '0}),
+    .cells_valid('0),
+    .cells_first('0),
+    .cells_last ('0),
+    .cells_data ('{default: '0})
+);
+
+bind mv_cell_read mv_xbar_checker #(
+    .Unit ("read"),
+    .Index(Index)
+) u_xbar_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .phase      (slot.phase),
+    .wr_en      (1'b0),
+    .wr_beat    ('0),
+    .rd_en      (cbuf.rd_en),
+    .rd_beat    (cbuf.rd_beat),
+    .rd_ptr     (cbuf.rd_ptr),
+    .read_valid (read.valid),
+    .read_ptr   (read.ptr),
+    .in_valid   (xbar.in_valid),
+    .in_data    ('{default: '0}),
+    .src_valid  ('0),
+    .src        ('{default: '0}),
+    .cells_valid('0),
+    .cells_first('0),
+    .cells_last ('0),
+    .cells_data ('{default: '0})
+);
+
+bind mv_crossbar mv_xbar_checker #(
+    .Unit("crossbar")
+) u_xbar_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .phase      (slot.phase),
+    .wr_en      (1'b0),
+    .wr_beat    ('0),
+    .rd_en      (1'b0),
+    .rd_beat    ('0),
+    .rd_ptr     ('0),
+    .read_valid (1'b0),
+    .read_ptr   ('0),
+    .in_valid   (xbar.in_valid),
+    .in_data    (xbar.in_data),
+    .src_valid  (sched.src_valid),
+    .src        (sched.src),
+    .cells_valid(cells.valid),
+    .cells_first(cells.first),
+    .cells_last (cells.last),
+    .cells_data (cells.data)
+);
