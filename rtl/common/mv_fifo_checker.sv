@@ -7,12 +7,14 @@ module mv_fifo_checker (
     input logic empty
 );
 
+`ifndef SYNTHESIS
   // overflow and underflow
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full || pop)
   else $error("fifo push while full");
 
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("fifo pop while empty");
+`endif
 
 endmodule
 

@@ -19,4 +19,412 @@ module mv_csr
     output logic irq
 );
 
+  localparam int FieldWidth = 12;
+  localparam int SbeCountWidth = $clog2(NumPorts + 1);
+  localparam int MaxLen = 2 ** LenWidth - 1;
+
+  typedef logic [11:0] addr_t;
+  typedef logic [FieldWidth-1:0] field_t;
+
+  // register map
+  localparam addr_t AddrId = 12'h000;
+  localparam addr_t AddrBuild = 12'h004;
+  localparam addr_t AddrBuild2 = 12'h008;
+  localparam addr_t AddrCtrl = 12'h010;
+  localparam addr_t AddrStatus = 12'h014;
+  localparam addr_t AddrIntStatus = 12'h018;
+  localparam addr_t AddrIntEnable = 12'h01C;
+  localparam addr_t AddrOutEnable = 12'h020;
+  localparam addr_t AddrClassTier = 12'h024;
+  localparam addr_t AddrLossless = 12'h028;
+  localparam addr_t AddrRateCfg = 12'h02C;
+  localparam addr_t AddrAgeLimit = 12'h030;
+  localparam addr_t AddrReservedMin = 12'h040;
+  localparam addr_t AddrDrrQuantum = 12'h060;
+  localparam addr_t AddrGroupIndex = 12'h080;
+  localparam addr_t AddrGroupData = 12'h084;
+  localparam addr_t AddrFenced = 12'h090;
+  localparam addr_t AddrEccFirst = 12'h094;
+  localparam addr_t AddrEccCorrected = 12'h098;
+  localparam addr_t AddrErrInject = 12'h09C;
+  localparam addr_t AddrBufUsed = 12'h100;
+
+  localparam logic [31:0] IdValue = 32'h4D56_5130;
+  localparam logic [31:0] BuildValue = {16'(CellsPerInput), 8'(SlotCycles), 8'(NumPorts)};
+  localparam logic [31:0] Build2Value = {4'd0, 4'(NumEngines), 8'(EgressCells), 16'(NumGroups)};
+
+  // reset values of the shadowed fields
+  localparam logic [RateShiftWidth-1:0] RateShiftReset = 4;
+  localparam logic [RateWidth-1:0] RateFloorReset = 16'h0040;
+  localparam logic [AgeWidth-1:0] AgeLimitReset = 512;
+  localparam field_t ReservedMinReset = field_t'(CellsPerInput / 64);
+  localparam logic [QuantumWidth-1:0] QuantumReset = 256;
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StGroupWait,
+    StGroupRead,
+    StDone
+  } state_e;
+
+  function automatic logic [NumClasses-1:0][TierWidth-1:0] tier_reset();
+    logic [NumClasses-1:0][TierWidth-1:0] tiers;
+    for (int c = 0; c < NumClasses; c++) tiers[c] = tier_t'(c);
+    return tiers;
+  endfunction
+
+  // reserved minimums above the buffer size are clipped, with the same admission outcome
+  function automatic len_t clip_len(input field_t value);
+    return (32'(value) > MaxLen) ? len_t'(MaxLen) : len_t'(value);
+  endfunction
+
+  // shadow set
+  port_mask_t out_enable_q;
+  logic [NumClasses-1:0][TierWidth-1:0] class_tier_q;
+  logic [NumClasses-1:0] lossless_q;
+  logic [RateShiftWidth-1:0] rate_shift_q;
+  logic [RateWidth-1:0] rate_floor_q;
+  logic [AgeWidth-1:0] age_limit_q;
+  field_t reserved_min_q[NumClasses];
+  logic [QuantumWidth-1:0] drr_quantum_q[NumClasses];
+  cfg_t shadow;
+  cfg_t active_q;
+
+  always_comb begin
+    shadow.out_enable = out_enable_q;
+    shadow.class_tier = class_tier_q;
+    shadow.lossless   = lossless_q;
+    shadow.rate_shift = rate_shift_q;
+    shadow.rate_floor = rate_floor_q;
+    shadow.age_limit  = age_limit_q;
+    for (int c = 0; c < NumClasses; c++) begin
+      shadow.reserved_min[c] = clip_len(reserved_min_q[c]);
+      shadow.drr_quantum[c]  = drr_quantum_q[c];
+    end
+  end
+
+  // other register state
+  state_e state_q;
+  logic [31:0] prdata_q;
+  logic pslverr_q;
+  logic apply_pending_q;
+  logic [1:0] int_status_q;
+  logic [1:0] int_enable_q;
+  logic [11:0] group_index_q;
+  logic group_wr_valid_q;
+  port_mask_t group_wr_bitmap_q;
+  logic group_rd_req_q;
+  port_mask_t fenced_q;
+  logic ecc_first_valid_q;
+  mem_id_t ecc_first_mem_q;
+  port_t ecc_first_input_q;
+  ptr_t ecc_first_addr_q;
+  logic [31:0] ecc_corrected_q;
+  logic inject_valid_q;
+  port_t inject_input_q;
+  mem_id_t inject_mem_q;
+  logic inject_double_q;
+
+  // decode
+  addr_t addr;
+  logic [31:0] read_data;
+  logic mapped;
+  logic read_only;
+  logic group_data;
+  logic access;
+  logic write;
+
+  assign addr = paddr;
+  assign access = psel && penable && (state_q == StIdle);
+  assign group_data = (addr == AddrGroupData);
+
+  always_comb begin
+    read_data = '0;
+    mapped = 1'b1;
+    read_only = 1'b0;
+    unique case (addr)
+      AddrId: begin
+        read_data = IdValue;
+        read_only = 1'b1;
+      end
+      AddrBuild: begin
+        read_data = BuildValue;
+        read_only = 1'b1;
+      end
+      AddrBuild2: begin
+        read_data = Build2Value;
+        read_only = 1'b1;
+      end
+      AddrCtrl: read_data = 32'(apply_pending_q);
+      AddrStatus: begin
+        read_data = 32'({apply_pending_q, group_cfg.sweep_done});
+        read_only = 1'b1;
+      end
+      AddrIntStatus: read_data = 32'(int_status_q);
+      AddrIntEnable: read_data = 32'(int_enable_q);
+      AddrOutEnable: read_data = 32'(out_enable_q);
+      AddrClassTier: read_data = 32'(class_tier_q);
+      AddrLossless: read_data = 32'(lossless_q);
+      AddrRateCfg: read_data = {rate_floor_q, 12'd0, rate_shift_q};
+      AddrAgeLimit: read_data = 32'(age_limit_q);
+      AddrGroupIndex: read_data = 32'(group_index_q);
+      AddrGroupData: ;
+      AddrFenced: begin
+        read_data = 32'(fenced_q);
+        read_only = 1'b1;
+      end
+      AddrEccFirst: begin
+        read_data[31] = ecc_first_valid_q;
+        read_data[29:28] = ecc_first_mem_q;
+        read_data[24:20] = 5'(ecc_first_input_q);
+        read_data[15:0] = 16'(ecc_first_addr_q);
+        read_only = 1'b1;
+      end
+      AddrEccCorrected: begin
+        read_data = ecc_corrected_q;
+        read_only = 1'b1;
+      end
+      AddrErrInject: ;
+      default: begin
+        mapped = 1'b0;
+        for (int c = 0; c < NumClasses; c++) begin
+          if (addr == AddrReservedMin + addr_t'(4 * c)) begin
+            read_data = 32'(reserved_min_q[c]);
+            mapped = 1'b1;
+          end
+          if (addr == AddrDrrQuantum + addr_t'(4 * c)) begin
+            read_data = 32'(drr_quantum_q[c]);
+            mapped = 1'b1;
+          end
+        end
+        for (int i = 0; i < NumPorts; i++) begin
+          if (addr == AddrBufUsed + addr_t'(4 * i)) begin
+            read_data = 32'(stats.buf_used[i]);
+            mapped = 1'b1;
+            read_only = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  assign write = access && pwrite && mapped && !read_only;
+
+  // transfer sequencing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      prdata_q <= '0;
+      pslverr_q <= 1'b0;
+      group_wr_valid_q <= 1'b0;
+      group_wr_bitmap_q <= '0;
+      group_rd_req_q <= 1'b0;
+    end else begin
+      group_wr_valid_q <= 1'b0;
+      group_rd_req_q   <= 1'b0;
+      unique case (state_q)
+        StIdle: begin
+          if (access) begin
+            prdata_q  <= pwrite ? '0 : read_data;
+            pslverr_q <= !mapped || (pwrite && read_only);
+            if (!group_data) begin
+              state_q <= StDone;
+            end else if (!group_cfg.sweep_done) begin
+              state_q <= StGroupWait;
+            end else if (pwrite) begin
+              group_wr_valid_q <= 1'b1;
+              group_wr_bitmap_q <= pwdata[NumPorts-1:0];
+              state_q <= StDone;
+            end else begin
+              group_rd_req_q <= 1'b1;
+              state_q <= StGroupRead;
+            end
+          end
+        end
+        StGroupWait: begin
+          if (group_cfg.sweep_done) begin
+            if (pwrite) begin
+              group_wr_valid_q <= 1'b1;
+              group_wr_bitmap_q <= pwdata[NumPorts-1:0];
+              state_q <= StDone;
+            end else begin
+              group_rd_req_q <= 1'b1;
+              state_q <= StGroupRead;
+            end
+          end
+        end
+        StGroupRead: begin
+          if (group_cfg.rd_valid) begin
+            prdata_q <= 32'(group_cfg.rd_bitmap);
+            state_q  <= StDone;
+          end
+        end
+        StDone:  state_q <= StIdle;
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign pready = rst_n && (state_q == StDone);
+  assign pslverr = pready && pslverr_q;
+  assign prdata = prdata_q;
+
+  assign group_cfg.wr_valid = group_wr_valid_q;
+  assign group_cfg.wr_group = group_index_q[GroupWidth-1:0];
+  assign group_cfg.wr_bitmap = group_wr_bitmap_q;
+  assign group_cfg.rd_req = group_rd_req_q;
+  assign group_cfg.rd_group = group_index_q[GroupWidth-1:0];
+
+  // shadow writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_enable_q <= '1;
+      class_tier_q <= tier_reset();
+      lossless_q   <= '0;
+      rate_shift_q <= RateShiftReset;
+      rate_floor_q <= RateFloorReset;
+      age_limit_q  <= AgeLimitReset;
+      for (int c = 0; c < NumClasses; c++) begin
+        reserved_min_q[c] <= ReservedMinReset;
+        drr_quantum_q[c]  <= QuantumReset;
+      end
+      int_enable_q  <= '0;
+      group_index_q <= '0;
+    end else if (write) begin
+      unique case (addr)
+        AddrOutEnable:  out_enable_q <= pwdata[NumPorts-1:0];
+        AddrClassTier:  class_tier_q <= pwdata[NumClasses*TierWidth-1:0];
+        AddrLossless:   lossless_q <= pwdata[NumClasses-1:0];
+        AddrRateCfg: begin
+          rate_shift_q <= pwdata[RateShiftWidth-1:0];
+          rate_floor_q <= pwdata[31:16];
+        end
+        AddrAgeLimit:   age_limit_q <= pwdata[AgeWidth-1:0];
+        AddrIntEnable:  int_enable_q <= pwdata[1:0];
+        AddrGroupIndex: group_index_q <= pwdata[11:0];
+        default: begin
+          for (int c = 0; c < NumClasses; c++) begin
+            if (addr == AddrReservedMin + addr_t'(4 * c))
+              reserved_min_q[c] <= pwdata[FieldWidth-1:0];
+            if (addr == AddrDrrQuantum + addr_t'(4 * c))
+              drr_quantum_q[c] <= pwdata[QuantumWidth-1:0];
+          end
+        end
+      endcase
+    end
+  end
+
+  // apply lands on the edge into phase 0, so a whole slot sees one set
+  logic slot_ending;
+
+  assign slot_ending = (slot.phase == phase_t'(SlotCycles - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_pending_q <= 1'b0;
+      active_q.out_enable <= '1;
+      active_q.class_tier <= tier_reset();
+      active_q.lossless <= '0;
+      active_q.rate_shift <= RateShiftReset;
+      active_q.rate_floor <= RateFloorReset;
+      active_q.age_limit <= AgeLimitReset;
+      for (int c = 0; c < NumClasses; c++) begin
+        active_q.reserved_min[c] <= clip_len(ReservedMinReset);
+        active_q.drr_quantum[c]  <= QuantumReset;
+      end
+    end else begin
+      if (apply_pending_q && slot_ending) begin
+        active_q <= shadow;
+        apply_pending_q <= 1'b0;
+      end else if (write && addr == AddrCtrl && pwdata[0]) begin
+        apply_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  assign cfg.active = active_q;
+
+  // error records
+  logic [SbeCountWidth-1:0] sbe_count;
+  logic [32:0] corrected_sum;
+
+  mv_popcount #(
+      .Width(NumPorts)
+  ) u_sbe_count (
+      .bits (err.sbe),
+      .count(sbe_count)
+  );
+
+  assign corrected_sum = {1'b0, ecc_corrected_q} + 33'(sbe_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fenced_q <= '0;
+      ecc_first_valid_q <= 1'b0;
+      ecc_first_mem_q <= '0;
+      ecc_first_input_q <= '0;
+      ecc_first_addr_q <= '0;
+      ecc_corrected_q <= '0;
+    end else begin
+      fenced_q <= fenced_q | err.dbe;
+      if (!ecc_first_valid_q && (err.dbe != '0)) begin
+        ecc_first_valid_q <= 1'b1;
+        for (int i = NumPorts - 1; i >= 0; i--) begin
+          if (err.dbe[i]) begin
+            ecc_first_mem_q   <= err.dbe_mem[i];
+            ecc_first_input_q <= port_t'(i);
+            ecc_first_addr_q  <= err.dbe_addr[i];
+          end
+        end
+      end
+      ecc_corrected_q <= corrected_sum[32] ? '1 : corrected_sum[31:0];
+    end
+  end
+
+  // interrupt, an event beats a clear in the same cycle
+  logic [1:0] int_clear;
+  logic [1:0] int_event;
+
+  assign int_clear = (write && addr == AddrIntStatus) ? pwdata[1:0] : 2'b00;
+  assign int_event = {err.sbe != '0, err.dbe != '0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) int_status_q <= '0;
+    else int_status_q <= (int_status_q & ~int_clear) | int_event;
+  end
+
+  assign irq = rst_n && ((int_status_q & int_enable_q) != '0);
+
+  // error injection, an input number beyond the port count is ignored
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_valid_q <= 1'b0;
+      inject_input_q <= '0;
+      inject_mem_q <= '0;
+      inject_double_q <= 1'b0;
+    end else begin
+      inject_valid_q <= write && (addr == AddrErrInject) && (32'(pwdata[20:16]) < NumPorts);
+      if (write && addr == AddrErrInject) begin
+        inject_input_q <= port_t'(pwdata[20:16]);
+        inject_mem_q <= pwdata[9:8];
+        inject_double_q <= pwdata[0];
+      end
+    end
+  end
+
+  assign err.inject_valid = inject_valid_q;
+  assign err.inject_input = inject_input_q;
+  assign err.inject_mem = inject_mem_q;
+  assign err.inject_double = inject_double_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // event inputs kept for the statistics counter block, which is not built yet
+  logic stats_pending;
+  assign stats_pending = ^{stats.malformed, stats.accepted, stats.dropped, stats.served};
+  for (genvar port = 0; port < NumPorts; port++) begin : g_stats_pending
+    logic class_pending;
+    assign class_pending = ^{stats.in_class[port], stats.out_class[port]};
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule

@@ -1,0 +1,447 @@
+module tb_egress;
+  import mv_pkg::*;
+
+  localparam int Index = NumPorts - 1;
+  localparam int Rounds = 40;
+  localparam int StreamCells = 3000;
+  localparam int Seed = 7;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  mv_slot_if slot ();
+  mv_cfg_if cfg ();
+  mv_cell_stream_if cells ();
+  mv_credit_if credit ();
+  mv_stats_if stats ();
+
+  logic  tx_tvalid;
+  logic  tx_tready;
+  data_t tx_tdata;
+  keep_t tx_tkeep;
+  logic  tx_tlast;
+
+  mv_egress #(
+      .Index(Index)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .cfg      (cfg.unit),
+      .cells    (cells.egress),
+      .credit   (credit.egress),
+      .stats    (stats.egress),
+      .tx_tvalid(tx_tvalid),
+      .tx_tready(tx_tready),
+      .tx_tdata (tx_tdata),
+      .tx_tkeep (tx_tkeep),
+      .tx_tlast (tx_tlast)
+  );
+
+  assign slot.slot_start = 1'b0;
+  assign slot.phase = '0;
+  assign slot.slot_count = '0;
+
+  // cells under test
+  typedef struct {
+    int id;
+    int cls;
+    int len;
+    data_t beats[SlotCycles];
+  } cell_t;
+
+  cell_t sent_cells[$];
+  int errors = 0;
+  bit done = 1'b0;
+
+  function automatic cell_t make_cell(int id, int cls, int len);
+    cell_t   entry;
+    header_t header;
+    entry.id  = id;
+    entry.cls = cls;
+    entry.len = len;
+    for (int b = 0; b < SlotCycles; b++) begin
+      for (int w = 0; w < DataWidth / 32; w++) entry.beats[b][32*w+:32] = $urandom;
+    end
+    header = header_t'(entry.beats[0][HeaderWidth-1:0]);
+    header.cls = class_t'(cls);
+    header.payload_len = 8'(len);
+    entry.beats[0][HeaderWidth-1:0] = header;
+    entry.beats[1][31:0] = id;
+    return entry;
+  endfunction
+
+  // reference scheduler: strict priority between tiers, deficit round robin within a tier
+  int tier_cfg[NumClasses];
+  int quantum_cfg[NumClasses];
+  int model_deficit[NumClasses];
+  bit model_open[NumClasses];
+  int model_last[NumClasses];
+  cell_t model_queue[NumClasses][$];
+
+  function automatic void model_reset();
+    for (int c = 0; c < NumClasses; c++) begin
+      model_deficit[c] = 0;
+      model_open[c] = 0;
+      model_last[c] = NumClasses - 1;
+      model_queue[c].delete();
+    end
+  endfunction
+
+  function automatic int model_take(int c, int tier);
+    model_deficit[c] -= model_queue[c][0].len;
+    void'(model_queue[c].pop_front());
+    if (model_queue[c].size() == 0) begin
+      model_deficit[c] = 0;
+      model_open[tier] = 0;
+    end
+    return c;
+  endfunction
+
+  function automatic int model_pick();
+    forever begin
+      int top;
+      int current;
+      int next;
+      top = -1;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (model_queue[c].size() != 0 && tier_cfg[c] > top) top = tier_cfg[c];
+      end
+      if (top < 0) return -1;
+      current = model_last[top];
+      if (model_open[top] && model_queue[current].size() != 0 && tier_cfg[current] == top
+          && model_queue[current][0].len <= model_deficit[current])
+        return model_take(current, top);
+      next = -1;
+      for (int k = 1; k <= NumClasses; k++) begin
+        int c;
+        c = (current + k) % NumClasses;
+        if (next < 0 && model_queue[c].size() != 0 && tier_cfg[c] == top) next = c;
+      end
+      model_last[top] = next;
+      model_deficit[next] += quantum_cfg[next];
+      if (model_queue[next][0].len <= model_deficit[next]) begin
+        model_open[top] = 1;
+        return model_take(next, top);
+      end
+      model_open[top] = 0;
+    end
+  endfunction
+
+  task automatic apply_cfg();
+    cfg_t active;
+    active = '0;
+    active.out_enable = '1;
+    for (int c = 0; c < NumClasses; c++) begin
+      active.class_tier[c]  = tier_t'(tier_cfg[c]);
+      active.drr_quantum[c] = QuantumWidth'(quantum_cfg[c]);
+    end
+    cfg.active = active;
+  endtask
+
+  // arrivals, at most one cell per slot, limited by the credits
+  int outstanding = 0;
+  int credits = 0;
+
+  initial begin
+    cells.valid = '0;
+    cells.first = '0;
+    cells.last  = '0;
+    for (int p = 0; p < NumPorts; p++) cells.data[p] = '0;
+  end
+
+  task automatic send_cell(cell_t entry);
+    while (outstanding >= EgressCells) @(negedge clk);
+    outstanding++;
+    sent_cells.push_back(entry);
+    for (int b = 0; b < SlotCycles; b++) begin
+      cells.valid[Index] = 1'b1;
+      cells.first[Index] = (b == 0);
+      cells.last[Index]  = (b == SlotCycles - 1);
+      cells.data[Index]  = entry.beats[b];
+      @(negedge clk);
+    end
+    cells.valid[Index] = 1'b0;
+    cells.first[Index] = 1'b0;
+    cells.last[Index]  = 1'b0;
+  endtask
+
+  // transmit monitor
+  data_t rx_beats[SlotCycles];
+  int rx_beat = 0;
+  cell_t received[$];
+  int received_class[$];
+  int served_class[$];
+  logic hold_q = 1'b0;
+  data_t hold_data;
+  logic hold_last;
+  longint beat_cycle[$];
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (hold_q && !(tx_tvalid && tx_tdata == hold_data && tx_tlast == hold_last)) begin
+        $display("ERROR: transmit beat changed under backpressure at cycle %0d", cycle);
+        errors++;
+      end
+      if (tx_tvalid && tx_tkeep != '1) begin
+        $display("ERROR: tkeep not all ones");
+        errors++;
+      end
+      hold_q <= tx_tvalid && !tx_tready;
+      hold_data <= tx_tdata;
+      hold_last <= tx_tlast;
+      if (tx_tvalid && tx_tready) begin
+        cell_t entry;
+        rx_beats[rx_beat] = tx_tdata;
+        beat_cycle.push_back(cycle);
+        if (tx_tlast != (rx_beat == SlotCycles - 1)) begin
+          $display("ERROR: tlast on beat %0d", rx_beat);
+          errors++;
+        end
+        if (rx_beat == SlotCycles - 1) begin
+          entry.beats = rx_beats;
+          entry.id = int'(rx_beats[1][31:0]);
+          entry.cls = int'(rx_beats[0][2:0]);
+          received.push_back(entry);
+          rx_beat = 0;
+        end else begin
+          rx_beat++;
+        end
+      end
+      if (credit.credit_return[Index]) begin
+        credits++;
+        outstanding--;
+      end
+      if (stats.served[Index]) served_class.push_back(int'(stats.out_class[Index]));
+      if (credit.credit_return != port_mask_t'(credit.credit_return[Index]) << Index) begin
+        $display("ERROR: credit on another output");
+        errors++;
+      end
+    end
+  end
+
+  function automatic void check_cell(cell_t got, cell_t want, string what);
+    if (got.id != want.id) begin
+      $display("ERROR: %s: cell %0d sent, cell %0d expected", what, got.id, want.id);
+      errors++;
+    end else begin
+      for (int b = 0; b < SlotCycles; b++) begin
+        if (got.beats[b] !== want.beats[b]) begin
+          $display("ERROR: %s: cell %0d beat %0d corrupted", what, got.id, b);
+          errors++;
+        end
+      end
+    end
+  endfunction
+
+  task automatic random_cfg(int style);
+    for (int c = 0; c < NumClasses; c++) begin
+      unique case (style)
+        0: tier_cfg[c] = 0;
+        1: tier_cfg[c] = c;
+        2: tier_cfg[c] = $urandom_range(0, 2);
+        default: tier_cfg[c] = $urandom_range(0, 7);
+      endcase
+      quantum_cfg[c] = ($urandom_range(0, 3) == 0) ? $urandom_range(16, 239) :
+          $urandom_range(240, 700);
+    end
+  endtask
+
+  int next_id = 0;
+
+  // ordered rounds: cells are loaded with the port stalled, then drained
+  task automatic run_round(int round);
+    int count;
+    bit full_rate;
+    cell_t batch[$];
+    int expected[$];
+    int first_rx;
+    int class_weight;
+
+    random_cfg(round % 4);
+    full_rate = (round % 3 == 0);
+    if (full_rate) begin
+      for (int c = 0; c < NumClasses; c++) quantum_cfg[c] = $urandom_range(240, 1000);
+    end
+    apply_cfg();
+    tx_tready = 1'b0;
+    count = $urandom_range(1, EgressCells);
+    class_weight = $urandom_range(1, 7);
+    // the first two cells fit their quantum, so each is chosen as soon as it is stored
+    for (int k = 0; k < count; k++) begin
+      int cls;
+      int longest;
+      cls = $urandom_range(0, class_weight);
+      longest = (k < 2 && quantum_cfg[cls] < PayloadMaxBytes) ? quantum_cfg[cls] : PayloadMaxBytes;
+      batch.push_back(make_cell(next_id++, cls, $urandom_range(1, longest)));
+    end
+
+    // the first cell is chosen alone, the second alone too while the first waits on the port
+    for (int k = 0; k < count; k++) begin
+      model_queue[batch[k].cls].push_back(batch[k]);
+      if (k < 2) expected.push_back(model_pick());
+    end
+    while (expected.size() < count) expected.push_back(model_pick());
+
+    first_rx = received.size();
+    foreach (batch[k]) send_cell(batch[k]);
+    repeat (20) @(negedge clk);
+
+    if (full_rate) begin
+      tx_tready = 1'b1;
+      while (received.size() < first_rx + count) @(negedge clk);
+    end else begin
+      while (received.size() < first_rx + count) begin
+        tx_tready = ($urandom_range(0, 2) != 0);
+        @(negedge clk);
+      end
+      tx_tready = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+
+    // compare order and content against the reference
+    begin
+      int position;
+      int ids[$];
+      position = 0;
+      for (int k = 0; k < count; k++) ids.push_back(-1);
+      for (int k = 0; k < count; k++) begin
+        int want_class;
+        cell_t want;
+        want_class = expected[k];
+        position   = 0;
+        for (int j = 0; j < count; j++) begin
+          if (batch[j].cls == want_class && ids[j] < 0 && position == 0) begin
+            ids[j] = k;
+            want = batch[j];
+            position = 1;
+          end
+        end
+        check_cell(received[first_rx+k], want, $sformatf("round %0d position %0d", round, k));
+      end
+    end
+
+    if (full_rate) begin
+      int first_beat;
+      first_beat = beat_cycle.size() - count * SlotCycles;
+      for (int k = first_beat + 1; k < beat_cycle.size(); k++) begin
+        if (beat_cycle[k] != beat_cycle[k-1] + 1) begin
+          $display("ERROR: round %0d: gap of %0d cycles on a ready port", round,
+                   beat_cycle[k] - beat_cycle[k-1] - 1);
+          errors++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // free-running traffic with random backpressure and configuration changes
+  task automatic run_stream();
+    int first_rx;
+    int total;
+    int last_id[NumClasses];
+    cell_t by_id[int];
+    bit stop_ready;
+
+    first_rx = received.size();
+    total = StreamCells;
+    stop_ready = 0;
+    for (int c = 0; c < NumClasses; c++) last_id[c] = -1;
+    fork
+      begin
+        for (int k = 0; k < total; k++) begin
+          cell_t entry;
+          entry = make_cell(next_id++, $urandom_range(0, 7), $urandom_range(1, PayloadMaxBytes));
+          by_id[entry.id] = entry;
+          if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3 * SlotCycles)) @(negedge clk);
+          if ($urandom_range(0, 200) == 0) begin
+            random_cfg($urandom_range(0, 3));
+            apply_cfg();
+          end
+          send_cell(entry);
+        end
+      end
+      begin
+        while (!stop_ready) begin
+          tx_tready = ($urandom_range(0, 9) < 8);
+          @(negedge clk);
+          if (received.size() >= first_rx + total) stop_ready = 1;
+        end
+      end
+    join
+
+    for (int k = first_rx; k < received.size(); k++) begin
+      cell_t got;
+      got = received[k];
+      if (!by_id.exists(got.id)) begin
+        $display("ERROR: unknown or repeated cell %0d", got.id);
+        errors++;
+        continue;
+      end
+      check_cell(got, by_id[got.id], "stream");
+      if (got.id <= last_id[got.cls]) begin
+        $display("ERROR: class %0d out of order: %0d after %0d", got.cls, got.id, last_id[got.cls]);
+        errors++;
+      end
+      last_id[got.cls] = got.id;
+      by_id.delete(got.id);
+    end
+    if (by_id.size() != 0) begin
+      $display("ERROR: %0d cells never sent", by_id.size());
+      errors++;
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    tx_tready = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      tier_cfg[c] = c;
+      quantum_cfg[c] = 256;
+    end
+    apply_cfg();
+    model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    for (int round = 0; round < Rounds; round++) run_round(round);
+    run_stream();
+    tx_tready = 1'b1;
+    repeat (10) @(negedge clk);
+
+    // one credit and one service report per entry, with its class
+    if (credits != received.size() || served_class.size() != received.size()) begin
+      $display("ERROR: %0d cells, %0d credits, %0d service reports", received.size(), credits,
+               served_class.size());
+      errors++;
+    end else begin
+      foreach (received[k]) begin
+        if (served_class[k] != received[k].cls) begin
+          $display("ERROR: service report %0d has class %0d, cell class %0d", k, served_class[k],
+                   received[k].cls);
+          errors++;
+        end
+      end
+    end
+    if (received.size() != sent_cells.size()) begin
+      $display("ERROR: %0d cells sent, %0d received", sent_cells.size(), received.size());
+      errors++;
+    end
+
+    if (errors == 0) $display("PASS: tb_egress, %0d cells", received.size());
+    else $display("FAIL: tb_egress, %0d errors", errors);
+    done = 1'b1;
+  end
+
+  initial begin
+    #20000000;
+    $display("FAIL: tb_egress timed out");
+    $finish;
+  end
+
+endmodule
