@@ -15,4 +15,407 @@ module mv_voq_mgr
     mv_ecc_link_if.voq ecc_link
 );
 
+  localparam int CodeWidth = mv_secded_pkg::code_width(PtrWidth);
+  localparam int CountWidth = $clog2(NumPorts + 1);
+  localparam int NumPairs = NumClasses * (NumClasses - 1) / 2;
+
+  typedef logic [CodeWidth-1:0] code_t;
+  typedef logic [NumClasses-1:0] class_mask_t;
+
+  // the bind, commit and dequeue registers hand over in consecutive cycles
+  if (PhBind != PhMatch + 1 || PhDequeue != PhCommit + 1 || PhCommit <= PhBind) begin : g_phase_order
+    $error("mv_voq_mgr expects match, bind, commit and dequeue in consecutive phases");
+  end
+  if (PhEnqueue == PhDequeue) begin : g_port_share
+    $error("mv_voq_mgr needs the enqueue write and the refill read in different phases");
+  end
+
+  // the flush walk will read out_enable, it is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t cfg_active;
+  assign cfg_active = cfg.active;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // phase decode
+  logic in_match;
+  logic in_enqueue;
+  logic in_commit;
+  logic in_dequeue;
+
+  assign in_match   = (slot.phase == phase_t'(PhMatch));
+  assign in_enqueue = (slot.phase == phase_t'(PhEnqueue));
+  assign in_commit  = (slot.phase == phase_t'(PhCommit));
+  assign in_dequeue = (slot.phase == phase_t'(PhDequeue));
+
+  // class queue state
+  ptr_t head_q[NumPorts][NumClasses];
+  ptr_t second_q[NumPorts][NumClasses];
+  ptr_t tail_q[NumPorts][NumClasses];
+  len_t len_q[NumPorts][NumClasses];
+  len_t voq_len_q[NumPorts];
+  logic [NumPorts-1:0][NumClasses-1:0] head_change_q;
+
+  // per-output choice precomputed at the dequeue
+  class_t best_cls_q[NumPorts];
+  ptr_t best_ptr_q[NumPorts];
+  logic [NumPairs-1:0] ahead_q[NumPorts];
+
+  // bind
+  logic bind_valid_q;
+  port_t bind_out_q;
+  class_t bind_cls_q;
+  ptr_t bind_ptr_q;
+  port_mask_t ext_q;
+
+  // commit
+  logic deq_valid_q;
+  port_mask_t deq_bitmap_q;
+  refcount_t deq_count_q;
+
+  // refill and error reports
+  port_mask_t refill_q;
+  class_t refill_cls_q[NumPorts];
+  ptr_t refill_addr_q[NumPorts];
+  logic err_single_q;
+  port_mask_t err_double_q;
+  logic sbe_q;
+  logic dbe_q;
+  ptr_t dbe_addr_q;
+  logic dbe_seen_q;
+  logic inject_pending_q;
+  logic inject_double_q;
+
+  logic frozen;
+  assign frozen = ecc_link.fenced || dbe_seen_q;
+
+  // enqueue decode
+  logic enq_fire;
+  class_t enq_cls;
+  ptr_t enq_ptr;
+  port_mask_t enq_hit;
+  port_mask_t bank_write;
+
+  assign enq_fire = in_enqueue && voq_enq.valid && !frozen;
+  assign enq_cls  = voq_enq.cls;
+  assign enq_ptr  = voq_enq.ptr;
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      enq_hit[j] = enq_fire && voq_enq.bitmap[j];
+      bank_write[j] = enq_hit[j] && (len_q[j][enq_cls] > len_t'(1));
+    end
+  end
+
+  // dequeue decode, one pop per bank and slot
+  port_mask_t pop;
+  class_t pop_cls[NumPorts];
+  port_mask_t pop_read;
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      pop[j] = deq_valid_q && deq_bitmap_q[j] && !frozen;
+      pop_cls[j] = bind_cls_q;
+      pop_read[j] = pop[j] && (len_q[j][pop_cls[j]] > len_t'(3));
+    end
+  end
+
+  // next-pointer banks
+  code_t enq_code;
+  code_t inject_flip;
+  port_mask_t first_write;
+  logic inject_now;
+  logic inject_two;
+  code_t read_code[NumPorts];
+  ptr_t refill_ptr[NumPorts];
+  port_mask_t read_single;
+  port_mask_t read_double;
+
+  mv_secded_enc #(
+      .DataWidth(PtrWidth)
+  ) u_enc (
+      .data(enq_ptr),
+      .code(enq_code)
+  );
+
+  assign inject_now  = inject_pending_q || ecc_link.inject_valid;
+  assign inject_two  = ecc_link.inject_valid ? ecc_link.inject_double : inject_double_q;
+  assign inject_flip = code_t'({inject_two, 1'b1});
+  assign first_write = bank_write & (~bank_write + port_mask_t'(1));
+
+  for (genvar j = 0; j < NumPorts; j++) begin : g_bank
+    code_t write_code;
+    ptr_t  bank_addr;
+
+    assign write_code = (inject_now && first_write[j]) ? (enq_code ^ inject_flip) : enq_code;
+    assign bank_addr  = bank_write[j] ? tail_q[j][enq_cls] : second_q[j][pop_cls[j]];
+
+    mv_ram_sp #(
+        .Depth(CellsPerInput),
+        .Width(CodeWidth)
+    ) u_next (
+        .clk  (clk),
+        .en   (bank_write[j] || pop_read[j]),
+        .we   (bank_write[j]),
+        .addr (bank_addr),
+        .wdata(write_code),
+        .rdata(read_code[j])
+    );
+
+    mv_secded_dec #(
+        .DataWidth(PtrWidth)
+    ) u_dec (
+        .code        (read_code[j]),
+        .data        (refill_ptr[j]),
+        .single_error(read_single[j]),
+        .double_error(read_double[j])
+    );
+  end
+
+  // queue lengths
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NumPorts; j++) begin
+        voq_len_q[j] <= '0;
+        for (int c = 0; c < NumClasses; c++) len_q[j][c] <= '0;
+      end
+      head_change_q <= '0;
+    end else begin
+      for (int j = 0; j < NumPorts; j++) begin
+        voq_len_q[j] <= voq_len_q[j] + len_t'(enq_hit[j]) - len_t'(pop[j]);
+        for (int c = 0; c < NumClasses; c++) begin
+          logic push_here;
+          logic pop_here;
+          push_here = enq_hit[j] && (enq_cls == class_t'(c));
+          pop_here  = pop[j] && (pop_cls[j] == class_t'(c));
+          len_q[j][c] <= len_q[j][c] + len_t'(push_here) - len_t'(pop_here);
+          head_change_q[j][c] <= pop_here || (push_here && (len_q[j][c] == '0));
+        end
+      end
+    end
+  end
+
+  // head cache and tail
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (enq_hit[j] && (enq_cls == class_t'(c))) begin
+          if (len_q[j][c] == '0) head_q[j][c] <= enq_ptr;
+          if (len_q[j][c] <= len_t'(1)) second_q[j][c] <= enq_ptr;
+          tail_q[j][c] <= enq_ptr;
+        end
+        if (pop[j] && (pop_cls[j] == class_t'(c))) begin
+          head_q[j][c] <= second_q[j][c];
+          if (len_q[j][c] == len_t'(3)) second_q[j][c] <= tail_q[j][c];
+        end
+        // the second entry of a long list lands one cycle after its dequeue, only the head is bound
+        if (refill_q[j] && (refill_cls_q[j] == class_t'(c)) && !read_double[j]) begin
+          second_q[j][c] <= refill_ptr[j];
+        end
+      end
+    end
+  end
+
+  // refill tracking
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_q <= '0;
+    end else begin
+      refill_q <= pop_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < NumPorts; j++) begin
+      if (pop_read[j]) begin
+        refill_cls_q[j]  <= pop_cls[j];
+        refill_addr_q[j] <= second_q[j][pop_cls[j]];
+      end
+    end
+  end
+
+  // class order from the keys, sampled in the commit phase
+  logic [NumPairs-1:0] ahead_d[NumPorts];
+
+  for (genvar j = 0; j < NumPorts; j++) begin : g_order
+    for (genvar a = 0; a < NumClasses; a++) begin : g_first
+      for (genvar b = a + 1; b < NumClasses; b++) begin : g_second
+        localparam int Pair = a * NumClasses - a * (a + 1) / 2 + b - a - 1;
+        assign ahead_d[j][Pair] = (weight.class_key[j][a] >= weight.class_key[j][b]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NumPorts; j++) ahead_q[j] <= '0;
+    end else if (in_commit) begin
+      ahead_q <= ahead_d;
+    end
+  end
+
+  // best class of every output over the exact post-dequeue occupancy, so that a class emptied by
+  // this dequeue is never bound in the next slot whatever its key still says
+  class_t best_cls_d[NumPorts];
+  ptr_t   best_ptr_d[NumPorts];
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      class_mask_t occupied;
+      class_mask_t wins;
+      ptr_t head_next[NumClasses];
+      int pair;
+
+      for (int c = 0; c < NumClasses; c++) begin
+        logic pop_here;
+        pop_here = pop[j] && (pop_cls[j] == class_t'(c));
+        occupied[c] = (len_q[j][c] != '0) && !(pop_here && (len_q[j][c] == len_t'(1)));
+        head_next[c] = pop_here ? second_q[j][c] : head_q[j][c];
+      end
+
+      wins = occupied;
+      pair = 0;
+      for (int a = 0; a < NumClasses; a++) begin
+        for (int b = a + 1; b < NumClasses; b++) begin
+          if (occupied[b] && !ahead_q[j][pair]) wins[a] = 1'b0;
+          if (occupied[a] && ahead_q[j][pair]) wins[b] = 1'b0;
+          pair++;
+        end
+      end
+
+      best_cls_d[j] = '0;
+      best_ptr_d[j] = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (wins[c]) begin
+          best_cls_d[j] = best_cls_d[j] | class_t'(c);
+          best_ptr_d[j] = best_ptr_d[j] | head_next[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < NumPorts; j++) best_cls_q[j] <= '0;
+    end else if (in_dequeue) begin
+      best_cls_q <= best_cls_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_dequeue) best_ptr_q <= best_ptr_d;
+  end
+
+  // bind: pick the matched output's best class and head, compare with every other head
+  port_t match_out;
+  class_t pick_cls;
+  ptr_t pick_ptr;
+  port_mask_t ext_d;
+
+  assign match_out = sched.match_out[Index];
+  assign pick_cls  = best_cls_q[match_out];
+  assign pick_ptr  = best_ptr_q[match_out];
+
+  logic [NumPorts-1:0][NumClasses-1:0] occupied_now;
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) occupied_now[j][c] = (len_q[j][c] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      ext_d[j] = (port_t'(j) != match_out) && occupied_now[j][pick_cls] &&
+          (head_q[j][pick_cls] == pick_ptr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bind_valid_q <= 1'b0;
+      bind_out_q <= '0;
+      bind_cls_q <= '0;
+      ext_q <= '0;
+    end else begin
+      ext_q <= (in_match && sched.match_valid[Index]) ? ext_d : '0;
+      if (in_match) begin
+        bind_valid_q <= sched.match_valid[Index];
+        bind_out_q   <= match_out;
+        bind_cls_q   <= pick_cls;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_match) bind_ptr_q <= pick_ptr;
+  end
+
+  // commit
+  logic [CountWidth-1:0] commit_count;
+
+  mv_popcount #(
+      .Width(NumPorts)
+  ) u_commit_count (
+      .bits (sched.commit_bitmap[Index]),
+      .count(commit_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deq_valid_q  <= 1'b0;
+      deq_bitmap_q <= '0;
+      deq_count_q  <= '0;
+    end else begin
+      deq_valid_q <= in_commit && sched.commit_valid[Index];
+      if (in_commit) begin
+        deq_bitmap_q <= sched.commit_bitmap[Index];
+        deq_count_q  <= refcount_t'(commit_count);
+      end
+    end
+  end
+
+  // error reports and injection
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_single_q <= 1'b0;
+      err_double_q <= '0;
+      sbe_q <= 1'b0;
+      dbe_q <= 1'b0;
+      dbe_addr_q <= '0;
+      dbe_seen_q <= 1'b0;
+      inject_pending_q <= 1'b0;
+      inject_double_q <= 1'b0;
+    end else begin
+      err_single_q <= |(refill_q & read_single);
+      err_double_q <= refill_q & read_double;
+      sbe_q <= err_single_q;
+      dbe_q <= |err_double_q;
+      for (int j = NumPorts - 1; j >= 0; j--) begin
+        if (err_double_q[j]) dbe_addr_q <= refill_addr_q[j];
+      end
+      if (|(refill_q & read_double)) dbe_seen_q <= 1'b1;
+      inject_pending_q <= inject_now && !(|bank_write);
+      inject_double_q  <= inject_two;
+    end
+  end
+
+  // exports
+  for (genvar j = 0; j < NumPorts; j++) begin : g_export
+    assign sched.voq_len[Index][j] = voq_len_q[j];
+  end
+
+  assign sched.ext_cand[Index] = ext_q;
+  assign weight.class_len = len_q;
+  assign weight.head_change = head_change_q;
+
+  assign read.valid = deq_valid_q;
+  assign read.ptr = bind_ptr_q;
+  assign refcnt.dec_valid = deq_valid_q;
+  assign refcnt.dec_ptr = bind_ptr_q;
+  assign refcnt.dec_count = deq_count_q;
+
+  assign ecc_link.sbe = sbe_q;
+  assign ecc_link.dbe = dbe_q;
+  assign ecc_link.dbe_addr = dbe_addr_q;
+
 endmodule

@@ -1,0 +1,831 @@
+`timescale 1ns / 1ps
+
+module mv_voq_tb;
+  import mv_pkg::*;
+
+  localparam int Index = 1;
+  localparam int MaxErrors = 10;
+
+  typedef struct packed {
+    logic enq;
+    class_t cls;
+    port_mask_t bitmap;
+    logic match;
+    port_t out;
+    logic ext_all;
+    logic inject;
+    logic inject_double;
+    logic match_if_busy;
+    int reset_phase;
+  } plan_t;
+
+  typedef enum int {
+    StepSlot,
+    StepDrain,
+    StepRandom,
+    StepCall
+  } step_kind_e;
+
+  typedef enum int {
+    CallClearKeys,
+    CallKeysR1,
+    CallMarkR1,
+    CallCheckR1,
+    CallCheckSbe,
+    CallFence,
+    CallCheckFenced
+  } call_e;
+
+  typedef struct packed {
+    step_kind_e kind;
+    call_e call;
+    int count;
+    plan_t plan;
+  } step_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  mv_slot_if slot ();
+  mv_cfg_if cfg ();
+  mv_voq_enq_if voq_enq ();
+  mv_refcnt_if refcnt ();
+  mv_weight_if weight ();
+  mv_sched_if sched ();
+  mv_read_if read ();
+  mv_ecc_link_if ecc_link ();
+
+  mv_slot_timer u_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot)
+  );
+
+  mv_voq_mgr #(
+      .Index(Index)
+  ) u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .slot    (slot),
+      .cfg     (cfg),
+      .voq_enq (voq_enq),
+      .refcnt  (refcnt),
+      .weight  (weight),
+      .sched   (sched),
+      .read    (read),
+      .ecc_link(ecc_link)
+  );
+
+  // reference model: per output and class FIFO of cell pointers
+  ptr_t model_q[NumPorts][NumClasses][$];
+  int refs[CellsPerInput];
+  ptr_t pool[$];
+  key_t next_key[NumPorts][NumClasses];
+  int expect_head_change[NumPorts][NumClasses];
+  int seen_head_change[NumPorts][NumClasses];
+
+  // corrupted next-pointer words, keyed by bank * CellsPerInput + address
+  int corrupt[int];
+  logic inject_pending;
+  logic inject_pending_double;
+  int expect_sbe;
+  int expect_dbe;
+  int seen_sbe;
+  int seen_dbe;
+  ptr_t expect_dbe_addr;
+  ptr_t seen_dbe_addr;
+  logic fenced;
+
+  // statistics for the coverage report
+  int errors;
+  int stat_binds;
+  int stat_ext;
+  int stat_ext_taken;
+  int stat_multicast;
+  int stat_short_same_slot[4];
+  int stat_sbe;
+  int stat_dbe;
+  int stat_r1;
+  int stat_class_skip;
+  int stat_resets;
+  int stat_refill_errors;
+
+  longint unsigned rng_state;
+
+  function automatic int unsigned rand32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    return rand32() % limit;
+  endfunction
+
+  function automatic logic chance(int percent);
+    return rand_below(100) < percent;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("%0t ERROR: %s", $time, message);
+    if (errors >= MaxErrors) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int ones(port_mask_t bits);
+    int count;
+    count = 0;
+    for (int j = 0; j < NumPorts; j++) count += int'(bits[j]);
+    return count;
+  endfunction
+
+  function automatic plan_t idle_plan();
+    plan_t plan;
+    plan = '0;
+    plan.reset_phase = -1;
+    return plan;
+  endfunction
+
+  function automatic void model_clear();
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        model_q[j][c].delete();
+        expect_head_change[j][c] = 0;
+        seen_head_change[j][c]   = 0;
+      end
+    end
+    pool.delete();
+    for (int p = 0; p < CellsPerInput; p++) begin
+      refs[p] = 0;
+      pool.push_back(ptr_t'(p));
+    end
+    pool.shuffle();
+    corrupt.delete();
+    inject_pending = 1'b0;
+    inject_pending_double = 1'b0;
+    expect_sbe = 0;
+    expect_dbe = 0;
+    seen_sbe = 0;
+    seen_dbe = 0;
+    fenced = 1'b0;
+  endfunction
+
+  function automatic int voq_total(int j);
+    int total;
+    total = 0;
+    for (int c = 0; c < NumClasses; c++) total += model_q[j][c].size();
+    return total;
+  endfunction
+
+  // class choice from the specification: exactly non-empty classes, largest key, lower class on ties
+  function automatic int pick_class(int out);
+    int best;
+    best = -1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (model_q[out][c].size() != 0) begin
+        if (best < 0 || weight.class_key[out][c] > weight.class_key[out][best]) best = c;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic void model_enqueue(ptr_t ptr, class_t cls, port_mask_t bitmap);
+    logic written;
+    written = 1'b0;
+    for (int j = 0; j < NumPorts; j++) begin
+      if (bitmap[j]) begin
+        int size;
+        size = model_q[j][cls].size();
+        // appending behind two or more cells writes the old tail's next pointer
+        if (size >= 2) begin
+          int key;
+          key = j * CellsPerInput + int'(model_q[j][cls][size-1]);
+          corrupt.delete(key);
+          if (inject_pending && !written) begin
+            corrupt[key]   = inject_pending_double ? 2 : 1;
+            inject_pending = 1'b0;
+          end
+          written = 1'b1;
+        end
+        if (size == 0) expect_head_change[j][cls]++;
+        model_q[j][cls].push_back(ptr);
+      end
+    end
+    refs[ptr] = ones(bitmap);
+  endfunction
+
+  function automatic void model_dequeue(ptr_t ptr, int cls, port_mask_t bitmap);
+    for (int j = 0; j < NumPorts; j++) begin
+      if (bitmap[j]) begin
+        int size;
+        size = model_q[j][cls].size();
+        if (size == 0 || model_q[j][cls][0] != ptr) begin
+          fail($sformatf("model: cell %0d is not the head of (%0d,%0d)", ptr, j, cls));
+        end else begin
+          // removing the head of a list of four or more refills from the bank
+          if (size >= 4) begin
+            int key;
+            key = j * CellsPerInput + int'(model_q[j][cls][1]);
+            if (corrupt.exists(key)) begin
+              stat_refill_errors++;
+              if (corrupt[key] == 2) begin
+                expect_dbe++;
+                expect_dbe_addr = model_q[j][cls][1];
+              end else begin
+                expect_sbe++;
+              end
+              corrupt.delete(key);
+            end
+          end
+          void'(model_q[j][cls].pop_front());
+          expect_head_change[j][cls]++;
+        end
+      end
+    end
+    refs[ptr] -= ones(bitmap);
+    if (refs[ptr] < 0) fail($sformatf("reference count of %0d below zero", ptr));
+    if (refs[ptr] == 0) pool.push_back(ptr);
+  endfunction
+
+  // per-cycle monitors
+  task automatic monitor();
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        seen_head_change[j][c] += int'(weight.head_change[j][c]);
+      end
+    end
+    if (ecc_link.sbe) seen_sbe++;
+    if (ecc_link.dbe) begin
+      seen_dbe++;
+      seen_dbe_addr = ecc_link.dbe_addr;
+    end
+  endtask
+
+  task automatic check_lengths(string where, port_mask_t slack_bitmap, int slack_cls);
+    for (int j = 0; j < NumPorts; j++) begin
+      int total;
+      int low;
+      total = voq_total(j);
+      low   = slack_bitmap[j] ? total - 1 : total;
+      if (int'(sched.voq_len[Index][j]) < low || int'(sched.voq_len[Index][j]) > total) begin
+        fail($sformatf("%s voq_len[%0d] %0d, model %0d", where, j, sched.voq_len[Index][j], total));
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        int size;
+        size = model_q[j][c].size();
+        low  = (slack_bitmap[j] && slack_cls == c) ? size - 1 : size;
+        if (int'(weight.class_len[j][c]) < low || int'(weight.class_len[j][c]) > size) begin
+          fail($sformatf(
+               "%s class_len[%0d][%0d] %0d, model %0d", where, j, c, weight.class_len[j][c], size));
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_idle();
+    voq_enq.valid = 1'b0;
+    voq_enq.ptr = '0;
+    voq_enq.cls = '0;
+    voq_enq.bitmap = '0;
+    sched.match_valid = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      sched.match_out[i] = '0;
+      sched.commit_bitmap[i] = '0;
+    end
+    sched.commit_valid = '0;
+    ecc_link.inject_valid = 1'b0;
+    ecc_link.inject_double = 1'b0;
+  endtask
+
+  task automatic do_reset(int cycles);
+    drive_idle();
+    rst_n = 1'b0;
+    ecc_link.fenced = 1'b0;
+    repeat (cycles) @(negedge clk);
+    // release just after a rising edge so the next cycle is the first of slot 0
+    @(posedge clk);
+    rst_n <= 1'b1;
+    model_clear();
+  endtask
+
+  // one slot: the testbench plays the replicator, the scheduler and the weight generator
+  task automatic do_slot(plan_t plan);
+    logic matched;
+    int bind_cls;
+    ptr_t bind_ptr;
+    port_mask_t expect_ext;
+    port_mask_t commit;
+    port_mask_t enq_bitmap;
+    int enq_cls;
+
+    matched = 1'b0;
+    bind_cls = 0;
+    bind_ptr = '0;
+    expect_ext = '0;
+    commit = '0;
+    enq_bitmap = '0;
+    enq_cls = -1;
+
+    for (int phase = 0; phase < SlotCycles; phase++) begin
+      @(negedge clk);
+      drive_idle();
+      monitor();
+
+      if (int'(slot.phase) != phase)
+        fail($sformatf("slot phase %0d, expected %0d", slot.phase, phase));
+
+      if (phase == plan.reset_phase) begin
+        rst_n = 1'b0;
+        stat_resets++;
+        do_reset(3);
+        return;
+      end
+
+      // outputs that belong to one phase only
+      if (phase != PhBind && sched.ext_cand[Index] != '0) fail("ext_cand outside PhBind");
+      if (phase != PhDequeue && (read.valid || refcnt.dec_valid))
+        fail("read or dec outside PhDequeue");
+
+      if (plan.inject && phase == PhMatch) begin
+        ecc_link.inject_valid = 1'b1;
+        ecc_link.inject_double = plan.inject_double;
+        inject_pending = 1'b1;
+        inject_pending_double = plan.inject_double;
+      end
+
+      if (phase == PhMatch) begin
+        check_lengths("PhMatch", '0, -1);
+        if (plan.match && !fenced) begin
+          bind_cls = pick_class(int'(plan.out));
+          if (bind_cls < 0) begin
+            fail($sformatf("plan matches empty VOQ %0d", plan.out));
+          end else begin
+            matched  = 1'b1;
+            bind_ptr = model_q[plan.out][bind_cls][0];
+            for (int j = 0; j < NumPorts; j++) begin
+              if (j != int'(plan.out) && model_q[j][bind_cls].size() != 0) begin
+                expect_ext[j] = (model_q[j][bind_cls][0] == bind_ptr);
+              end
+            end
+            for (int c = NumClasses - 1; c > bind_cls; c--) begin
+              if (model_q[plan.out][c].size() == 0 &&
+                  weight.class_key[plan.out][c] > weight.class_key[plan.out][bind_cls]) begin
+                stat_class_skip++;
+              end
+            end
+            sched.match_valid[Index] = 1'b1;
+            sched.match_out[Index]   = plan.out;
+            stat_binds++;
+          end
+        end
+      end
+
+      if (phase == PhBind) begin
+        if (sched.ext_cand[Index] != (matched ? expect_ext : '0)) begin
+          fail($sformatf(
+               "ext_cand %b, model %b (out %0d class %0d cell %0d)",
+               sched.ext_cand[Index],
+               expect_ext,
+               plan.out,
+               bind_cls,
+               bind_ptr
+               ));
+        end
+        for (int j = 0; j < NumPorts; j++) begin
+          for (int c = 0; c < NumClasses; c++) begin
+            if (seen_head_change[j][c] != expect_head_change[j][c]) begin
+              fail($sformatf(
+                   "head_change[%0d][%0d] pulses %0d, model %0d",
+                   j,
+                   c,
+                   seen_head_change[j][c],
+                   expect_head_change[j][c]
+                   ));
+              seen_head_change[j][c] = expect_head_change[j][c];
+            end
+          end
+        end
+      end
+
+      if (phase == PhEnqueue && plan.enq && pool.size() != 0) begin
+        ptr_t ptr;
+        ptr = pool.pop_front();
+        voq_enq.valid = 1'b1;
+        voq_enq.ptr = ptr;
+        voq_enq.cls = plan.cls;
+        voq_enq.bitmap = plan.bitmap;
+        if (ones(plan.bitmap) > 1) stat_multicast++;
+        if (!fenced) begin
+          for (int j = 0; j < NumPorts; j++) begin
+            if (plan.bitmap[j] && matched && j == int'(plan.out) && int'(plan.cls) == bind_cls &&
+                model_q[j][plan.cls].size() < 4) begin
+              stat_short_same_slot[model_q[j][plan.cls].size()]++;
+            end
+          end
+          enq_bitmap = plan.bitmap;
+          enq_cls = int'(plan.cls);
+          model_enqueue(ptr, plan.cls, plan.bitmap);
+        end
+      end
+
+      if (phase == PhCommit) begin
+        if (matched) begin
+          commit = port_mask_t'(1) << plan.out;
+          for (int j = 0; j < NumPorts; j++) begin
+            if (expect_ext[j] && (plan.ext_all || chance(70))) commit[j] = 1'b1;
+          end
+          stat_ext += ones(expect_ext);
+          stat_ext_taken += ones(commit) - 1;
+          sched.commit_valid[Index]  = 1'b1;
+          sched.commit_bitmap[Index] = commit;
+        end
+        weight.class_key = next_key;
+      end
+
+      if (phase == PhDequeue) begin
+        // the slot's enqueue may or may not show yet, the dequeue must not
+        check_lengths("PhDequeue", enq_bitmap, enq_cls);
+        if (seen_sbe != expect_sbe)
+          fail($sformatf("sbe reports %0d, model %0d", seen_sbe, expect_sbe));
+        if (seen_dbe != expect_dbe)
+          fail($sformatf("dbe reports %0d, model %0d", seen_dbe, expect_dbe));
+        if (seen_dbe != 0 && seen_dbe_addr != expect_dbe_addr) begin
+          fail($sformatf("dbe_addr %0d, model %0d", seen_dbe_addr, expect_dbe_addr));
+        end
+        if (matched) begin
+          if (!read.valid || read.ptr != bind_ptr) begin
+            fail($sformatf("read %b ptr %0d, model %0d", read.valid, read.ptr, bind_ptr));
+          end
+          if (!refcnt.dec_valid || refcnt.dec_ptr != bind_ptr || int'(refcnt.dec_count) != ones(
+                  commit
+              )) begin
+            fail($sformatf(
+                 "dec %b ptr %0d count %0d, model ptr %0d count %0d",
+                 refcnt.dec_valid,
+                 refcnt.dec_ptr,
+                 refcnt.dec_count,
+                 bind_ptr,
+                 ones(
+                     commit
+                 )
+                 ));
+          end
+          model_dequeue(bind_ptr, bind_cls, commit);
+        end else if (read.valid || refcnt.dec_valid) begin
+          fail("read or dec without a commit");
+        end
+      end
+    end
+  endtask
+
+  // scenario script, run by one slot loop
+  step_t script[$];
+  int random_total;
+  int random_left;
+  int enq_percent;
+  int match_percent;
+  int multicast_percent;
+  int class_span;
+  port_mask_t group[4];
+  ptr_t r1_first_low;
+
+  function automatic void add_plan(plan_t plan);
+    step_t step;
+    step = '0;
+    step.kind = StepSlot;
+    step.plan = plan;
+    script.push_back(step);
+  endfunction
+
+  function automatic void add_enqueue(int cls, port_mask_t bitmap);
+    plan_t plan;
+    plan = idle_plan();
+    plan.enq = 1'b1;
+    plan.cls = class_t'(cls);
+    plan.bitmap = bitmap;
+    add_plan(plan);
+  endfunction
+
+  function automatic void add_match(int out);
+    plan_t plan;
+    plan = idle_plan();
+    plan.match = 1'b1;
+    plan.out = port_t'(out);
+    plan.ext_all = 1'b1;
+    add_plan(plan);
+  endfunction
+
+  function automatic void add_idle(int count);
+    repeat (count) add_plan(idle_plan());
+  endfunction
+
+  function automatic void add_step(step_kind_e kind, call_e call, int count);
+    step_t step;
+    step = '0;
+    step.kind = kind;
+    step.call = call;
+    step.count = count;
+    step.plan = idle_plan();
+    script.push_back(step);
+  endfunction
+
+  function automatic void add_drain();
+    add_step(StepDrain, CallClearKeys, 0);
+    add_idle(1);
+  endfunction
+
+  function automatic void add_call(call_e call);
+    add_step(StepCall, call, 0);
+  endfunction
+
+  function automatic port_mask_t bit_of(int out);
+    return port_mask_t'(1) << (out % NumPorts);
+  endfunction
+
+  // review finding R1: top class holds one cell, lower class behind it, two commits back to back
+  function automatic void script_r1();
+    int out;
+    out = 5 % NumPorts;
+    add_call(CallKeysR1);
+    add_idle(1);
+    add_enqueue(7, bit_of(out));
+    for (int k = 0; k < 4; k++) add_enqueue(0, bit_of(out));
+    add_call(CallMarkR1);
+    add_match(out);
+    add_match(out);
+    add_call(CallCheckR1);
+    add_drain();
+  endfunction
+
+  // lists of 0 to 3 cells with an enqueue and a dequeue in the same slot
+  function automatic void script_short_queues();
+    int out;
+    int other;
+    out   = 3 % NumPorts;
+    other = 4 % NumPorts;
+    add_call(CallClearKeys);
+    add_idle(1);
+    for (int length = 0; length < 4; length++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        port_mask_t bitmap;
+        bitmap = bit_of(out);
+        if (mode == 1) bitmap = bitmap | bit_of(other);
+        for (int k = 0; k < length; k++) add_enqueue(2, bitmap);
+        for (int k = 0; k < 4; k++) begin
+          plan_t plan;
+          plan = idle_plan();
+          plan.enq = (k < 3);
+          plan.cls = class_t'(2);
+          plan.bitmap = bitmap;
+          plan.match_if_busy = 1'b1;
+          plan.out = port_t'(out);
+          plan.ext_all = (k != 1);
+          add_plan(plan);
+        end
+        add_drain();
+      end
+    end
+  endfunction
+
+  // corrected and uncorrectable next-pointer errors, then the fence and a reset
+  function automatic void script_ecc();
+    int out;
+    plan_t plan;
+    out = 2 % NumPorts;
+    add_call(CallClearKeys);
+    add_idle(1);
+    for (int double_bit = 0; double_bit < 2; double_bit++) begin
+      add_enqueue(3, bit_of(out));
+      add_enqueue(3, bit_of(out));
+      plan = idle_plan();
+      plan.inject = 1'b1;
+      plan.inject_double = double_bit[0];
+      plan.enq = 1'b1;
+      plan.cls = class_t'(3);
+      plan.bitmap = bit_of(out);
+      add_plan(plan);
+      for (int k = 0; k < 3; k++) add_enqueue(3, bit_of(out));
+      if (double_bit == 0) begin
+        add_drain();
+        add_idle(1);
+        add_call(CallCheckSbe);
+      end else begin
+        add_match(out);
+        add_idle(1);
+        add_call(CallFence);
+        for (int k = 0; k < 4; k++) begin
+          plan = idle_plan();
+          plan.enq = 1'b1;
+          plan.cls = class_t'(k);
+          plan.bitmap = bit_of(out) | bit_of(out + 1);
+          plan.match = 1'b1;
+          plan.out = port_t'(out);
+          add_plan(plan);
+        end
+        add_call(CallCheckFenced);
+        plan = idle_plan();
+        plan.reset_phase = PhCommit;
+        add_plan(plan);
+      end
+    end
+  endfunction
+
+  function automatic void run_call(call_e call);
+    int out;
+    out = 5 % NumPorts;
+    case (call)
+      CallClearKeys: clear_keys();
+      CallKeysR1: begin
+        clear_keys();
+        next_key[out][7] = key_t'(19'h7_0000);
+        next_key[out][0] = key_t'(19'h0_0100);
+      end
+      CallMarkR1: r1_first_low = model_q[out][0][0];
+      CallCheckR1: begin
+        if (model_q[out][7].size() != 0 || model_q[out][0].size() != 3 ||
+            model_q[out][0][0] == r1_first_low) begin
+          fail("R1: second commit did not take the lower class");
+        end
+        stat_r1++;
+      end
+      CallCheckSbe: begin
+        if (seen_sbe != 1 || expect_sbe != 1) fail("single-bit error not reported once");
+        stat_sbe++;
+      end
+      CallFence: begin
+        if (seen_dbe != 1 || expect_dbe != 1) fail("double-bit error not reported once");
+        fenced = 1'b1;
+        ecc_link.fenced = 1'b1;
+      end
+      CallCheckFenced: begin
+        for (int j = 0; j < NumPorts; j++) begin
+          if (sched.voq_len[Index][j] != len_t'(voq_total(j))) fail("fenced lists changed");
+        end
+        stat_dbe++;
+      end
+      default: fail("unknown script call");
+    endcase
+  endfunction
+
+  function automatic void clear_keys();
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) next_key[j][c] = '0;
+    end
+  endfunction
+
+  // random traffic in epochs of filling and draining
+  function automatic plan_t random_plan();
+    plan_t plan;
+    int index;
+    index = random_total - random_left;
+    if (index % 200 == 0) begin
+      enq_percent = 20 + rand_below(80);
+      match_percent = 30 + rand_below(70);
+      multicast_percent = rand_below(100);
+      class_span = 1 + rand_below(NumClasses);
+      for (int g = 0; g < 4; g++) begin
+        group[g] = port_mask_t'({rand32(), rand32()});
+        if (group[g] == '0) group[g][0] = 1'b1;
+      end
+    end
+    plan = idle_plan();
+    if (chance(enq_percent)) begin
+      plan.enq = 1'b1;
+      plan.cls = class_t'(rand_below(class_span));
+      if (chance(multicast_percent)) begin
+        plan.bitmap = chance(80) ? group[rand_below(4)] : port_mask_t'({rand32(), rand32()});
+        if (plan.bitmap == '0) plan.bitmap[rand_below(NumPorts)] = 1'b1;
+      end else begin
+        plan.bitmap = port_mask_t'(1) << rand_below(NumPorts);
+      end
+    end
+    if (chance(match_percent)) begin
+      int start;
+      start = rand_below(NumPorts);
+      for (int k = 0; k < NumPorts; k++) begin
+        int j;
+        j = (start + k) % NumPorts;
+        if (voq_total(j) != 0) begin
+          plan.match = 1'b1;
+          plan.out   = port_t'(j);
+          break;
+        end
+      end
+    end
+    plan.ext_all = chance(50);
+    if (!inject_pending && chance(3)) plan.inject = 1'b1;
+    if (index == random_total / 2) plan.reset_phase = int'(rand_below(SlotCycles));
+    // keys change in the commit phase, often to equal values
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (chance(5)) begin
+          case (rand_below(
+              4
+          ))
+            0: next_key[j][c] = '0;
+            1: next_key[j][c] = key_t'(19'h0_4000);
+            2: next_key[j][c] = key_t'(19'h0_4001);
+            default: next_key[j][c] = key_t'(rand32());
+          endcase
+        end
+      end
+    end
+    return plan;
+  endfunction
+
+  // next slot of the script, running calls on the way
+  function automatic logic next_plan(output plan_t plan);
+    while (script.size() != 0) begin
+      step_t step;
+      step = script[0];
+      case (step.kind)
+        StepSlot: begin
+          void'(script.pop_front());
+          plan = step.plan;
+          if (plan.match_if_busy) plan.match = (voq_total(int'(plan.out)) != 0);
+          return 1'b1;
+        end
+        StepDrain: begin
+          for (int j = 0; j < NumPorts; j++) begin
+            if (voq_total(j) != 0) begin
+              plan = idle_plan();
+              plan.match = 1'b1;
+              plan.out = port_t'(j);
+              plan.ext_all = 1'b1;
+              return 1'b1;
+            end
+          end
+          void'(script.pop_front());
+        end
+        StepRandom: begin
+          if (random_left == 0) begin
+            random_total = step.count;
+            random_left  = step.count;
+          end
+          plan = random_plan();
+          random_left--;
+          if (random_left == 0) void'(script.pop_front());
+          return 1'b1;
+        end
+        default: begin
+          void'(script.pop_front());
+          run_call(step.call);
+        end
+      endcase
+    end
+    plan = idle_plan();
+    return 1'b0;
+  endfunction
+
+  initial begin
+    int seed;
+    int slots;
+    plan_t plan;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slots=%d", slots)) slots = 4000;
+    rng_state = longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'd1;
+    errors = 0;
+    random_left = 0;
+    cfg.active = '0;
+    cfg.active.out_enable = '1;
+    ecc_link.fenced = 1'b0;
+    clear_keys();
+    weight.class_key = next_key;
+    model_clear();
+
+    script_r1();
+    script_short_queues();
+    script_ecc();
+    add_step(StepRandom, CallClearKeys, slots);
+    add_drain();
+
+    do_reset(4);
+    check_lengths("after reset", '0, -1);
+    while (next_plan(plan)) do_slot(plan);
+    check_lengths("end", '0, -1);
+
+    $display("binds %0d, extension candidates %0d taken %0d, multicast cells %0d", stat_binds,
+             stat_ext, stat_ext_taken, stat_multicast);
+    $display("same-slot enqueue and dequeue on lists of 1..3: %0d %0d %0d",
+             stat_short_same_slot[1], stat_short_same_slot[2], stat_short_same_slot[3]);
+    $display("binds past an empty higher-key class %0d, refill errors %0d, resets %0d",
+             stat_class_skip, stat_refill_errors, stat_resets);
+
+    // the directed cases and the random mix must have exercised every path
+    if (stat_r1 == 0 || stat_sbe == 0 || stat_dbe == 0 || stat_resets < 2) begin
+      fail("a directed case did not run");
+    end
+    if (stat_refill_errors < 3) fail("too few injected errors read back");
+    if (stat_ext_taken == 0 || stat_class_skip == 0 || stat_multicast == 0)
+      fail("random mix too narrow");
+    for (int k = 1; k < 4; k++) if (stat_short_same_slot[k] == 0) fail("short list case missing");
+
+    if (errors != 0) $fatal(1, "FAIL seed %0d with %0d errors", seed, errors);
+    $display("PASS seed %0d", seed);
+    $finish;
+  end
+
+endmodule

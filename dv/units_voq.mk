@@ -1,0 +1,26 @@
+VOQ_DIR := $(BUILD_DIR)/voq
+VOQ_BUILDS ?= small large
+VOQ_SEEDS ?= 1 2
+VOQ_SLOTS ?= 3000
+VOQ_SOURCES := $(shell cat dv/units/voq/sources.f)
+
+.PHONY: test-voq
+
+# loops stay rolled to keep the large build's compile short
+$(VOQ_DIR)/%/Vmv_voq_tb: $(VOQ_SOURCES) dv/units/voq/sources.f
+	@mkdir -p $(VOQ_DIR)/$*
+	$(VERILATOR) --binary --timing --assert -j 2 --unroll-count 1 -Wno-fatal -Wno-lint -Wno-style \
+	  +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
+	  --top-module mv_voq_tb -Mdir $(VOQ_DIR)/$* -o Vmv_voq_tb \
+	  -CFLAGS -O1 -f dv/units/voq/sources.f >$(VOQ_DIR)/$*.build.log 2>&1 \
+	  || { cat $(VOQ_DIR)/$*.build.log; exit 1; }
+
+test-voq: $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/Vmv_voq_tb)
+	@set -e; for build in $(VOQ_BUILDS); do for seed in $(VOQ_SEEDS); do \
+	  echo "voq $$build seed $$seed"; \
+	  $(VOQ_DIR)/$$build/Vmv_voq_tb +seed=$$seed +slots=$(VOQ_SLOTS) >$(VOQ_DIR)/$$build.seed$$seed.log 2>&1 \
+	    || { tail -n 30 $(VOQ_DIR)/$$build.seed$$seed.log; exit 1; }; \
+	  grep -E "^(binds|same-slot|PASS)" $(VOQ_DIR)/$$build.seed$$seed.log; \
+	done; done
+
+TEST_TARGETS += test-voq

@@ -1,0 +1,148 @@
+module mv_voq_checker
+  import mv_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input phase_t phase,
+    input logic   frozen,
+
+    input logic enq_valid,
+    input port_mask_t enq_bitmap,
+    input port_mask_t enq_hit,
+    input class_t enq_cls,
+    input port_mask_t bank_write,
+
+    input logic match_valid,
+    input port_t match_out,
+    input logic commit_valid,
+    input port_mask_t commit_bitmap,
+    input port_mask_t ext_q,
+    input logic bind_valid_q,
+    input port_t bind_out_q,
+    input class_t bind_cls_q,
+    input ptr_t bind_ptr_q,
+
+    input port_mask_t pop,
+    input port_mask_t pop_read,
+    input port_mask_t refill_q,
+    input logic read_valid,
+    input logic dec_valid,
+    input refcount_t dec_count,
+
+    input ptr_t head_q[NumPorts][NumClasses],
+    input ptr_t second_q[NumPorts][NumClasses],
+    input ptr_t tail_q[NumPorts][NumClasses],
+    input len_t len_q[NumPorts][NumClasses],
+    input len_t voq_len_q[NumPorts]
+);
+
+  // extension candidates held from the bind for the commit check
+  port_mask_t ext_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ext_held_q <= '0;
+    else if (phase == phase_t'(PhBind)) ext_held_q <= ext_q;
+  end
+
+  // enqueue
+  a_enq_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> phase == phase_t'(PhEnqueue));
+  a_enq_bitmap :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> enq_bitmap != '0);
+  a_enq_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop_read & bank_write) == '0);
+  a_enq_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) frozen |-> enq_hit == '0 && pop == '0);
+
+  // bind and commit
+  a_match_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == phase_t'(PhMatch) && match_valid && !frozen |-> voq_len_q[match_out] != '0);
+  a_ext_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) phase != phase_t'(PhBind) |-> ext_q == '0);
+  a_ext_not_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_q[bind_out_q] == 1'b0);
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == phase_t'(PhCommit) && commit_valid |-> bind_valid_q && commit_bitmap[bind_out_q]);
+  a_commit_extension :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == phase_t'(PhCommit) && commit_valid |->
+      (commit_bitmap & ~ext_held_q & ~(port_mask_t'(1) << bind_out_q)) == '0);
+
+  // dequeue outputs
+  a_read_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> phase == phase_t'(PhDequeue));
+  a_dec_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid == read_valid);
+  a_dec_count :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_count != '0);
+
+  for (genvar j = 0; j < NumPorts; j++) begin : g_port
+    len_t class_sum;
+
+    always_comb begin
+      class_sum = '0;
+      for (int c = 0; c < NumClasses; c++) class_sum = class_sum + len_q[j][c];
+    end
+
+    a_voq_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) voq_len_q[j] == class_sum);
+    a_voq_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) voq_len_q[j] <= len_t'(CellsPerInput));
+    a_pop_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop[j] |-> len_q[j][bind_cls_q] != '0 && head_q[j][bind_cls_q] == bind_ptr_q);
+    a_enq_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enq_hit[j] |-> len_q[j][enq_cls] < len_t'(CellsPerInput));
+
+    for (genvar c = 0; c < NumClasses; c++) begin : g_class
+      // the second entry waits one cycle for its refill on longer lists
+      a_single_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          len_q[j][c] == len_t'(1) |-> head_q[j][c] == tail_q[j][c]);
+      a_pair_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          len_q[j][c] == len_t'(2) |-> second_q[j][c] == tail_q[j][c] &&
+          head_q[j][c] != tail_q[j][c]);
+      a_long_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          len_q[j][c] > len_t'(2) && !refill_q[j] && !frozen |->
+          head_q[j][c] != second_q[j][c] && second_q[j][c] != tail_q[j][c]);
+    end
+  end
+
+endmodule
+
+bind mv_voq_mgr mv_voq_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .phase        (slot.phase),
+    .frozen       (frozen),
+    .enq_valid    (voq_enq.valid),
+    .enq_bitmap   (voq_enq.bitmap),
+    .enq_hit      (enq_hit),
+    .enq_cls      (enq_cls),
+    .bank_write   (bank_write),
+    .match_valid  (sched.match_valid[Index]),
+    .match_out    (match_out),
+    .commit_valid (sched.commit_valid[Index]),
+    .commit_bitmap(sched.commit_bitmap[Index]),
+    .ext_q        (ext_q),
+    .bind_valid_q (bind_valid_q),
+    .bind_out_q   (bind_out_q),
+    .bind_cls_q   (bind_cls_q),
+    .bind_ptr_q   (bind_ptr_q),
+    .pop          (pop),
+    .pop_read     (pop_read),
+    .refill_q     (refill_q),
+    .read_valid   (read.valid),
+    .dec_valid    (refcnt.dec_valid),
+    .dec_count    (refcnt.dec_count),
+    .head_q       (head_q),
+    .second_q     (second_q),
+    .tail_q       (tail_q),
+    .len_q        (len_q),
+    .voq_len_q    (voq_len_q)
+);
