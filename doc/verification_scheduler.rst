@@ -1,0 +1,210 @@
+Scheduler verification
+======================
+
+The scheduler has its own testbench. ``mv_sched_tb_top`` instantiates
+``mv_slot_timer`` and ``mv_scheduler`` with the four interfaces they use and
+brings every interface signal out as a flat port. A C++ Verilator harness
+drives every scheduler input in every cycle, steps a cycle-exact model of the
+scheduler rules with the same values and compares the results in every slot.
+The model is written from the Scheduler and Slot timing sections of the
+microarchitecture document and does not depend on the RTL.
+
+Testbench top
+-------------
+
+Pair (i, j) is placed at index ``i*N+j`` of the flat vectors, and a port
+number at index ``i*PortWidth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - connects to
+   * - ``slot_start``, ``phase``, ``slot_count``
+     - out
+     - ``mv_slot_if``
+   * - ``cfg_out_enable``, ``cfg_other``
+     - in
+     - ``cfg.active`` (``out_enable`` and the remaining fields)
+   * - ``voq_len``, ``voq_key``, ``fenced``, ``ext_cand``
+     - in
+     - ``mv_sched_if``
+   * - ``credit_return``
+     - in
+     - ``mv_credit_if``
+   * - ``match_valid``, ``match_out``, ``commit_valid``, ``commit_bitmap``,
+       ``src_valid``, ``src``
+     - out
+     - ``mv_sched_if``
+   * - ``build_*``
+     - out
+     - package constants read by the harness at start-up
+
+The remaining configuration fields carry a fixed random value, because the
+scheduler rules use only ``out_enable``.
+
+Model
+-----
+
+The model keeps the state named by the rules (``pend``, ``pend_out``,
+``credit``, ``gp`` and ``ap``) and one record per engine in flight holding
+its requests, reservations and matches. ``pend`` and ``pend_out`` are
+counted from the engine records. In each cycle every read uses the state as
+it stands at the start of the cycle, and the writes of the cycle (updates,
+commit, credit returns and the new engine's reservations) take effect in
+the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - sampled
+     - action
+   * - T0 (phase 3 of slot s)
+     - ``voq_len``, ``fenced``, ``out_enable``
+     - snapshot and reservations, with the commit of slot s subtracted
+   * - T0+1+5r
+     - ``voq_key``
+     - grant of iteration r
+   * - T0+3+5r
+     - ``voq_key``
+     - accept of iteration r
+   * - T0+5+5r
+     - none
+     - matches, reservation drops, pointer updates in iteration 0
+   * - ``PhMatch`` of slot s+L
+     - ``fenced``, ``out_enable``
+     - ``match_valid``, ``match_out``
+   * - ``PhBind`` of slot s+L
+     - ``ext_cand``
+     - none
+   * - ``PhCommit`` of slot s+L
+     - ``voq_len``, ``out_enable``, ``slot_count``
+     - extension, ``commit_bitmap``, ``src``, credit use, reservation release
+   * - every cycle
+     - ``credit_return``
+     - credit increment
+
+``commit_valid`` is expected equal to the ``match_valid`` of the same slot.
+An output is counted as matched in the extension pass only when its primary
+pair was presented in ``PhMatch``.
+
+Checks
+------
+
+The harness compares ``match_valid`` and ``match_out`` in every ``PhMatch``
+cycle and ``commit_valid``, ``commit_bitmap``, ``src_valid`` and ``src`` in
+every ``PhCommit`` cycle, from the first slot after reset. Port numbers are
+compared only where the valid bit is set. A difference fails the test with
+the slot, the cycle, the expected and the seen values. The slot timer
+outputs are checked against the cycle count. Independently of the model,
+every test fails when an output receives a cell with all E egress cells
+taken, and tests with emulated queues fail when a VOQ is served a cell it
+does not hold.
+
+Emulated queues apply the dequeues of a commit from the next ``PhMatch`` and
+arrivals in ``PhEnqueue``. Where lengths are random instead, they are redrawn
+every cycle and kept at one or more in the snapshot cycle for every pair of
+the slot's commit. Credits are returned only for cells that were sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks besides the model
+   * - ``live``
+     - keys and lengths (0 to 3) redrawn every cycle, ``ext_cand`` at 30%,
+       credit returns at 30% per cycle, random enable and fence changes
+     - matches and extensions occur
+   * - ``held``
+     - keys held for 40 slots, emulated queues, ``ext_cand`` at 20%
+     - as ``live``
+   * - ``scarce``
+     - lengths 0 to 8, credit returns at 3% per cycle, so outputs run out
+     - as ``live``
+   * - ``queue``
+     - emulated queues at 1/N arrivals per VOQ, keys held for 10 slots
+     - as ``live``
+   * - ``one_cell``
+     - cells arrive at VOQ (3,5) in slots 7, 8 and 30, VOQ (4,5) holds a long
+       queue with a lower key
+     - (3,5) is committed in slots 7+L, 8+L and 30+L only, output 5 serves
+       input 4 in every other slot
+   * - ``len_pend``
+     - VOQ (2,6) holds two cells with a high key, VOQ (2,1) a long queue
+     - input 2 is committed to output 6 in slots L and L+1 and to output 1
+       afterwards
+   * - ``credit``
+     - every input holds cells for output 4, no credit returns for output 4
+       until slot E+3L+10, then ten
+     - output 4 takes exactly E cells before the returns and E+10 in all,
+       input 0 moves to output 5 once output 4 is out of credit
+   * - ``extension``
+     - inputs 1, 2 and N-2 matched to outputs 0, 3 and N-1, each with a
+       candidate bit and cells for output 5, a candidate without cells and a
+       candidate on a disabled output
+     - output 5 goes to the first of the three inputs from ``slot_count mod
+       N``, and no other extension is made
+   * - ``fence``
+     - random traffic, inputs 1 and 3 fenced from reset, N-2 from slot 40,
+       0 from slot 80
+     - a fenced input is never matched, committed or a crossbar source
+   * - ``disable``
+     - random traffic, output 2 disabled from slot 40 to 119, output 5 from
+       slot 80
+     - a disabled output never appears in a match or commit
+   * - ``target``
+     - 10,000 random N by N key matrices on the large build
+     - matched weight, below
+
+Matched weight
+--------------
+
+Each matrix holds uniformly random 19-bit keys and is applied from the cycle
+after one engine's snapshot for 16 cycles, which covers every key sample of
+that engine. Every VOQ holds 1000 cells, credits are returned as soon as they
+are used and ``ext_cand`` is zero. The weight of a matching is the sum of the
+keys of its pairs. ``matching_ratio.py`` computes the maximum-weight matching
+of each matrix with ``scipy.optimize.linear_sum_assignment`` and reports the
+mean of the ratio of recorded to maximum weight. The test fails below 0.85.
+
+Running
+-------
+
+``make test-sched`` builds both builds into ``build/scheddv``, creates the
+Python environment in ``MV_VENV`` (default ``${TMPDIR:-/tmp}/mv-venv``) with
+SciPy and NumPy when it is missing, and runs every test of both builds and
+the target run on the large build. A missing SciPy fails the target.
+``SCHED_SEED`` selects the seed (1 by default). Each test writes its log to
+``build/scheddv/<build>/<test>.log`` and appends its differences to
+``build/scheddv/mismatches.log``. One test can be run alone, for example
+``build/scheddv/small/Vsched --test credit --seed 1``. With
+``--model-only`` the harness feeds the model's results back as the seen
+values, which checks the directed expectations against the rules without the
+RTL. ``--snapshot-phase`` moves the model's snapshot to another phase for
+diagnosis.
+
+The model takes the snapshot in phase 3, as the slot timing table gives it.
+The package constant ``PhSnapshot`` is 0, and the harness prints a note when
+the two differ. A snapshot in phase 0 could not subtract the extensions of
+the slot's commit, which are known only in ``PhCommit``.
+
+Results
+-------
+
+Measured with ``make test-sched`` at seed 1. Every test of the table above
+passes on both builds with the model agreeing in every slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - value
+   * - mean matched / maximum weight (large build, 10,000 matrices)
+     - 0.9417
+   * - lowest single-matrix ratio
+     - 0.8415
+   * - mean matching size
+     - 30.70 of 32

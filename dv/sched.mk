@@ -1,0 +1,48 @@
+SCHED_BUILD := $(BUILD_DIR)/scheddv
+SCHED_SEED ?= 1
+SCHED_MATRICES ?= 10000
+MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
+SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable
+SCHED_VERILATOR_FLAGS := --cc --exe --build -j 2 --output-groups 8 --assert -Wno-fatal \
+  --x-assign unique --x-initial unique --top-module mv_sched_tb_top \
+  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sched" \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+TEST_TARGETS += test-sched
+
+.PHONY: test-sched sched-venv sched-build
+
+sched-venv:
+	@test -x "$(MV_VENV)/bin/python" || python3 -m venv "$(MV_VENV)"
+	@"$(MV_VENV)/bin/python" -c "import scipy.optimize, numpy" 2>/dev/null || \
+	  "$(MV_VENV)/bin/python" -m pip install --quiet scipy numpy
+	@"$(MV_VENV)/bin/python" -c "import scipy.optimize, numpy"
+
+# the large build compiles to over 20 MB of C++, so it gets -O1 and both jobs
+sched-build:
+	@mkdir -p $(SCHED_BUILD)
+	@set -e; for build in small large; do \
+	  $(VERILATOR) $(SCHED_VERILATOR_FLAGS) -Mdir $(SCHED_BUILD)/$$build -o Vsched \
+	    -F rtl/$$build.f $(CURDIR)/dv/sched/mv_sched_tb_top.sv \
+	    $(CURDIR)/dv/sched/scheduler_tb.cpp $(CURDIR)/dv/sched/scheduler_model.cpp \
+	    > $(SCHED_BUILD)/$$build.build.log 2>&1 || \
+	  { tail -n 30 $(SCHED_BUILD)/$$build.build.log; echo "FAIL test-sched: $$build build"; exit 1; }; \
+	done
+
+# the target run goes beside the other tests
+test-sched: sched-venv sched-build
+	@rm -f $(SCHED_BUILD)/mismatches.log
+	@run() { build=$$1; shift; test=$$1; shift; \
+	  $(SCHED_BUILD)/$$build/Vsched --test $$test --seed $(SCHED_SEED) \
+	    --report $(SCHED_BUILD)/mismatches.log "$$@" > $(SCHED_BUILD)/$$build/$$test.log 2>&1; \
+	  status=$$?; grep -E "^(PASS|FAIL)" $(SCHED_BUILD)/$$build/$$test.log | sed "s/^/$$build: /" | head -n 6; \
+	  return $$status; }; \
+	target() { status=0; \
+	  run large target --matrices $(SCHED_MATRICES) --matrix-file $(SCHED_BUILD)/large/matrices.bin || status=1; \
+	  "$(MV_VENV)/bin/python" dv/sched/matching_ratio.py $(SCHED_BUILD)/large/matrices.bin || status=1; \
+	  return $$status; }; \
+	others() { status=0; for build in large small; do for test in $(SCHED_TESTS); do \
+	  run $$build $$test || status=1; done; done; return $$status; }; \
+	target & target_pid=$$!; others & others_pid=$$!; status=0; \
+	wait $$target_pid || status=1; wait $$others_pid || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL test-sched"; exit 1; fi; echo "PASS test-sched"
