@@ -200,7 +200,7 @@ Commit in slot s+L:
 
 * ``PhMatch``: ``match_valid[i]`` and ``match_out[i]`` for every matched
   pair whose input is not fenced and whose output is still enabled, both
-  taken in the ``PhMatch`` cycle;
+  taken in the ``PhMatch`` cycle. No commit is made in slots 0 to L-1;
 * ``PhBind``: the tiles return ``ext_cand``;
 * ``PhCommit``: every enabled output j that is not matched in this commit,
   with ``credit[j] > pend_out[j] - own_out[j]``, is given to the first input
@@ -210,7 +210,8 @@ Commit in slot s+L:
   and credits are those of the ``PhCommit`` cycle, and an output counts as
   matched only through a pair presented in ``PhMatch``, so the output of a
   pair dropped for a fenced input can still be extended. The scheduler presents
-  ``commit_bitmap[i]`` (the matched output and every extension) and the
+  ``commit_valid[i]`` equal to ``match_valid[i]``, ``commit_bitmap[i]`` (the
+  matched output and every extension) and the
   crossbar source of every served output, decrements ``credit`` for every
   served output and drops every reservation the committing engine still
   holds.
