@@ -7,18 +7,19 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
-HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+NOTE = "# deliberate test bugs: run.py applies each row to a copy of the repository, never to the design itself\n"
+HEADER = NOTE + "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
 
 UNITS = {
-    "ingress": ("rtl/ingress", "test-top"),
+    "ingress": ("rtl/ingress", "test-ingress"),
     "admission": ("rtl/admission", "test-admission"),
     "replicator": ("rtl/replicator", "test-weight"),
     "voq": ("rtl/voq", "test-voq"),
     "weight": ("rtl/weight", "test-weight"),
     "sched": ("rtl/sched", "test-sched"),
-    "xbar": ("rtl/xbar", "test-top"),
-    "egress": ("rtl/egress", "test-top"),
-    "csr": ("rtl/csr", "test-top"),
+    "xbar": ("rtl/xbar", "test-ingress"),
+    "egress": ("rtl/egress", "test-egress"),
+    "csr": ("rtl/csr", "test-egress"),
 }
 
 # fixed operator list, tried in this order on each drawn line
@@ -55,17 +56,27 @@ def candidate_lines():
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if SKIP.match(text) or not text.strip():
                     continue
-                if any(re.search(pattern, text) for pattern, _ in OPERATORS):
+                if "$error" in text or "$fatal" in text or ": g_" in text:
+                    continue
+                if mutate(text) is not None:
                     kind = "control" if CONTROL.search(text) else "data"
                     rows.append((unit, kind, str(path.relative_to(ROOT)), number, text, test))
     return rows
 
 
+# the left side and operator of an assignment are never mutated
+ASSIGNMENT = re.compile(r"^\s*(?:(?:if|for)\s*\(.*?\)\s*)?(?:assign\s+)?[A-Za-z_][\w.\[\]:+\-*' ]*?\s(?:<=|=)\s")
+
+
 def mutate(text):
+    match = ASSIGNMENT.match(text)
+    start = match.end() if match else 0
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, text)
-        if match:
-            return text[: match.start()] + replacement + text[match.end():]
+        found = re.search(pattern, text[start:])
+        if found:
+            begin = start + found.start()
+            end = start + found.end()
+            return text[:begin] + replacement + text[end:]
     return None
 
 
@@ -84,7 +95,7 @@ def main():
     parser.add_argument("--seed", default="mafra-voq-mutants")
     arguments = parser.parse_args()
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    existing = [line for line in TABLE.read_text().splitlines() if not line.startswith(("#", "id\t"))] if TABLE.exists() else []
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
     candidates = [row for row in candidate_lines() if (row[2], str(row[3])) not in taken]
     order = shuffled(candidates, arguments.seed)
