@@ -304,9 +304,12 @@ masked set is empty is dropped, counted as dropped and its buffer is
 released. Otherwise the cell is queued once on every output in the set and
 its buffer is released after the last copy has been served.
 
-A group rewritten while cells for it are queued changes no queued cell. A
-cell whose first beat is accepted in the same cycle as the group write
-completes may see the old or the new bitmap.
+A group rewritten while cells for it are queued changes no queued cell. The
+group table is shared by several inputs in turn, so the bitmap is read up to
+S + 3 cycles after the first beat. A cell whose first beat is accepted fewer
+than S + 4 cycles before the cycle in which a write to its group completes
+may therefore see the old or the new bitmap. Earlier cells see the old one
+and later cells the new one.
 
 Queues and service
 ------------------
@@ -565,8 +568,9 @@ Where requests meet
      - the later write is copied
    * - ``CTRL.APPLY`` written while an apply is pending
      - one copy is made
-   * - a group write and a header lookup of that group in one cycle
-     - either bitmap may be used
+   * - a group write completing fewer than S + 4 cycles after a cell's first
+       beat
+     - either bitmap may be used for that cell
    * - an output disabled while a cell for it is being received
      - the output is masked when the cell is queued
    * - several inputs with equal weight for one output
