@@ -1,0 +1,292 @@
+Mafra-VOQ top-level verification
+================================
+
+The top-level testbench drives ``mv_switch`` through its ports only. It is
+written from the interface specification, and every expected value comes
+from its own transaction-level model of the buffers, counts and queues,
+never from the design. One C++ Verilator harness serves both shipped builds.
+Each build is compiled once, and a test is selected on the command line of
+the simulation binary.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - source
+     - job
+   * - line card
+     - ``dv/tb/harness.cpp``
+     - AXI4-Stream source per input. Holds a queue of frames, inserts random
+       ``rx_tvalid`` gaps, keeps a beat stable until it is accepted, and can
+       hold a chosen beat back for a set number of cycles. Pauses a class at a
+       cell boundary while its ``xoff`` bit is high. Builds headers
+       with its own CRC-16, which is checked at start-up against the
+       specification's example.
+   * - transmit sink
+     - ``dv/tb/harness.cpp``
+     - AXI4-Stream sink per output with random ``tx_tready``. Checks that a
+       stalled beat stays valid with the same data and ``tx_tlast``, that
+       ``tx_tkeep`` is all ones, and that ``tx_tlast`` marks beat S-1 only.
+   * - APB master
+     - ``dv/tb/harness.cpp``
+     - Setup and access phases, ``pready`` wait states, ``pslverr``.
+       Checks at most one wait state for every register except
+       ``GROUP_DATA``, and that ``GROUP_DATA`` waits for the group-table
+       sweep.
+   * - generators
+     - ``dv/tb/traffic.cpp``
+     - Bernoulli unicast with uniform or single-output destinations,
+       multicast through configured groups of fanout 2 to 8, and the ON-OFF
+       source of "Design of an Input-queued ATM Switch supporting multicast
+       and Research on its Scheduling Policy", section 3.3.1 (peak rate P,
+       OFF-to-ON probability A, ON-to-OFF probability B, so the source is ON
+       with probability A/(A+B)). Every generator runs on a named seed.
+   * - model and scoreboard
+     - ``dv/model/model.cpp``
+     - Transaction-level model of every offered cell, its destination set,
+       its admission bound and its queue order, with the departure checks
+       listed below.
+   * - cases and runner
+     - ``dv/tests/cases/top_tests.txt``, ``dv/run_tests.py``
+     - One line per test: name, build, scenario, seed and options.
+
+The design starts from random state (``-x-initial unique`` and
+``+verilator+rand+reset+2``, seeded per test) and is compiled with
+``--assert``, so the bound checker modules run in every test.
+
+Reference model
+---------------
+
+Each cell is identified by a tag in payload bytes 16 to 23, and the other
+payload bytes are a pattern derived from the tag. The model keeps one record
+per cell offered:
+
+* input, class, header kind (good or one of the malformed kinds) and the
+  order of arrival at its input;
+* the destination set at the first beat, taken from the group table as
+  written over APB. When a group write completes in the same cycle as the
+  first beat, both bitmaps are accepted;
+* the output enables active around the enqueue slot. A cell is expected on
+  its destination set masked by these enables. An empty set means the cell
+  is dropped and freed;
+* an admission bound. An upper bound on buffer use per input and class
+  counts every cell from its first beat until its last copy starts to
+  leave. Because the admission rule is monotone in use, a cell that the
+  rule admits at this bound must be admitted, and its loss is an error.
+
+Every departure is checked against the record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - failure reported
+   * - the tag names an offered, well-formed cell
+     - unknown cell or malformed cell transmitted
+   * - all 256 bytes equal the bytes sent
+     - changed bytes
+   * - the output is in the expected destination set
+     - wrong output
+   * - first copy on this output
+     - duplicate
+   * - no later cell of the same input, output and class left before it
+     - order
+   * - it starts at least L slots after its last beat
+     - left too early
+   * - the output carries at most one cell per slot
+     - port rate exceeded
+   * - the cell was received before reset when it leaves after reset
+     - cell survived reset
+
+At the end of a drained test every cell with a provable admission has left
+once on every output of its set, every partly served cell is complete,
+nothing has left for a quiet period of E + 4L + 16 slots, and ``BUF_USED``
+reads zero at every input.
+
+Port checks run in every cycle:
+
+* while ``rst_n`` is low, ``rx_tready``, ``tx_tvalid``, ``pready`` and
+  ``irq`` are low;
+* ``rx_tready`` is low for the first G cycles after reset. From G + 4
+  cycles on it is high inside a cell, and between cells it is high exactly
+  when S cycles have passed since the previous first beat;
+* ``xoff`` is low and ``irq`` stays low, because no test injects memory
+  errors;
+* a test that makes no progress on any port for the watchdog time
+  (4G cycles, at least 20,000) fails.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - drives
+     - checks beyond the scoreboard
+   * - ``uniform_unicast_{small,large}``
+     - Bernoulli unicast at 60% load, all classes, ``rx_tvalid`` gaps
+     - no drop
+   * - ``backpressure_small``
+     - unicast at 50% load, ``tx_tready`` high half the time
+     - stall stability
+   * - ``multicast_{small,large}``
+     - multicast only, 16 groups of fanout 2 to 8
+     - no drop, every copy
+   * - ``on_off_mixed_small``
+     - ON-OFF sources (P 1, A 0.05, B 0.15) with 25% multicast
+     - admission bound
+   * - ``malformed_{small,large}``
+     - every malformed kind between good cells, then one-beat frames back to
+       back followed at once by good cells, late ends, ``tkeep`` and
+       ``tuser`` errors
+     - malformed cells never leave, good neighbours are not lost, the
+       ``rx_tready`` spacing rule, ``BUF_USED`` zero
+   * - ``registers_{small,large}``
+     - every register after reset from random state, an access in the first
+       cycle after reset, read-write and shadow read-back, ``CTRL.APPLY``,
+       ``GROUP_INDEX`` modulo G, bitmap bits above N, W1C, writes to
+       read-only registers and accesses to unlisted addresses, a second
+       reset
+     - values from the register table
+   * - ``reset_mid_traffic_{small,large}``
+     - reset for 1 to 12 cycles at a random point of traffic with
+       backpressure, then an APB read and a cell presented in the first
+       cycle after reset
+     - no cell survives reset, the read completes at once, the cell is
+       accepted after the sweep and leaves, ``BUF_USED`` zero
+   * - ``group_rewrite_{small,large}``
+     - multicast cells held by stalled outputs, the group rewritten with
+       arrivals running across the write
+     - cells before the write leave on the old bitmap, cells after it on
+       the new one
+   * - ``disable_mid_rx_{small,large}``
+     - a unicast and a multicast cell held for 200 slots in mid-cell while
+       their output is disabled and the change applied
+     - the unicast cell is dropped, the multicast cell leaves on its other
+       output only, cells after the enable reach both, ``BUF_USED`` zero
+   * - ``multicast_same_slot_{small,large}``
+     - a lone fanout-2 multicast cell with both sinks always ready
+     - both copies start in the same cycle
+   * - ``buffer_full_small``
+     - one input floods a stalled output with class 0
+     - ``BUF_USED`` equals the class limit (reserved minimum plus shared
+       pool), admitted cells lie between the limit and the limit plus E + L
+       + 2, a class 1 cell below its reserved minimum is admitted
+   * - ``target_uniform95_small``
+     - Bernoulli unicast at 95% load over 50,000 slots
+     - no drop, every VOQ under 64 cells at the end
+   * - ``target_share31_large``
+     - 31 inputs into one output at equal rates, 2,000 slots at 8% per
+       input to build a backlog, then 10,000 measured slots at 4%
+     - every input stays backlogged (at least E + L + 2 queued cells), each
+       input's share within 5% of 1/31
+
+Cover points
+------------
+
+The tests are built to reach these points. Each is observed at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - reached by
+   * - every malformed kind on every input
+     - ``malformed``
+   * - one-beat frames back to back, then a good cell at once
+     - ``malformed``
+   * - stalled transmit beat held for several cycles
+     - ``backpressure_small``, ``multicast_large``
+   * - admission drop with the class at its limit
+     - ``buffer_full_small``
+   * - multicast cell with an empty masked set
+     - ``disable_mid_rx``
+   * - group rewritten while copies wait
+     - ``group_rewrite``
+   * - reset inside a receive cell and inside a transmit cell
+     - ``reset_mid_traffic``
+   * - APB access in the first cycle after reset
+     - ``registers``, ``reset_mid_traffic``
+   * - ``GROUP_DATA`` access waiting for the sweep
+     - ``registers``
+
+Running
+-------
+
+``make test-top`` builds the small build into ``build/topdv/small`` and runs
+every small-build line of ``dv/tests/cases/top_tests.txt`` on two workers.
+``make test-top-large`` does the same for the large build in
+``build/topdv/large``. The large build is kept out of ``make test`` because
+Verilator turns it into about 300 MB of C++, which takes far longer than the
+ten-minute budget to compile on two cores. The runner lists every case of
+the other build as not run. A single test is run with
+``dv/run_tests.py --builds small --only NAME``, and its log is in
+``build/topdv/logs``.
+
+``dv/known_issues.txt`` lists failing tests, one line each with the reason.
+A listed test that fails is reported as a known failure and does not fail
+the target. A listed test that passes is reported so that the line can be
+removed. The runner ends with the count of known failures and then
+``N passed, M failed``, and exits non-zero when an unlisted test fails.
+
+Results
+-------
+
+Measured by ``make test-top`` (small build, two workers). The build takes
+about two minutes and the tests about two and a half minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - test
+     - required
+     - measured
+   * - small build, uniform Bernoulli unicast at 95% load over 50,000 slots
+     - ``target_uniform95_small``
+     - no drop, every VOQ under 64 cells at the end
+     - offered load 0.9504, no drop, longest VOQ 15 cells, largest
+       ``BUF_USED`` 39
+   * - large build, 31 backlogged inputs at equal rates into one output
+       over 10,000 slots
+     - ``target_share31_large``
+     - each input's share within 5% of 1/31
+     - not run by ``make test``, see below
+
+The directed figures of the same run are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+   * - ``buffer_full_small``
+     - ``BUF_USED`` 912 at the class limit (16 reserved plus 896 shared),
+       976 of 1,176 flood cells admitted
+   * - ``reset_mid_traffic_small``
+     - first cell after reset accepted 1,024 cycles after ``rst_n`` rose
+   * - ``multicast_same_slot_small``
+     - both copies of six fanout-2 cells started in the same cycle
+
+``group_rewrite_small`` fails. A multicast cell whose first beat was
+accepted 5 cycles before a ``GROUP_DATA`` write completed left on the new
+bitmap, where the interface specification requires the bitmap held at the
+first beat.
+
+The large build (``make test-top-large``, about 14 minutes to compile on six
+cores) stops in every test at the first clock edge, while ``rst_n`` is low,
+on the cell-buffer bank-conflict assertion of ``mv_xbar_checker`` when the
+design starts from random state. The same binary run from zero initial state
+(``+verilator+rand+reset+0``) passes ``uniform_unicast_large``,
+``malformed_large``, ``registers_large`` and ``multicast_same_slot_large``.
+From zero initial state ``target_share31_large`` fails. Output 0 carried
+9,999 cells in the 10,000 measured slots, and the inputs' shares ranged from
+0.0224 to 0.0423 against 1/31 (0.0323), a worst error of 31%. Queues of the
+inputs served most ran below the backlog floor of E + L + 2 cells inside the
+window, so the stimulus did not hold every input backlogged either. These
+runs are not a sign-off result, because the requirement asks for random
+initial state.

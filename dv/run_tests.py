@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Run the top-level test cases and apply the known-issues list."""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+
+def read_cases(path):
+    cases = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 4:
+                sys.exit(f"{path}:{number}: expected name, build, scenario and seed")
+            name, build, scenario, seed = fields[:4]
+            cases.append({"name": name, "build": build, "scenario": scenario, "seed": seed, "options": fields[4:]})
+    return cases
+
+
+def read_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def run_case(case, build_dir, log_dir, timeout):
+    binary = os.path.join(build_dir, case["build"], "Vmv_switch")
+    command = [binary, "--name", case["name"], "--scenario", case["scenario"], "--seed", case["seed"],
+               f"+verilator+seed+{case['seed']}", "+verilator+rand+reset+2"] + case["options"]
+    log_path = os.path.join(log_dir, case["name"] + ".log")
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(part) for part in command) + "\n")
+        log.flush()
+        try:
+            completed = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            code = completed.returncode
+        except FileNotFoundError:
+            log.write(f"ERROR binary {binary} not found\n")
+            code = 127
+        except subprocess.TimeoutExpired:
+            log.write(f"ERROR timed out after {timeout} s\n")
+            code = 124
+    with open(log_path) as log:
+        text = log.read()
+    passed = code == 0 and f"PASS {case['name']}\n" in text
+    results = [line for line in text.splitlines() if line.startswith("RESULT ")]
+    errors = [line for line in text.splitlines() if line.startswith("ERROR ") or line.startswith("%Error")][:3]
+    return case, passed, time.time() - start, results, errors, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", default="build/topdv")
+    parser.add_argument("--cases", default=os.path.join(os.path.dirname(__file__), "tests", "cases", "top_tests.txt"))
+    parser.add_argument("--known", default=os.path.join(os.path.dirname(__file__), "known_issues.txt"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", nargs="*", help="run only these test names")
+    parser.add_argument("--builds", nargs="*", default=["small", "large"])
+    arguments = parser.parse_args()
+
+    cases = read_cases(arguments.cases)
+    skipped = [case for case in cases if case["build"] not in arguments.builds]
+    cases = [case for case in cases if case["build"] in arguments.builds]
+    if arguments.only:
+        cases = [case for case in cases if case["name"] in arguments.only]
+    known = read_known(arguments.known)
+    log_dir = os.path.join(arguments.build_dir, "logs")
+    os.makedirs(log_dir, exist_ok=True)
+
+    # longest cases first keeps both workers busy to the end
+    def weight(case):
+        slots = [int(option.split("=", 1)[1]) for option in case["options"] if option.startswith("slots=")]
+        return (case["build"] != "large", -(slots[0] if slots else 0))
+
+    order = sorted(cases, key=weight)
+    passed = failed = known_failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [pool.submit(run_case, case, arguments.build_dir, log_dir, arguments.timeout) for case in order]
+        for future in concurrent.futures.as_completed(futures):
+            case, ok, seconds, results, errors, log_path = future.result()
+            name = case["name"]
+            if ok:
+                passed += 1
+                note = "  (listed in known issues, now passes)" if name in known else ""
+                print(f"PASS  {name}  {seconds:.1f} s{note}")
+            elif name in known:
+                known_failures += 1
+                print(f"KNOWN {name}  {seconds:.1f} s  {known[name]}")
+            else:
+                failed += 1
+                print(f"FAIL  {name}  {seconds:.1f} s  log {log_path}")
+                for line in errors:
+                    print(f"      {line}")
+            for line in results:
+                print(f"      {line}")
+            sys.stdout.flush()
+
+    for case in skipped:
+        target = "test-top" if case["build"] == "small" else "test-top-" + case["build"]
+        print(f"NOT RUN {case['name']}  ({case['build']} build, make {target})")
+    names = {case["name"] for case in read_cases(arguments.cases)}
+    for name in sorted(set(known) - names):
+        print(f"NOTE  {name} is listed in known issues but is not a test case")
+    print(f"{known_failures} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,495 @@
+#include "harness.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+
+#include "Vmv_switch.h"
+#include "ports.h"
+#include "regs.h"
+#include "verilated.h"
+
+namespace mv {
+
+namespace {
+
+constexpr int kGroupReadExtra = 8;
+constexpr int kSweepSlack = 4;
+
+}  // namespace
+
+Env::Env(const std::string& test, uint64_t seed, int argc, char** argv)
+    : context_(new VerilatedContext), random_(seed), rx_(kPorts), tx_(kPorts), test_name(test) {
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(seed % 1000000007ull) + 1);
+  context_->commandArgs(argc, argv);
+  top_.reset(new Vmv_switch(context_.get(), "top"));
+  watchdog_cycles = std::max<int64_t>(4 * kGroups, 20000);
+  shadow_.out_enable = kPortMask;
+  shadow_.reserved_min.fill(kBufferCells / 64);
+  for (TxSink& sink : tx_) {
+    sink.cell.assign(kCellBytes, 0);
+    sink.stalled_beat.assign(kBeatBytes, 0);
+  }
+
+  // random inputs ahead of the first reset
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->rx_tvalid = 0;
+  top_->tx_tready = 0;
+  top_->eval();
+  reset(8);
+}
+
+Env::~Env() { top_->final(); }
+
+void Env::reset(int low_cycles) {
+  rst_n_ = false;
+  model_.reset_begin(cycle_);
+  for (RxSource& source : rx_) {
+    if (source.in_cell || (source.beat > 0 && !source.queue.empty())) source.queue.pop_front();
+    source.presenting = false;
+    source.beat = 0;
+    source.hold = 0;
+    source.in_cell = false;
+    source.last_first = -1;
+  }
+  for (TxSink& sink : tx_) {
+    sink.beat = 0;
+    sink.stalled = false;
+  }
+  apb_state_ = ApbState::Idle;
+  apb_queued_ = false;
+  for (int index = 0; index < low_cycles; ++index) step();
+  rst_n_ = true;
+  model_.reset_end(cycle_);
+  last_progress_ = cycle_;
+}
+
+void Env::drive_rx(int input) {
+  RxSource& source = rx_[input];
+  if (!rst_n_ || source.queue.empty()) {
+    source.presenting = false;
+    put_bit(top_->rx_tvalid, input, false);
+    return;
+  }
+  if (!source.presenting) {
+    Frame& frame = source.queue.front();
+    // the line card pauses a class at a cell boundary while its xoff is high
+    bool paused = source.beat == 0 && get_bit(top_->xoff, input * kClasses + (frame.bytes[0] & 7));
+    if (source.hold > 0) {
+      --source.hold;
+    } else if (!paused && !random_.chance(source.gap)) {
+      source.presenting = true;
+      int offset = source.beat * kBeatBytes;
+      put_bytes(top_->rx_tdata, input * kDataWidth, frame.bytes.data() + offset, kBeatBytes);
+      put_ones(top_->rx_tkeep, input * kBeatBytes, kBeatBytes);
+      if (source.beat == frame.bad_keep_beat) put_bit(top_->rx_tkeep, input * kBeatBytes + frame.bad_keep_byte, false);
+      put_bit(top_->rx_tlast, input, source.beat == frame.beats - 1);
+      put_bit(top_->rx_tuser, input, source.beat == frame.user_beat);
+    }
+  }
+  put_bit(top_->rx_tvalid, input, source.presenting);
+}
+
+void Env::sample_rx(int input, bool ready) {
+  RxSource& source = rx_[input];
+  int64_t since = cycle_ - model_.slot_origin();
+  if (!rst_n_) {
+    // before the first clock edge the random initial state shows on the outputs
+    if (ready && cycle_ > 0) model_.error("rx_tready[%d] high during reset at cycle %lld", input, static_cast<long long>(cycle_));
+    return;
+  }
+  if (since < kGroups) {
+    if (ready)
+      model_.error("rx_tready[%d] high at cycle %lld, %lld cycles after reset, before the group-table sweep ends", input,
+                   static_cast<long long>(cycle_), static_cast<long long>(since));
+  } else if (since > kGroups + kSweepSlack) {
+    bool expected = source.in_cell || source.last_first < 0 || cycle_ >= source.last_first + kSlot;
+    if (ready != expected)
+      model_.error("rx_tready[%d] is %d at cycle %lld, expected %d (%s)", input, ready, static_cast<long long>(cycle_),
+                   expected, source.in_cell ? "inside a cell" : "between cells");
+  }
+  if (!(source.presenting && ready)) return;
+
+  Frame& frame = source.queue.front();
+  last_progress_ = cycle_;
+  if (source.beat == 0) {
+    source.in_cell = true;
+    source.last_first = cycle_;
+    model_.first_beat(frame.tag, cycle_);
+  }
+  ++source.beat;
+  source.presenting = false;
+  if (source.beat == frame.beats) {
+    model_.last_beat(frame.tag, cycle_);
+    source.in_cell = false;
+    source.beat = 0;
+    ++source.accepted_cells;
+    source.queue.pop_front();
+  }
+  if (!source.queue.empty()) {
+    const Frame& next = source.queue.front();
+    source.hold = source.beat < static_cast<int>(next.delay.size()) ? next.delay[source.beat] : 0;
+  }
+}
+
+void Env::sample_tx(int output) {
+  TxSink& sink = tx_[output];
+  bool valid = get_bit(top_->tx_tvalid, output);
+  if (!rst_n_) {
+    if (valid && cycle_ > 0) model_.error("tx_tvalid[%d] high during reset at cycle %lld", output, static_cast<long long>(cycle_));
+    return;
+  }
+  uint8_t beat[kBeatBytes];
+  bool last = get_bit(top_->tx_tlast, output);
+  if (valid || sink.stalled) get_bytes(top_->tx_tdata, output * kDataWidth, beat, kBeatBytes);
+  if (sink.stalled) {
+    if (!valid)
+      model_.error("tx_tvalid[%d] fell at cycle %lld without tx_tready", output, static_cast<long long>(cycle_));
+    else if (std::memcmp(beat, sink.stalled_beat.data(), kBeatBytes) != 0 || last != sink.stalled_last)
+      model_.error("tx_tdata[%d] or tx_tlast changed at cycle %lld while stalled", output,
+                   static_cast<long long>(cycle_));
+  }
+  if (!valid) {
+    sink.stalled = false;
+    return;
+  }
+  if (!all_ones(top_->tx_tkeep, output * kBeatBytes, kBeatBytes))
+    model_.error("tx_tkeep[%d] not all ones at cycle %lld", output, static_cast<long long>(cycle_));
+  if (!sink.ready) {
+    sink.stalled = true;
+    std::memcpy(sink.stalled_beat.data(), beat, kBeatBytes);
+    sink.stalled_last = last;
+    return;
+  }
+
+  sink.stalled = false;
+  last_progress_ = cycle_;
+  if (sink.beat == 0) sink.start = cycle_;
+  std::memcpy(sink.cell.data() + sink.beat * kBeatBytes, beat, kBeatBytes);
+  if (last != (sink.beat == kBeats - 1)) {
+    model_.error("tx_tlast[%d] is %d on beat %d at cycle %lld", output, last, sink.beat,
+                 static_cast<long long>(cycle_));
+    sink.beat = 0;
+    return;
+  }
+  if (++sink.beat < kBeats) return;
+  sink.beat = 0;
+  ++sink.cells;
+  model_.departure(output, sink.cell.data(), sink.start);
+  if (on_departure) on_departure(output, payload_tag(sink.cell.data()), sink.start);
+}
+
+void Env::sample_apb() {
+  bool ready = top_->pready;
+  if (!rst_n_) {
+    if (ready && cycle_ > 0) model_.error("pready high during reset at cycle %lld", static_cast<long long>(cycle_));
+    return;
+  }
+  if (apb_state_ != ApbState::Access || !ready) return;
+  apb_result_.data = top_->prdata;
+  apb_result_.error = top_->pslverr;
+  apb_result_.done_cycle = cycle_;
+  apb_result_.waits = static_cast<int>(cycle_ - apb_access_start_);
+  apb_done_ = true;
+  last_progress_ = cycle_;
+
+  // group-table accesses wait for the sweep, every other access takes at most one wait state
+  int64_t origin = model_.slot_origin();
+  bool group_data = apb_address_ == reg::kGroupData;
+  if (group_data) {
+    if (cycle_ < origin + kGroups)
+      model_.error("GROUP_DATA access completed at cycle %lld, before the group-table sweep ended",
+                   static_cast<long long>(cycle_));
+    int64_t bound = std::max(apb_access_start_, origin + kGroups + kSweepSlack) + 1 + (apb_write_ ? 0 : kGroupReadExtra);
+    if (cycle_ > bound)
+      model_.error("GROUP_DATA %s took %d wait states", apb_write_ ? "write" : "read", apb_result_.waits);
+  } else if (apb_result_.waits > 1) {
+    model_.error("APB access to 0x%03x took %d wait states", apb_address_, apb_result_.waits);
+  }
+}
+
+void Env::check_idle_outputs() {
+  if (cycle_ == 0) return;
+  if (!is_zero(top_->xoff)) model_.error("xoff not low at cycle %lld", static_cast<long long>(cycle_));
+  if (top_->irq && (!rst_n_ || !allow_irq)) model_.error("irq high at cycle %lld", static_cast<long long>(cycle_));
+}
+
+void Env::step() {
+  if (rst_n_ && per_slot && cycle_ >= model_.slot_origin() && (cycle_ - model_.slot_origin()) % kSlot == 0) per_slot();
+
+  // drive
+  top_->rst_n = rst_n_;
+  for (int input = 0; input < kPorts; ++input) drive_rx(input);
+  for (int output = 0; output < kPorts; ++output) {
+    TxSink& sink = tx_[output];
+    sink.ready = sink.ready_probability >= 1.0 || random_.chance(sink.ready_probability);
+    put_bit(top_->tx_tready, output, sink.ready);
+  }
+  if (apb_state_ == ApbState::Idle && apb_queued_ && rst_n_) {
+    apb_state_ = ApbState::Setup;
+    apb_queued_ = false;
+  }
+  top_->psel = apb_state_ != ApbState::Idle;
+  top_->penable = apb_state_ == ApbState::Access;
+  top_->pwrite = apb_write_;
+  top_->paddr = apb_address_ & 0xFFF;
+  top_->pwdata = apb_data_;
+
+  top_->clk = 0;
+  top_->eval();
+  context_->timeInc(1);
+
+  // sample ahead of the rising edge
+  for (int input = 0; input < kPorts; ++input) sample_rx(input, get_bit(top_->rx_tready, input));
+  for (int output = 0; output < kPorts; ++output) sample_tx(output);
+  sample_apb();
+  check_idle_outputs();
+
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle_;
+  model_.tick(cycle_);
+
+  if (apb_done_) {
+    apb_done_ = false;
+    apb_state_ = ApbState::Idle;
+  } else if (apb_state_ == ApbState::Setup) {
+    apb_state_ = ApbState::Access;
+    apb_access_start_ = cycle_;
+  }
+
+  bool busy = access_busy() || !sources_idle() || model_.open_cells() > 0;
+  if (busy && cycle_ - last_progress_ > watchdog_cycles) {
+    std::printf("ERROR watchdog: no progress for %lld cycles at cycle %lld (open cells %zu)\n",
+                static_cast<long long>(watchdog_cycles), static_cast<long long>(cycle_), model_.open_cells());
+    model_.print_open(10);
+    std::printf("FAIL %s\n", test_name.c_str());
+    std::fflush(stdout);
+    std::exit(1);
+  }
+  if (context_->gotFinish()) {
+    std::printf("ERROR design called $finish at cycle %lld\nFAIL %s\n", static_cast<long long>(cycle_),
+                test_name.c_str());
+    std::exit(1);
+  }
+}
+
+void Env::run(int64_t cycles) {
+  for (int64_t index = 0; index < cycles; ++index) step();
+}
+
+void Env::run_until(const std::function<bool()>& done, int64_t limit, const char* what) {
+  int64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start > limit) {
+      model_.error("timed out after %lld cycles waiting for %s", static_cast<long long>(limit), what);
+      return;
+    }
+    step();
+  }
+}
+
+void Env::start_access(bool write, uint32_t address, uint32_t data) {
+  apb_queued_ = true;
+  apb_write_ = write;
+  apb_address_ = address;
+  apb_data_ = data;
+}
+
+ApbResult Env::access(bool write, uint32_t address, uint32_t data) {
+  while (access_busy()) step();
+  start_access(write, address, data);
+  int64_t start = cycle_;
+  while (access_busy()) {
+    step();
+    if (cycle_ - start > 4 * kGroups + 1000) {
+      model_.error("APB access to 0x%03x never completed", address);
+      apb_state_ = ApbState::Idle;
+      apb_queued_ = false;
+      break;
+    }
+  }
+  return apb_result_;
+}
+
+uint32_t Env::read(uint32_t address) {
+  ApbResult result = access(false, address, 0);
+  if (result.error) model_.error("read of 0x%03x returned pslverr", address);
+  return result.data;
+}
+
+void Env::write(uint32_t address, uint32_t data) {
+  ApbResult result = access(true, address, data);
+  if (result.error) model_.error("write of 0x%08x to 0x%03x returned pslverr", data, address);
+}
+
+void Env::expect_read(uint32_t address, uint32_t expected, const char* name) {
+  uint32_t seen = read(address);
+  if (seen != expected) model_.error("%s (0x%03x) reads 0x%08x, expected 0x%08x", name, address, seen, expected);
+}
+
+void Env::expect_error(bool write, uint32_t address, uint32_t data, const char* name) {
+  ApbResult result = access(write, address, data);
+  if (!result.error) model_.error("%s to 0x%03x did not return pslverr", name, address);
+  if (!write && result.data != 0) model_.error("%s to 0x%03x read 0x%08x, expected zero", name, address, result.data);
+}
+
+void Env::write_group(int group, uint64_t bitmap) {
+  write(reg::kGroupIndex, static_cast<uint32_t>(group));
+  ApbResult result = access(true, reg::kGroupData, static_cast<uint32_t>(bitmap));
+  if (result.error) model_.error("GROUP_DATA write returned pslverr");
+  model_.group_write(group, bitmap, result.done_cycle);
+  std::printf("NOTE group %d written 0x%llx, GROUP_DATA write completed in cycle %lld\n", group,
+              static_cast<unsigned long long>(bitmap), static_cast<long long>(result.done_cycle));
+}
+
+void Env::set_out_enable(uint64_t mask) {
+  write(reg::kOutEnable, static_cast<uint32_t>(mask));
+  shadow_.out_enable = mask & kPortMask;
+}
+
+void Env::apply_config() {
+  ApbResult result = access(true, reg::kCtrl, 1);
+  if (result.error) model_.error("CTRL write returned pslverr");
+  model_.apply(shadow_, result.done_cycle);
+  int64_t start = cycle_;
+  while (read(reg::kCtrl) & 1) {
+    if (cycle_ - start > 4 * kSlot + 64) {
+      model_.error("CTRL.APPLY still reads 1 %lld cycles after the write", static_cast<long long>(cycle_ - start));
+      break;
+    }
+  }
+}
+
+Frame Env::make_frame(int input, Header header, CellKind kind) {
+  Frame frame;
+  switch (kind) {
+    case CellKind::DestRange:
+      if (header.multicast && kGroups < 4096) header.dest = random_.range(kGroups, 4095);
+      else {
+        header.multicast = false;
+        header.dest = random_.range(kPorts, 4095);
+      }
+      break;
+    case CellKind::Length:
+      header.length = random_.chance(0.5) ? 0 : random_.range(241, 255);
+      break;
+    default:
+      break;
+  }
+  frame.tag = model_.new_cell(input, kind, header);
+  switch (kind) {
+    case CellKind::EarlyEnd: frame.beats = random_.range(1, kBeats - 1); break;
+    case CellKind::LateEnd: frame.beats = kBeats + random_.range(1, 3); break;
+    default: frame.beats = kBeats; break;
+  }
+  frame.bytes.assign(static_cast<size_t>(std::max(frame.beats, kBeats)) * kBeatBytes, 0);
+  encode_header(frame.bytes.data(), header);
+  fill_payload(frame.bytes.data(), frame.tag);
+  for (size_t index = kCellBytes; index < frame.bytes.size(); ++index) frame.bytes[index] = static_cast<uint8_t>(random_.next());
+
+  switch (kind) {
+    case CellKind::HeaderCheck: {
+      int byte = random_.chance(0.5) ? random_.range(14, 15) : random_.range(0, 5);
+      frame.bytes[byte] ^= static_cast<uint8_t>(1u << random_.below(8));
+      if (header_check_ok(frame.bytes.data())) frame.bytes[15] ^= 1;
+      break;
+    }
+    case CellKind::Reserved: {
+      int choice = random_.below(3);
+      if (choice == 0) frame.bytes[0] |= static_cast<uint8_t>(0x10 << random_.below(4));
+      else if (choice == 1) frame.bytes[2] |= static_cast<uint8_t>(0x10 << random_.below(4));
+      else frame.bytes[random_.range(6, 13)] |= static_cast<uint8_t>(1u << random_.below(8));
+      uint16_t check = crc16(frame.bytes.data(), 14);
+      frame.bytes[14] = static_cast<uint8_t>(check >> 8);
+      frame.bytes[15] = static_cast<uint8_t>(check & 0xFF);
+      break;
+    }
+    case CellKind::Keep:
+      frame.bad_keep_beat = random_.below(kBeats);
+      frame.bad_keep_byte = random_.below(kBeatBytes);
+      break;
+    case CellKind::User:
+      frame.user_beat = random_.below(kBeats);
+      break;
+    default:
+      break;
+  }
+  return frame;
+}
+
+uint64_t Env::send(int input, const Header& header, CellKind kind) {
+  Frame frame = make_frame(input, header, kind);
+  uint64_t tag = frame.tag;
+  push_frame(input, std::move(frame));
+  return tag;
+}
+
+bool Env::sources_idle() const {
+  for (const RxSource& source : rx_)
+    if (!source.queue.empty()) return false;
+  return true;
+}
+
+void Env::set_tx_ready(double probability) {
+  for (TxSink& sink : tx_) sink.ready_probability = probability;
+}
+
+void Env::set_rx_gap(double probability) {
+  for (RxSource& source : rx_) source.gap = probability;
+}
+
+void Env::drain(int64_t limit_cycles) {
+  per_slot = nullptr;
+  set_tx_ready(1.0);
+  int64_t start = cycle_;
+  while (!sources_idle() || model_.open_cells() > 0) {
+    if (cycle_ - start > limit_cycles) {
+      model_.error("drain did not finish in %lld cycles: %zu cells still expected", static_cast<long long>(limit_cycles),
+                   model_.open_cells());
+      model_.print_open(10);
+      return;
+    }
+    step();
+  }
+
+  // quiet period to catch late or duplicate cells
+  int64_t quiet = static_cast<int64_t>(kEgressCells + 4 * kEngines + 16) * kSlot;
+  int64_t last_seen = cycle_;
+  while (cycle_ - last_seen < quiet) {
+    bool any = false;
+    for (int output = 0; output < kPorts; ++output) any |= get_bit(top_->tx_tvalid, output);
+    if (any) last_seen = cycle_;
+    if (cycle_ - start > limit_cycles) {
+      model_.error("transmit did not go quiet after the drain");
+      return;
+    }
+    step();
+  }
+}
+
+void Env::check_buffers_free() {
+  for (int input = 0; input < kPorts; ++input) {
+    uint32_t used = read(reg::kBufUsed + 4 * input) & 0xFFFF;
+    if (used != 0) model_.error("BUF_USED[%d] reads %u after the drain, expected 0", input, used);
+  }
+}
+
+int Env::finish(bool expect_no_drops) {
+  model_.final_check(expect_no_drops);
+  std::printf("STAT %s cycles=%lld cells=%zu dropped=%llu\n", test_name.c_str(), static_cast<long long>(cycle_),
+              model_.record_count(), static_cast<unsigned long long>(model_.dropped_cells()));
+  if (model_.errors() == 0) {
+    std::printf("PASS %s\n", test_name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s errors=%d\n", test_name.c_str(), model_.errors());
+  return 1;
+}
+
+}  // namespace mv

@@ -1,0 +1,155 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../model/model.h"
+#include "build.h"
+
+class Vmv_switch;
+class VerilatedContext;
+
+namespace mv {
+
+class Random {
+ public:
+  explicit Random(uint64_t seed) : engine_(seed) {}
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(engine_); }
+  int below(int limit) { return static_cast<int>(engine_() % static_cast<uint64_t>(limit)); }
+  int range(int low, int high) { return low + below(high - low + 1); }
+  bool chance(double probability) { return uniform() < probability; }
+  uint64_t next() { return engine_(); }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+struct Frame {
+  std::vector<uint8_t> bytes;
+  int beats = kBeats;
+  int bad_keep_beat = -1;
+  int bad_keep_byte = 0;
+  int user_beat = -1;
+  std::vector<int> delay;
+  uint64_t tag = 0;
+};
+
+struct RxSource {
+  std::deque<Frame> queue;
+  double gap = 0.0;
+  bool presenting = false;
+  int beat = 0;
+  int hold = 0;
+  bool in_cell = false;
+  int64_t last_first = -1;
+  uint64_t accepted_cells = 0;
+};
+
+struct TxSink {
+  double ready_probability = 1.0;
+  bool ready = true;
+  bool stalled = false;
+  std::vector<uint8_t> stalled_beat;
+  bool stalled_last = false;
+  std::vector<uint8_t> cell;
+  int beat = 0;
+  int64_t start = -1;
+  uint64_t cells = 0;
+};
+
+struct ApbResult {
+  uint32_t data = 0;
+  bool error = false;
+  int64_t done_cycle = 0;
+  int waits = 0;
+};
+
+class Env {
+ public:
+  Env(const std::string& test, uint64_t seed, int argc, char** argv);
+  ~Env();
+
+  void step();
+  void run(int64_t cycles);
+  void run_until(const std::function<bool()>& done, int64_t limit, const char* what);
+  void reset(int low_cycles);
+
+  // apb master
+  ApbResult access(bool write, uint32_t address, uint32_t data);
+  uint32_t read(uint32_t address);
+  void write(uint32_t address, uint32_t data);
+  void expect_read(uint32_t address, uint32_t expected, const char* name);
+  void expect_error(bool write, uint32_t address, uint32_t data, const char* name);
+  void start_access(bool write, uint32_t address, uint32_t data);
+  bool access_busy() const { return apb_state_ != ApbState::Idle || apb_queued_; }
+  const ApbResult& last_access() const { return apb_result_; }
+  void write_group(int group, uint64_t bitmap);
+  void set_out_enable(uint64_t mask);
+  void apply_config();
+
+  // cells
+  uint64_t send(int input, const Header& header, CellKind kind = CellKind::Good);
+  Frame make_frame(int input, Header header, CellKind kind);
+  void push_frame(int input, Frame frame) { rx_[input].queue.push_back(std::move(frame)); }
+  bool sources_idle() const;
+  void set_tx_ready(double probability);
+  void set_rx_gap(double probability);
+
+  void drain(int64_t limit_cycles);
+  void check_buffers_free();
+  int finish(bool expect_no_drops);
+
+  int64_t cycle() const { return cycle_; }
+  int64_t slot_origin() const { return model_.slot_origin(); }
+  int64_t slot() const { return (cycle_ - model_.slot_origin()) / kSlot; }
+  bool in_reset() const { return !rst_n_; }
+
+  Model& model() { return model_; }
+  Random& random() { return random_; }
+  RxSource& rx(int input) { return rx_[input]; }
+  TxSink& tx(int output) { return tx_[output]; }
+  ActiveConfig& shadow() { return shadow_; }
+  Vmv_switch& top() { return *top_; }
+
+  std::function<void()> per_slot;
+  std::function<void(int output, uint64_t tag, int64_t start)> on_departure;
+  int64_t watchdog_cycles;
+  bool allow_irq = false;
+  std::string test_name;
+
+ private:
+  enum class ApbState { Idle, Setup, Access };
+
+  void drive_rx(int input);
+  void sample_rx(int input, bool ready);
+  void sample_tx(int output);
+  void sample_apb();
+  void check_idle_outputs();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmv_switch> top_;
+  Model model_;
+  Random random_;
+  std::vector<RxSource> rx_;
+  std::vector<TxSink> tx_;
+  ActiveConfig shadow_;
+  int64_t cycle_ = 0;
+  bool rst_n_ = false;
+  int64_t last_progress_ = 0;
+
+  ApbState apb_state_ = ApbState::Idle;
+  bool apb_queued_ = false;
+  bool apb_write_ = false;
+  uint32_t apb_address_ = 0;
+  uint32_t apb_data_ = 0;
+  int64_t apb_access_start_ = 0;
+  ApbResult apb_result_;
+  bool apb_done_ = false;
+};
+
+}  // namespace mv

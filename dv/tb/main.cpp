@@ -1,0 +1,63 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <string>
+
+#include "../model/cell.h"
+#include "harness.h"
+#include "options.h"
+#include "scenarios.h"
+
+using namespace mv;
+
+int main(int argc, char** argv) {
+  std::string name;
+  std::string scenario;
+  uint64_t seed = 1;
+  Options options;
+  for (int index = 1; index < argc; ++index) {
+    std::string argument = argv[index];
+    if (argument == "--name" && index + 1 < argc) name = argv[++index];
+    else if (argument == "--scenario" && index + 1 < argc) scenario = argv[++index];
+    else if (argument == "--seed" && index + 1 < argc) seed = std::strtoull(argv[++index], nullptr, 0);
+    else if (argument.rfind("+", 0) == 0) continue;
+    else if (argument.find('=') != std::string::npos)
+      options.set(argument.substr(0, argument.find('=')), argument.substr(argument.find('=') + 1));
+    else {
+      std::printf("ERROR unknown argument %s\nFAIL %s\n", argument.c_str(), name.c_str());
+      return 2;
+    }
+  }
+  if (name.empty()) name = scenario;
+
+  if (!cell_format_self_test()) {
+    std::printf("ERROR header check self test against the specification example failed\nFAIL %s\n", name.c_str());
+    return 1;
+  }
+
+  using Scenario = int (*)(Env&, Options&);
+  const std::map<std::string, Scenario> scenarios = {
+      {"traffic", scenario_traffic},
+      {"share", scenario_share},
+      {"malformed", scenario_malformed},
+      {"registers", scenario_registers},
+      {"reset", scenario_reset},
+      {"group_rewrite", scenario_group_rewrite},
+      {"disable_mid_rx", scenario_disable_mid_rx},
+      {"multicast_same_slot", scenario_multicast_same_slot},
+      {"buffer_full", scenario_buffer_full},
+  };
+  auto found = scenarios.find(scenario);
+  if (found == scenarios.end()) {
+    std::printf("ERROR unknown scenario '%s'\nFAIL %s\n", scenario.c_str(), name.c_str());
+    return 2;
+  }
+
+  std::printf("RUN %s scenario=%s build=%s seed=%llu\n", name.c_str(), scenario.c_str(), kBuildName,
+              static_cast<unsigned long long>(seed));
+  Env env(name, seed, argc, argv);
+  int result = found->second(env, options);
+  std::fflush(stdout);
+  return result;
+}
