@@ -29,5 +29,15 @@ include syn/synth.mk
 
 test: $(TEST_TARGETS)
 
+# deliberate one-line faults, each applied to a copy of the repository
+MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr
+MUTANT_JOBS ?= 3
+mutants:
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+
+# not set up yet, so these fail rather than pass
+coverage formal pnr:
+	@echo "$@: not set up yet, see Known issues in README.md"; exit 1
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -10,6 +10,18 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+MAX_WAIVERS = 2
+
+
+def load_waivers():
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant, reason = line.split("\t", 1)
+                waived[mutant] = reason
+    return waived
 
 
 def load(units):
@@ -34,6 +46,17 @@ def apply(copy, row):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+def baseline(test, timeout):
+    with tempfile.TemporaryDirectory(prefix="mv-base-") as folder:
+        copy = pathlib.Path(folder) / "repo"
+        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        try:
+            result = subprocess.run(["make", "-C", str(copy), test], capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False
+        return result.returncode == 0
 
 
 def run_one(row, timeout):
@@ -74,11 +97,28 @@ def main():
     if not rows:
         print("no mutants selected")
         return 1
+    # every test must pass on the unmutated design first
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        passing = dict(zip(tests, pool.map(lambda test: baseline(test, arguments.timeout), tests)))
+    for test, passed in passing.items():
+        print(f"baseline {test}: {'pass' if passed else 'FAIL'}", flush=True)
+    if not all(passing.values()):
+        print("0 killed, 0 survived: a baseline test fails, so no mutant can be judged")
+        return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, arguments.timeout), rows))
-    survivors = sum(1 for outcome in outcomes if outcome == "survived")
+    waived = load_waivers()
+    if len(waived) > MAX_WAIVERS:
+        print(f"{len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+    for row, outcome in zip(rows, outcomes):
+        if outcome == "survived" and row["id"] in waived:
+            print(f"{row['id']} survivor waived: {waived[row['id']]}")
+    survivors = sum(1 for row, outcome in zip(rows, outcomes) if outcome == "survived" and row["id"] not in waived)
     failures = sum(1 for outcome in outcomes if outcome not in ("killed", "survived"))
-    print(f"{len(rows) - survivors - failures} killed, {survivors} survived, {failures} not built, timed out or gone")
+    killed = sum(1 for outcome in outcomes if outcome == "killed")
+    print(f"{killed} killed, {survivors} survived unwaived, {failures} not built, timed out or gone")
     return 1 if survivors or failures else 0
 
 

@@ -33,12 +33,14 @@ module mv_xbar_checker
 
   if (Unit == "buffer") begin : g_buffer
     always_ff @(posedge clk) begin
-      a_bank_single_access : assert (!(wr_en && rd_en && wr_beat == rd_beat));
+      if (rst_n) begin
+        a_bank_single_access : assert (!(wr_en && rd_en && wr_beat == rd_beat));
+      end
     end
 
 `ifndef SYNTHESIS
     a_no_bank_conflict :
-    assert property (@(posedge clk) wr_en && rd_en |-> wr_beat != rd_beat);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_en && rd_en |-> wr_beat != rd_beat);
 `endif
   end
 
@@ -148,11 +150,12 @@ module mv_xbar_checker
 
 endmodule
 
-bind mv_cell_buffer mv_xbar_checker #(
+// bound in the tile because the buffer itself has no reset to qualify the check with
+bind mv_input_tile mv_xbar_checker #(
     .Unit("buffer")
-) u_xbar_checker (
+) u_buffer_checker (
     .clk        (clk),
-    .rst_n      (1'b1),
+    .rst_n      (rst_n),
     .phase      ('0),
     .wr_en      (cbuf.wr_en),
     .wr_beat    (cbuf.wr_beat),
