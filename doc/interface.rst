@@ -445,7 +445,8 @@ both copies to the reset values.
      - ``DRR_QUANTUM[c]``
      - shadow
      - 256
-     - [11:0] deficit round robin quantum of class c in bytes
+     - [11:0] deficit round robin quantum of class c in bytes, a class
+       with quantum 0 is never served
    * - 0x080
      - ``GROUP_INDEX``
      - RW

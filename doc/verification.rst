@@ -67,8 +67,8 @@ per cell offered:
 * input, class, header kind (good or one of the malformed kinds) and the
   order of arrival at its input;
 * the destination set at the first beat, taken from the group table as
-  written over APB. When a group write completes in the same cycle as the
-  first beat, both bitmaps are accepted;
+  written over APB. When a group write completes fewer than S + 4 cycles
+  after the first beat, both bitmaps are accepted;
 * the output enables active around the enqueue slot. A cell is expected on
   its destination set masked by these enables. An empty set means the cell
   is dropped and freed;

@@ -11,7 +11,47 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
+
+EQY_SCRIPT = """[gold]
+read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gold}/rtl/sources.f --top {top}
+prep -top {top}
+memory_map
+opt_clean
+
+[gate]
+read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gate}/rtl/sources.f --top {top}
+prep -top {top}
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def load_equivalent():
+    tops = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                mutant, top = line.split("\t")[:2]
+                tops[mutant] = top
+    return tops
+
+
+def prove_equivalent(copy, top, timeout):
+    # the formal build of the unit alone, original against mutant
+    work = copy.parent / "eqy"
+    work.mkdir()
+    (work / "check.eqy").write_text(EQY_SCRIPT.format(gold=ROOT, gate=copy, top=top))
+    try:
+        result = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
 def load_waivers():
@@ -80,6 +120,10 @@ def run_one(row, timeout):
             print(f"{row['id']} timed out in {row['test']}", flush=True)
             return "timeout"
         if result.returncode == 0:
+            top = load_equivalent().get(row["id"])
+            if top and prove_equivalent(copy, top, timeout):
+                print(f"{row['id']} survived {row['test']}, proved equivalent by eqy on {top}", flush=True)
+                return "equivalent"
             print(f"{row['id']} survived {row['test']}", flush=True)
             return "survived"
         print(f"{row['id']} killed by {row['test']}", flush=True)
@@ -116,9 +160,10 @@ def main():
         if outcome == "survived" and row["id"] in waived:
             print(f"{row['id']} survivor waived: {waived[row['id']]}")
     survivors = sum(1 for row, outcome in zip(rows, outcomes) if outcome == "survived" and row["id"] not in waived)
-    failures = sum(1 for outcome in outcomes if outcome not in ("killed", "survived"))
+    failures = sum(1 for outcome in outcomes if outcome not in ("killed", "survived", "equivalent"))
+    equivalent = sum(1 for outcome in outcomes if outcome == "equivalent")
     killed = sum(1 for outcome in outcomes if outcome == "killed")
-    print(f"{killed} killed, {survivors} survived unwaived, {failures} not built, timed out or gone")
+    print(f"{killed} killed, {equivalent} proved equivalent, {survivors} survived unwaived, {failures} not built, timed out or gone")
     return 1 if survivors or failures else 0
 
 
