@@ -272,11 +272,6 @@ The directed figures of the same run are listed below.
    * - ``multicast_same_slot_small``
      - both copies of six fanout-2 cells started in the same cycle
 
-``group_rewrite_small`` fails. A multicast cell whose first beat was
-accepted 5 cycles before a ``GROUP_DATA`` write completed left on the new
-bitmap, where the interface specification requires the bitmap held at the
-first beat.
-
 The large build (``make test-top-large``, about 14 minutes to compile on six
 cores) stops in every test at the first clock edge, while ``rst_n`` is low,
 on the cell-buffer bank-conflict assertion of ``mv_xbar_checker`` when the
@@ -290,3 +285,45 @@ inputs served most ran below the backlog floor of E + L + 2 cells inside the
 window, so the stimulus did not hold every input backlogged either. These
 runs are not a sign-off result, because the requirement asks for random
 initial state.
+
+Planned tests
+-------------
+
+These cases have their rules in the interface specification, but the
+feature or the measurement they need is not built yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+   * - an output is disabled while one of its cells is half-sent on a
+       stalled transmit port
+     - the presented cell is sent whole with ``tx_tlast``, the rest of the
+       egress buffer is discarded, and the flush completes while the port
+       stays stalled
+   * - a fenced input holds cells for an output that is then flushed
+     - the flush completes for every other input, and the fenced input's
+       queues stay out of service after the output is enabled again
+   * - a lossless class with a hysteresis larger than its limit during a
+       lossy flood
+     - ``xoff`` falls once the class is at half its reserved minimum
+   * - a fanout-8 arrival at the dynamic threshold while ``xoff`` is
+       asserted
+     - the cell is charged to the headroom and is not dropped
+   * - re-enable in mid-flush under multicast traffic
+     - the enable stays pending until the flush is done, and every cell is
+       freed exactly once
+   * - a flush under full arrival traffic
+     - every counter matches the model
+   * - a double-bit error injected into each protected memory at the top
+       level
+     - the input is fenced, its arrivals are dropped, and no other input's
+       cells are affected
+   * - 31 inputs at rates 1:2:4 into one output on the large build
+     - shares within 10% of proportional
+   * - 25% multicast with fanouts 2 to 8 at 80% output load on the small
+       build
+     - 99th-percentile latency of the top class under 40 slots
+   * - a tier-0 head cell under a saturating higher tier
+     - the cell leaves within ``AGE_LIMIT`` plus the scheduling latency

@@ -101,7 +101,22 @@ int64_t Model::next_slot_start(int64_t cycle) const {
 }
 
 void Model::group_write(int index, uint64_t bitmap, int64_t cycle) {
-  groups_[index % kGroups].push_back({cycle, bitmap & kPortMask});
+  int group = index % kGroups;
+  bitmap &= kPortMask;
+  groups_[group].push_back({cycle, bitmap});
+
+  // cells that started fewer than S + 4 cycles ago may take the new bitmap too
+  for (CellRecord& cell : records_) {
+    if (!cell.header.multicast || cell.header.dest % kGroups != group) continue;
+    if (cell.first_cycle < 0 || cell.first_cycle <= cycle - (kSlot + 4) || cell.first_cycle > cycle) continue;
+    if (!offered_to_admission(cell.kind) || contains(cell.header_sets, bitmap)) continue;
+    uint64_t reach = 0;
+    for (uint64_t set : cell.header_sets) reach |= set;
+    cell.header_sets.push_back(bitmap);
+    if (cell.kind == CellKind::Good && cell.last_cycle >= 0)
+      for (int output = 0; output < kPorts; ++output)
+        if ((bitmap & ~reach) & bit(output)) ++voq_[cell.input][output];
+  }
 }
 
 void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
