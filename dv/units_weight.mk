@@ -18,6 +18,7 @@ test-weight: $(WEIGHT_BUILD_DIR)/large/Vtb_weight $(WEIGHT_BUILD_DIR)/formal/Vtb
 	$(WEIGHT_BUILD_DIR)/formal/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2
 
 $(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh
+	@mkdir -p $(WEIGHT_BUILD_DIR)/$*
 	$(VERILATOR) --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) -I$(WEIGHT_UNIT) \
