@@ -26,6 +26,7 @@ elab:
 
 include $(wildcard dv/*.mk)
 include syn/synth.mk
+include formal/formal.mk
 
 test: $(TEST_TARGETS)
 
@@ -35,8 +36,10 @@ MUTANT_JOBS ?= 3
 mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
+formal: formal-proofs
+
 # not set up yet, so these fail rather than pass
-coverage formal pnr:
+coverage pnr:
 	@echo "$@: not set up yet, see Known issues in README.md"; exit 1
 
 clean:

@@ -1,0 +1,215 @@
+Formal verification
+===================
+
+The admission unit, its free list and the scheduler are checked with
+SymbiYosys on the formal build (``rtl/formal.f``: N = 4 ports, C = 16 cells
+per input, S = 8 cycles per slot, E = 8 egress cells, L = 3 engines). Each
+unit is placed in a harness module in ``formal/`` that drives its ports with free values, keeps
+those values inside the link protocol of the microarchitecture, and tracks
+the expected state itself. The assertions are immediate assertions in the
+harness. The harness starts the unit with one reset cycle.
+
+Yosys reads the sources through ``read_slang`` with ``MV_BUILD_FORMAL`` and
+``FORMAL`` defined. ``rtl/admission/mv_admission_checker.sv`` is read as
+well, so its immediate assertions are part of the admission check.
+``rtl/sched/mv_sched_checker.sv`` is not read, because ``read_slang`` rejects
+its concurrent assertions and ``$onehot0``.
+
+Admission
+---------
+
+``formal/mv_admission_formal.sv`` holds every pointer that the unit grants
+until the pointer is released or its count is decremented to zero. The
+stimulus is chosen freely every cycle within these rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - ``alloc.req``
+     - at most one per S cycles, none in the first S cycles after reset, any
+       class
+   * - ``refcnt.init``
+     - in ``PhEnqueue``, for a granted pointer that has no count yet, with a
+       count of 1 to N
+   * - ``refcnt.release``
+     - in ``PhEnqueue`` when there is no init, for a granted pointer that has
+       no count yet
+   * - ``refcnt.dec``
+     - in ``PhDequeue``, for a pointer with an outstanding count, by 1 up to
+       that count
+   * - ``RESERVED_MIN``
+     - any value per class, chosen during reset and held
+   * - memory errors
+     - none, and no injection
+
+The first slot after reset carries no request, because the class thresholds
+are registered and hold their reset value for one cycle. A request in the
+first cycle after reset is refused even when the buffer is empty. At the
+switch ports this cannot happen, since ``rx_tready`` stays low during the
+group-table sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - answer timing
+     - ``rsp_valid`` comes exactly ``AllocLatency`` cycles after every
+       request and at no other time
+   * - exclusive ownership
+     - a granted pointer is never one that the harness still holds
+   * - buffer use
+     - ``buf_used`` is never below the number of held pointers, and never
+       above it plus the requests in flight plus the frees of the last S
+       cycles, so every free is counted within S cycles
+   * - no pointer lost
+     - a request of a class whose reserved minimum is at least C is granted
+       whenever the held pointers plus the frees of the last 2S cycles are
+       fewer than C
+   * - return path
+     - every pointer pushed to the free list was freed and not yet pushed,
+       and every freed pointer is pushed within 2S cycles
+   * - no fence
+     - ``sched.fenced`` stays low
+   * - unit checker
+     - conservation of cells over use, return path and free list, free-list
+       range, return-queue room, class RAM port conflict, count underflow,
+       one count operation per cycle, no push when fenced
+
+Free list
+---------
+
+A pointer re-enters allocation only after all C fresh pointers have been
+handed out, which takes 16 requests of the admission harness, one per slot.
+That is deeper than its bound, so ``mv_free_list`` is also checked alone in
+``formal/mv_free_list_formal.sv``. The harness pops in any cycle in which
+``available`` is high and pushes any pointer it holds in any cycle, with no
+memory errors. It keeps the set of free pointers, starting with all C.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - exclusive ownership
+     - every popped pointer is in the free set
+   * - no pointer lost
+     - ``available`` is high exactly when the free set, less a pop awaiting
+       its answer, is not empty
+   * - no false error
+     - ``pop_single_error`` and ``pop_double_error`` stay low
+
+Scheduler
+---------
+
+``formal/mv_sched_formal.sv`` keeps its own length for every VOQ and the
+number of cells held in every egress buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - ``voq_len``
+     - the harness length, raised by a free enqueue in any cycle (up to C)
+       and lowered in ``PhDequeue`` for every VOQ in the commit bitmaps of the
+       slot
+   * - ``voq_key``, ``ext_cand``, ``fenced``, ``out_enable``
+     - free in every cycle
+   * - ``credit_return``
+     - free, for an output whose egress buffer holds at least one cell
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - no double booking
+     - no output is in the commit bitmaps of two inputs
+   * - crossbar source
+     - ``src_valid[j]`` is high exactly when one input commits to output j
+   * - no queue underrun
+     - every VOQ in a commit bitmap holds at least one cell
+   * - credit
+     - no cell is sent to an output whose egress buffer holds E cells, and
+       no buffer ever holds more than E
+   * - commit phase
+     - commit bitmaps are empty outside ``PhCommit``
+
+Build and engines
+-----------------
+
+``make formal-proofs`` runs the tasks below from ``formal/*.sby`` into
+``build/formal``, one after the other, and fails when any task does not
+report PASS, including a task that cannot run. A ``cover`` task fails when
+one of its cover statements is not reached within its depth, so a bound too
+short to reach the cases it is meant to check does not pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - kind
+     - cases reached within the bound
+   * - ``mv_admission.sby bmc``, ``cover``
+     - smtbmc bitwuzla, smtbmc yices
+     - bounded, depth 48
+     - five allocations, counts decremented in parts, a freed pointer
+       pushed back to the free list, a refused request
+   * - ``mv_free_list.sby bmc``, ``cover``
+     - smtbmc bitwuzla, smtbmc yices
+     - bounded, depth 23
+     - all C fresh pointers and the first recycled pops (from cycle 19),
+       down to one free pointer
+   * - ``mv_sched.sby bmc``, ``cover``
+     - smtbmc bitwuzla, smtbmc yices
+     - bounded, depth 96
+     - commits from cycle 28, fanout extension, every input committing,
+       an output sent its last credit (cycle 84)
+
+A depth of D covers the reset cycle and the D-1 cycles after it. None of
+the results is a full proof. Each ``.sby`` file also holds a ``prove`` task
+with ``abc pdr``, which is left out of ``make formal-proofs`` because it was
+still undecided when stopped: admission after 20 minutes, the free list
+after 10 minutes and the scheduler after 15 minutes. The deepest bounds
+are set by run time, because the solver time per step grows steeply past
+them (about a minute per step for the free list beyond cycle 22).
+
+The recycled path of the free list is reached only by the free-list
+harness, and only for its first few pops. The admission harness checks the
+return path up to the push into the free list but never pops a recycled
+pointer.
+
+Results
+-------
+
+Measured by ``make formal-proofs``, which runs one task at a time. The
+whole target takes about seven and a half minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - run time
+   * - ``mv_admission.sby bmc``
+     - pass, depth 48
+     - 123 s
+   * - ``mv_admission.sby cover``
+     - all 4 cover statements reached
+     - 11 s
+   * - ``mv_free_list.sby bmc``
+     - pass, depth 23
+     - 138 s
+   * - ``mv_free_list.sby cover``
+     - both cover statements reached
+     - 3 s
+   * - ``mv_sched.sby bmc``
+     - pass, depth 96
+     - 122 s
+   * - ``mv_sched.sby cover``
+     - all 4 cover statements reached
+     - 46 s

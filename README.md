@@ -48,6 +48,7 @@ make -j4 lint test elab mutants
 | `elab` | Yosys reads the small and formal builds and checks for latches, combinational loops and undriven or multiply driven nets |
 | `mutants` | the 30 deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
 | `test-top-large` | the large-build top-level tests (outside `make test`, see Known issues) |
+| `formal` | bounded SymbiYosys checks of the admission unit, its free list and the scheduler on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the scheduler at full size on ASAP7 |
 
 SciPy is installed from PyPI into a virtual environment outside the
@@ -109,8 +110,12 @@ formal build, and two are waived with a reason in `dv/mutants/waivers.tsv`.
   held low), output flush (a disabled output keeps its queued cells until it
   is enabled again), and the statistics counters. Their rules are in
   `doc/interface.rst`.
-- `make coverage`, `make formal` and `make pnr` are not set up and fail
-  when run.
+- `make coverage` and `make pnr` are not set up and fail when run.
+- `make formal` runs bounded checks only (admission to depth 48, free list
+  to depth 23, scheduler to depth 96). Full proofs with abc pdr were
+  undecided after 10 to 20 minutes, and the admission harness reaches a
+  recycled pointer only past its bound, so recycled pointers are checked by
+  the free-list harness alone. The formal target is not part of CI yet.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
   linted by Verilator and slang.
