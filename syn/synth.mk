@@ -3,3 +3,7 @@ BUILD_DIR ?= build
 
 synth:
 	$(SYNTH_SCRIPT) $(BUILD_DIR)/sched
+
+# the 32-way two-stage key arbiter alone, registered on both sides
+synth-arb:
+	$(SYNTH_SCRIPT) $(BUILD_DIR)/arb arb

@@ -50,6 +50,7 @@ make -j4 lint test elab mutants
 | `test-top-large` | the large-build top-level tests (outside `make test`, see Known issues) |
 | `formal` | bounded SymbiYosys checks of the admission unit, its free list and the scheduler on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the scheduler at full size on ASAP7 |
+| `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter on ASAP7 |
 
 SciPy is installed from PyPI into a virtual environment outside the
 repository (`MV_VENV`, by default `/tmp/mv-venv`). The register map for
@@ -88,6 +89,7 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met, see Known issues | `make test-top-large` (`target_share31_large`) |
 | large build, 1:2:4 rates within 10% of proportional | not measured yet | |
+| scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
 | small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | not measured yet | |
 
@@ -119,10 +121,11 @@ formal build, and two are waived with a reason in `dv/mutants/waivers.tsv`.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
   linted by Verilator and slang.
-- `make synth` of the scheduler at full size had not finished after two
-  hours in technology mapping (about 650,000 generic gates before mapping),
-  so no timing figure for 480 MHz exists yet. The arbiter stage count and
-  engine count are unconfirmed by synthesis.
+- `make synth` of the whole scheduler at full size did not finish: its
+  technology mapping ran for over two hours (about 650,000 generic gates
+  before mapping) and stopped without a result. Only one arbiter has been
+  timed (`make synth-arb`), so the engine count and the scheduler's other
+  paths are unconfirmed by synthesis.
 - Several single-bit next-pointer errors found in one cycle are reported as
   one, so `ECC_CORRECTED` can undercount.
 - The scheduler drives `match_out` and `commit_bitmap` to the tiles
