@@ -87,7 +87,7 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 |---|---|---|
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 15 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
-| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met, see Known issues | `make test-top-large` (`target_share31_large`) |
+| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0224 to 0.0423, worst error 31% | `make test-top-large` (`target_share31_large`) |
 | large build, 1:2:4 rates within 10% of proportional | not measured yet | |
 | scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
@@ -103,9 +103,14 @@ formal build, and two are waived with a reason in `dv/mutants/waivers.tsv`.
   of C++ and takes about 14 minutes to compile on six cores, so its
   top-level tests run only in `make test-top-large`.
 - The large-build share target (31 inputs into one output at equal rates)
-  is not met. From zero initial state the shares ranged from 0.0224 to
-  0.0423 against 1/31 (0.0323), and the run did not keep every input
-  backlogged, so it is not a clean measurement.
+  is not met. The shares ranged from 0.0224 to 0.0423 against 1/31
+  (0.0323), a worst error of 31%, and the run did not keep every input
+  backlogged, so it is not a clean measurement either
+  (`target_share31_large`, listed in `dv/known_issues.txt`).
+- The large-build top-level tests other than the share target pass from
+  random initial state in `make test-top-large`: unicast, multicast,
+  malformed cells, registers, reset in mid-traffic, group rewrite, disable
+  in mid-reception and the lone fanout-2 cell.
 - The 1:2:4 share target, the lossless-versus-lossy target and the
   multicast latency target are not measured yet.
 - Not built yet: dynamic thresholds, lossless headroom and XOFF (`xoff` is
