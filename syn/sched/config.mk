@@ -1,6 +1,5 @@
 MV_ROOT ?= $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-export PLATFORM = asap7
 export DESIGN_NAME = mv_sched_synth_top
 export DESIGN_NICKNAME = sched
 
@@ -20,16 +19,4 @@ export VERILOG_FILES = \
 export VERILOG_DEFINES = -DMV_BUILD_LARGE
 export SDC_FILE = $(MV_ROOT)/syn/sched/constraints.sdc
 
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export ADDER_MAP_FILE =
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.5
+include $(MV_ROOT)/syn/asap7.mk
