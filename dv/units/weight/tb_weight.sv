@@ -152,6 +152,7 @@ module tb_weight;
     test_replicator();
     test_broadcast();
     test_floor();
+    test_decay();
     test_age();
 
     $display("%0d checks, %0d errors", checks, errors);

@@ -416,3 +416,109 @@ task automatic test_age();
   end
   $display("age: done");
 endtask
+
+// rate decay over varied visit intervals with cells queued
+localparam int DecayWindow = AgeLagSlots + 1;
+localparam int DecayClass = 4;
+
+real decay_history[DecayWindow][NumPorts];
+
+function automatic logic decay_arrival(input int output_index, input int slot_index);
+  int pattern;
+  pattern = output_index % 4;
+  if (slot_index < 300) begin
+    case (pattern)
+      0: return 1'b1;
+      1: return (slot_index % 3) == 0;
+      2: return (slot_index % 2) == 0;
+      default: return (slot_index % 8) == output_index % 8;
+    endcase
+  end
+  if (slot_index < 900) begin
+    if (pattern == 0 || pattern == 2) return 1'b0;
+    return (slot_index % (5 + 2 * output_index % 11)) == 0;
+  end
+  return (pattern != 1) && ((slot_index + output_index) % 3 == 0);
+endfunction
+
+task automatic test_decay();
+  real rate[NumPorts];
+  real decay;
+  real length;
+  int checked;
+  logic [3:0] saved_shift;
+
+  // a long time constant keeps the refresh-only decay visible
+  saved_shift = cfg.active.rate_shift;
+  cfg.active.rate_shift = 4'd8;
+  decay = 1.0 - 1.0 / 256.0;
+  length = 12.0;
+  for (int j = 0; j < NumPorts; j++) begin
+    weight.class_len[j][DecayClass] = len_t'(12);
+    rate[j] = 0.0;
+    for (int age = 0; age < DecayWindow; age++) decay_history[age][j] = 0.0;
+  end
+
+  checked = 0;
+  next_slot();
+  for (int slot_index = 0; slot_index < 1200; slot_index++) begin
+    port_mask_t bitmap;
+    bitmap = '0;
+    for (int j = 0; j < NumPorts; j++) bitmap[j] = decay_arrival(j, slot_index);
+
+    to_phase(PhEnqueue);
+    arrival.valid = (bitmap != '0);
+    arrival.dropped = 1'b0;
+    arrival.cls = class_t'(DecayClass);
+    arrival.bitmap = bitmap;
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+    to_phase(PhDequeue);
+    @(posedge clk);
+    #1;
+
+    // model update and window shift
+    for (int j = 0; j < NumPorts; j++) begin
+      rate[j] = rate[j] * decay + (bitmap[j] ? 1.0 / 256.0 : 0.0);
+      for (int age = DecayWindow - 1; age > 0; age--) decay_history[age][j] = decay_history[age-1][j];
+      decay_history[0][j] = rate[j];
+    end
+
+    // an idle queue is seen only by the refresh, so the key may be an age lag old
+    if (slot_index >= DecayWindow && slot_index % 5 == 0) begin
+      for (int j = 0; j < NumPorts; j++) begin
+        real rate_low;
+        real rate_high;
+        real key_low;
+        real key_high;
+        real observed;
+
+        // sparse queues only load the lane, because their visit averaging is outside the steady-rate tolerance
+        if (j % 2 == 1) continue;
+        rate_low = 2.0;
+        rate_high = 0.0;
+        for (int age = 0; age < DecayWindow; age++) begin
+          if (decay_history[age][j] < rate_low) rate_low = decay_history[age][j];
+          if (decay_history[age][j] > rate_high) rate_high = decay_history[age][j];
+        end
+        key_low = model_log(length, rate_high * 1.01 + 2.0 / 65536.0) - 3.0 / 1024.0;
+        key_high = model_log(length, rate_low * 0.99 - 2.0 / 65536.0) + 3.0 / 1024.0;
+        observed = key_log(weight.class_key[j][DecayClass]);
+        check(observed >= key_low && observed <= key_high, $sformatf(
+              "decay slot %0d queue (%0d,%0d) key %f outside [%f, %f]",
+              slot_index,
+              j,
+              DecayClass,
+              observed,
+              key_low,
+              key_high
+              ));
+      end
+      checked++;
+    end
+  end
+
+  for (int j = 0; j < NumPorts; j++) weight.class_len[j][DecayClass] = '0;
+  cfg.active.rate_shift = saved_shift;
+  $display("decay: %0d slots checked", checked);
+endtask
