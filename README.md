@@ -131,6 +131,10 @@ formal build, and two are waived with a reason in `dv/mutants/waivers.tsv`.
   before mapping) and stopped without a result. Only one arbiter has been
   timed (`make synth-arb`), so the engine count and the scheduler's other
   paths are unconfirmed by synthesis.
+- Rate estimates of queues with sparse periodic arrivals (one every 8 to
+  12 slots) have come out 1 to 2% below the per-slot model, past the 1%
+  tolerance of `doc/weights.rst`. The decay check of `test-weight`
+  therefore leaves those queues out until the cause is found.
 - Several single-bit next-pointer errors found in one cycle are reported as
   one, so `ECC_CORRECTED` can undercount.
 - The scheduler drives `match_out` and `commit_bitmap` to the tiles
