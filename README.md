@@ -93,7 +93,7 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
 | small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | not measured yet | |
 
-The mutant run (`make mutants`) kills 23 of the 30 deliberate faults with the
+The mutant run (`make mutants`) kills 22 of the 30 deliberate faults with the
 unit tests. Five survivors are proved equivalent to the design by eqy on the
 formal build of their unit, and two are waived with a reason in
 `dv/mutants/waivers.tsv`. The last survivor (M21, a loop bound in the
