@@ -14,22 +14,12 @@ module tb_weight;
 
   // slot timing
   mv_slot_if slot ();
-  phase_t phase_q;
-  slot_count_t count_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase_q <= '0;
-      count_q <= '0;
-    end else begin
-      phase_q <= phase_q + phase_t'(1);
-      if (phase_q == phase_t'(SlotCycles - 1)) count_q <= count_q + slot_count_t'(1);
-    end
-  end
-
-  assign slot.phase = phase_q;
-  assign slot.slot_start = (phase_q == '0);
-  assign slot.slot_count = count_q;
+  mv_slot_timer u_slot_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot.timer)
+  );
 
   // units under test
   mv_cfg_if cfg ();
@@ -81,7 +71,7 @@ module tb_weight;
     checks++;
     if (!ok) begin
       errors++;
-      if (errors < 20) $display("FAIL slot %0d: %s", count_q, what);
+      if (errors < 20) $display("FAIL slot %0d: %s", slot.slot_count, what);
     end
   endtask
 
@@ -89,7 +79,7 @@ module tb_weight;
     do begin
       @(posedge clk);
       #1;
-    end while (phase_q != phase_t'(target));
+    end while (slot.phase != phase_t'(target));
   endtask
 
   task automatic next_slot();
