@@ -277,21 +277,50 @@ Admission
 A cell whose header passes the first four checks is offered to admission at
 its first beat. Admission counts the buffer cells of each input by class, from
 allocation until the cell's last copy leaves its queues. A multicast cell is
-one cell whatever its fanout.
+one cell whatever its fanout, and it is admitted or dropped whole.
 
-Each class c has a reserved minimum ``RESERVED_MIN[c]``. The shared pool of
-an input is C minus the sum of the reserved minimums. A class's use above its
-reserved minimum is its shared use. A cell of class c is admitted when the
-buffer has a free cell and either the class is below its reserved minimum or
-the sum of all classes' shared use is below the shared pool. Otherwise it is
-dropped, and its beats are accepted and thrown away. A dropped cell counts as
-dropped for its input and class and as an offered arrival for the rate
-estimate of every queue it was headed to. A cell whose input is fenced after
-a memory error is dropped in the same way. When the reserved minimums add up
-to more than C, the shared pool is zero.
+For each input, ``use[c]`` is the number of buffer cells of class c and
+``head[c]`` the part of it charged to the headroom of class c. The shared use
+of class c is ``shared[c] = max(0, use[c] - head[c] - RESERVED_MIN[c])`` and
+``S`` is the sum of the shared use of every class. The shared pool is
 
-Dynamic thresholds, headroom and XOFF are specified under Flow control
-and are not built yet. Until they are, ``xoff`` is held low.
+``P = max(0, C - sum of RESERVED_MIN[c] - sum of HEADROOM[c] over lossless c)``
+
+and the free pool is ``F = max(0, P - S)``. The limit of class c is
+``alpha[c] x F`` with ``alpha[c] = 2^(ALPHA[c] - 6)``, so alpha runs from
+1/64 to 512. A cell of class c, offered while the buffer has a free cell and
+the input is not fenced, is taken by the first rule that holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - condition
+     - charge
+   * - reserved
+     - ``use[c] - head[c] < RESERVED_MIN[c]``
+     - ``use[c]`` rises
+   * - shared
+     - ``64 x shared[c] < F x 2^ALPHA[c]``
+     - ``use[c]`` rises
+   * - headroom
+     - class c is lossless and ``head[c] < HEADROOM[c]``
+     - ``use[c]`` and ``head[c]`` rise
+   * - drop
+     - otherwise, or the buffer is full, or the input is fenced
+     - none
+
+When a cell of class c is freed, ``use[c]`` falls, and ``head[c]`` falls
+with it while ``head[c]`` is above zero. A dropped cell's beats are accepted
+and thrown away. It counts as dropped for its input and class and as an
+offered arrival for the rate estimate of every queue it was headed to. A
+lossless cell that is dropped also sets ``INT_STATUS[3]``.
+
+The decision for a cell uses the counts left by every earlier cell of the
+same input, because the first beats of two cells are at least S cycles apart.
+A configuration applied at a slot start is used by every decision from that
+slot on. Changing ``HEADROOM``, ``ALPHA`` or ``LOSSLESS`` moves no cell
+between charges, so ``head[c]`` only falls as cells are freed.
 
 Destinations
 ~~~~~~~~~~~~
@@ -331,6 +360,13 @@ A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its
 head, when that output's egress buffer has room. These outputs are given out
 in a rotating input priority that advances by one input each slot.
+
+The age override is the starvation guard. A head cell whose wait at the head
+of its queue passes ``AGE_LIMIT`` is sent no later than ``AGE_LIMIT`` + 80
+slots after it reached the head of its queue, while its output is enabled,
+its transmit port takes every beat and no other queue of that output has an
+aged head cell. A cell reaches the head when it is queued behind an empty
+queue, one slot after its last beat, or when the cell ahead of it leaves.
 
 A queued cell leaves its input no earlier than L slots after it was queued.
 While its output transmits with ``tx_tready`` held high and carries less than
@@ -395,17 +431,20 @@ both copies to the reset values.
      - ``CTRL``
      - RW
      - 0
-     - [0] APPLY, write 1 to copy the shadows at the next slot start
+     - [0] APPLY, write 1 to copy the shadows at the next slot start,
+       [1] STAT_CLEAR, write 1 to clear every statistics counter
    * - 0x014
      - ``STATUS``
      - RO
      - 0
-     - [0] group-table sweep done, [1] apply pending
+     - [0] group-table sweep done, [1] apply pending, [2] a flush is
+       running, [3] counter clear running
    * - 0x018
      - ``INT_STATUS``
      - W1C
      - 0
-     - [0] uncorrectable memory error, [1] corrected memory error
+     - [0] uncorrectable memory error, [1] corrected memory error, [2]
+       malformed cell, [3] lossless cell dropped, [4] flush done
    * - 0x01C
      - ``INT_ENABLE``
      - RW
@@ -436,6 +475,17 @@ both copies to the reset values.
      - shadow
      - 512
      - [15:0] head wait in slots that sets the age override
+   * - 0x034
+     - ``XON_HYST``
+     - shadow
+     - 8
+     - [11:0] hysteresis of the XON point in cells
+   * - 0x038
+     - ``ALPHA``
+     - shadow
+     - 0x6666_6666
+     - [4c+3:4c] ALPHA[c], the dynamic-threshold factor of class c is
+       2^(ALPHA[c] - 6)
    * - 0x040 + 4c
      - ``RESERVED_MIN[c]``
      - shadow
@@ -445,8 +495,8 @@ both copies to the reset values.
      - ``DRR_QUANTUM[c]``
      - shadow
      - 256
-     - [11:0] deficit round robin quantum of class c in bytes, a class
-       with quantum 0 is never served
+     - [11:0] deficit round robin quantum of class c in bytes, a write of
+       0 is refused with ``pslverr`` and changes nothing
    * - 0x080
      - ``GROUP_INDEX``
      - RW
@@ -457,6 +507,37 @@ both copies to the reset values.
      - RW
      - 
      - [N-1:0] port bitmap of group ``GROUP_INDEX``
+   * - 0x0A0 + 4c
+     - ``HEADROOM[c]``
+     - shadow
+     - C/64
+     - [11:0] headroom cells of class c, per input, used while the class is
+       lossless
+   * - 0x0B0
+     - ``STAT_SELECT``
+     - RW
+     - 0
+     - [3:0] counter set, [12:8] port, [18:16] class or memory
+   * - 0x0B4
+     - ``STAT_LOW``
+     - RO
+     - 0
+     - bits 31:0 of the selected counter, latches bits 47:32
+   * - 0x0B8
+     - ``STAT_HIGH``
+     - RO
+     - 0
+     - [15:0] bits 47:32 latched by the last ``STAT_LOW`` read
+   * - 0x0C0
+     - ``OUT_ACTIVE``
+     - RO
+     - all ones
+     - [N-1:0] output in service
+   * - 0x0C4
+     - ``FLUSH_BUSY``
+     - RO
+     - 0
+     - [N-1:0] output being flushed
    * - 0x090
      - ``FENCED``
      - RO
@@ -496,14 +577,17 @@ Memory numbers in ``ECC_FIRST`` and ``ERR_INJECT`` are 0 for the free list,
 written to that memory of that input, after its check bits are computed.
 
 ``irq`` is high while any bit of ``INT_STATUS`` and the same bit of
-``INT_ENABLE`` are both set.
+``INT_ENABLE`` are both set. ``INT_STATUS[2]`` is set by every malformed
+cell, ``INT_STATUS[3]`` by every dropped lossless cell and ``INT_STATUS[4]``
+by every completed flush.
 
 Memory errors
 -------------
 
 The free list, reference counts and next pointers of every input carry
 SECDED check bits. A single-bit error is corrected, counted in
-``ECC_CORRECTED`` and sets ``INT_STATUS[1]``. A double-bit error sets
+``ECC_CORRECTED`` and in its statistics counter, and sets ``INT_STATUS[1]``.
+Every corrected word counts once, also when several are read in one cycle. A double-bit error sets
 ``INT_STATUS[0]``, records the first such error in ``ECC_FIRST`` and fences
 its input until reset. A fenced input accepts and drops every cell, its
 queues are no longer scheduled, and no buffer of it is freed again. Every
@@ -514,34 +598,132 @@ slot the error was found. Recovery is by reset.
 Flow control
 ------------
 
-This section is not built yet. Each lossless class keeps a headroom reserved
-outside the shared pool. A lossless class may take shared cells while its
-shared use is below alpha times the free shared pool, with alpha a
-programmable power of two. At that limit the class raises ``xoff`` for its
-input and class, and a cell that arrives at or over the limit is charged to
-the headroom. A lossless cell is dropped only when the headroom is full, and
-such a drop raises an interrupt. ``xoff`` falls when the class's use is at
-or below the larger of the limit minus the hysteresis and half the class's
-reserved minimum. Every lossless class must have a reserved minimum of at
-least one cell. A lossy class drops at its limit.
+A class marked in ``LOSSLESS`` is paused instead of dropped. Input i raises
+``xoff[i][c]`` when lossless class c reaches its limit, that is when
+``use[c] - head[c] >= RESERVED_MIN[c]`` and ``64 x shared[c] >= F x
+2^ALPHA[c]``, so that the next cell of the class would be charged to the
+headroom. ``xoff[i][c]`` falls when ``use[c]`` is at or below
+
+``max(RESERVED_MIN[c] + floor(F x 2^ALPHA[c] / 64) - XON_HYST, floor(RESERVED_MIN[c] / 2))``
+
+and stays low until the limit is reached again. The second term keeps a
+drained class from staying paused when the free pool is empty. ``xoff``
+follows the counts within one slot, and is low for every lossy class.
+
+A line card must stop starting cells of a paused class within the reaction
+time that its headroom covers. Cells that arrive while ``xoff`` is high are
+admitted by the rules above, so they take the shared pool while it has room
+and the headroom after that. A lossless cell is lost only when the headroom
+of its class is full, which sets ``INT_STATUS[3]``. A multicast lossless cell
+that arrives while its class is paused takes one headroom cell and is queued
+on every output of its set.
+
+A write of 1 to ``CTRL.APPLY`` is refused with ``pslverr``, and no copy is
+made, while the shadow ``LOSSLESS`` marks a class whose shadow
+``RESERVED_MIN`` is zero.
 
 Output flush
 ------------
 
-This section is not built yet. Until it is, cells queued for an output that
-is disabled stay queued and leave once the output is enabled again.
+An output is in service while it is enabled in ``OUT_ENABLE`` and no flush
+of it is running. ``OUT_ACTIVE`` shows the outputs in service and
+``FLUSH_BUSY`` the outputs being flushed.
 
-Disabling an output takes effect at a slot boundary. No cell is scheduled to
-it from that slot, and every input removes its queued copies for it, one per
-slot, counting each as flushed. A cell whose last copy is flushed is freed.
-A multicast cell served on other outputs in the same slot is freed exactly
-once. The egress buffer discards its cells, except a cell whose first beat
-has been presented on ``tx_tvalid``, which is sent whole. The flush is done
-when every queue for the output is empty at every input that is not fenced
-and nothing for it is in flight, not counting the cell still being sent. A
-fenced input does not hold up the flush, and its queues for the output stay
-out of service after the output is enabled again. Enabling an output whose
-flush is not done is held pending until the flush is done.
+An apply that clears ``OUT_ENABLE[j]`` takes output j out of service at the
+slot start at which the copy is made, and starts its flush there. From that
+slot no cell is queued for output j (the destination set of every later
+enqueue is masked), no cell is scheduled to it, and matchings in flight drop
+it. Every input that is not fenced removes its queued copies for the output
+from the heads of its queues, at least one copy per slot for all outputs
+being flushed together, and counts each as flushed for its input and class.
+A cell whose last copy is removed is freed. A cell whose copy is flushed in
+the same slot as another copy is served is freed exactly once, and a cell
+that still has copies queued for other outputs stays in the buffer.
+
+The egress buffer of the output discards every cell it holds and every cell
+that reaches it during the flush, counting each as discarded for its output
+and class. A cell whose first beat has been presented on ``tx_tvalid`` is
+sent whole and counted as served, and the flush does not wait for it, so a
+port that holds ``tx_tready`` low does not hold up the flush.
+
+The flush is done at the first slot start, at least 4 slots after it began,
+at which every input that is not fenced holds no copy for the output and the
+egress buffer holds no cell other than the one being sent. ``FLUSH_BUSY[j]``
+then falls and ``INT_STATUS[4]`` is set. A fenced input does not hold up the
+flush. Its copies for the output are counted as flushed when the flush
+starts, its buffers are not freed, and its queues stay out of service.
+
+An apply that sets ``OUT_ENABLE[j]`` while the flush of output j runs is held
+pending, and the output returns to service at the slot start at which the
+flush is done. Otherwise it returns at the slot start of the apply. The
+first cell sent after the return starts on a new cell boundary, after any
+cell that was being sent.
+
+Statistics
+----------
+
+Counters are 48 bits, wrap at 2^48, and are reached through ``STAT_SELECT``,
+``STAT_LOW`` and ``STAT_HIGH``. A read of ``STAT_LOW`` returns bits 31:0 of
+the selected counter and latches bits 47:32 into ``STAT_HIGH``, so the two
+reads form one value. A read of ``STAT_LOW`` holds ``pready`` low for at most
+64 cycles and returns every event that happened at least 16 slots before it.
+Writing 1 to ``CTRL.STAT_CLEAR`` sets every counter to zero. It reads 1 until
+the clear is done, and events during the clear may or may not be counted.
+Counters are not cleared by a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - counter
+     - port field
+     - class field
+     - counts
+   * - 0
+     - accepted
+     - input
+     - class
+     - cells queued on at least one output
+   * - 1
+     - dropped
+     - input
+     - class
+     - cells offered to admission and not queued: dropped at admission, at
+       a fenced input, or with an empty destination set
+   * - 2
+     - flushed
+     - input
+     - class
+     - copies removed by an output flush, and copies of a fenced input for a
+       flushed output
+   * - 3
+     - malformed
+     - input
+     - ignored
+     - malformed cells
+   * - 4
+     - served
+     - output
+     - class
+     - cells whose last beat was sent
+   * - 5
+     - discarded
+     - output
+     - class
+     - cells discarded by the egress buffer during a flush
+   * - 6
+     - corrected
+     - input
+     - memory
+     - single-bit errors corrected
+   * - 7
+     - uncorrectable
+     - input
+     - memory
+     - double-bit errors found
+
+Every event is counted, whatever the load. A set number above 7, a port of N
+or more or a memory above 2 reads as zero.
 
 Reset
 -----

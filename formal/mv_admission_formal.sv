@@ -62,7 +62,9 @@ module mv_admission_formal
   assign cfg.active = active;
 
   // no memory errors and no injection
-  assign ecc_link.sbe = 1'b0;
+  assign ecc_link.sbe_count = '0;
+  assign refcnt.flush_valid = 1'b0;
+  assign refcnt.flush_ptr = '0;
   assign ecc_link.dbe = 1'b0;
   assign ecc_link.dbe_addr = '0;
   assign err.inject_valid = 1'b0;

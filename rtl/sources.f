@@ -9,6 +9,7 @@ if/mv_credit_if.sv
 if/mv_ecc_link_if.sv
 if/mv_enq_req_if.sv
 if/mv_err_if.sv
+if/mv_flush_if.sv
 if/mv_group_cfg_if.sv
 if/mv_group_lookup_if.sv
 if/mv_read_if.sv
@@ -52,4 +53,5 @@ egress/mv_egress_drr.sv
 csr/mv_csr.sv
 top/mv_input_tile.sv
 top/mv_slot_timer.sv
+top/mv_flush_ctrl.sv
 top/mv_switch.sv

@@ -79,8 +79,6 @@ module mv_admission
   shared_t reserved_sum;
   logic shared_room_q;
 
-  pending_t sbe_pending_q;
-  pending_t sbe_arrivals;
   logic dbe_q;
   mem_id_t dbe_mem_q;
   ptr_t dbe_addr_q;
@@ -250,14 +248,17 @@ module mv_admission
   assign stats.buf_used[Index] = used_q;
   assign xoff = '0;
 
-  // corrected errors, one report per cycle
-  assign sbe_arrivals = pending_t'(pop_single_error) + pending_t'(rc_single_error)
-      + pending_t'(ecc_link.sbe);
+  // corrected errors per memory
+  assign err.sbe_count[Index][MemFreeList] = sbe_count_t'(pop_single_error);
+  assign err.sbe_count[Index][MemRefCount] = sbe_count_t'(rc_single_error);
+  assign err.sbe_count[Index][MemNextPtr] = ecc_link.sbe_count;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) sbe_pending_q <= '0;
-    else sbe_pending_q <= sbe_pending_q + sbe_arrivals - pending_t'(sbe_pending_q != '0);
-  end
+  // FLOW-STUB: flow control is not built yet
+  assign stats.lossless_drop[Index] = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic flush_unused;
+  assign flush_unused = ^{refcnt.flush_valid, refcnt.flush_ptr};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // uncorrectable errors and the fence
   always_ff @(posedge clk) begin
@@ -282,7 +283,6 @@ module mv_admission
     end
   end
 
-  assign err.sbe[Index] = (sbe_pending_q != '0);
   assign err.dbe[Index] = dbe_q;
   assign err.dbe_mem[Index] = dbe_mem_q;
   assign err.dbe_addr[Index] = dbe_addr_q;

@@ -26,8 +26,6 @@ module mv_admission_checker
     input logic queue_overflow,
     input logic class_collision,
     input logic underflow,
-    input logic [2:0] sbe_pending,
-    input logic [2:0] sbe_arrivals,
 
     input logic fenced,
     input logic dbe
@@ -43,7 +41,6 @@ module mv_admission_checker
       a_free_queue_room : assert (!queue_overflow);
       a_class_port_free : assert (!class_collision);
       a_no_underflow : assert (!underflow);
-      a_sbe_room : assert (32'(sbe_pending) + 32'(sbe_arrivals) <= 7);
       a_one_count_op : assert (!(init_valid && dec_valid));
       a_fenced_after_dbe : assert (!dbe || fenced);
       a_no_push_when_fenced : assert (!(fenced && push_valid));
@@ -127,8 +124,6 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .queue_overflow (queue_overflow),
     .class_collision(class_collision),
     .underflow      (rc_underflow),
-    .sbe_pending    (sbe_pending_q),
-    .sbe_arrivals   (sbe_arrivals),
     .fenced         (fence_q),
     .dbe            (dbe_q)
 );

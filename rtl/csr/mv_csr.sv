@@ -16,11 +16,12 @@ module mv_csr
     mv_group_cfg_if.csr group_cfg,
     mv_err_if.csr err,
     mv_stats_if.csr stats,
+    mv_flush_if.csr flush,
     output logic irq
 );
 
   localparam int FieldWidth = 12;
-  localparam int SbeCountWidth = $clog2(NumPorts + 1);
+  localparam int SbeSumWidth = $clog2(NumPorts * NumMems * (NumPorts + 2) + 1);
   localparam int MaxLen = 2 ** LenWidth - 1;
 
   typedef logic [11:0] addr_t;
@@ -39,10 +40,15 @@ module mv_csr
   localparam addr_t AddrLossless = 12'h028;
   localparam addr_t AddrRateCfg = 12'h02C;
   localparam addr_t AddrAgeLimit = 12'h030;
+  localparam addr_t AddrXonHyst = 12'h034;
+  localparam addr_t AddrAlpha = 12'h038;
   localparam addr_t AddrReservedMin = 12'h040;
   localparam addr_t AddrDrrQuantum = 12'h060;
   localparam addr_t AddrGroupIndex = 12'h080;
   localparam addr_t AddrGroupData = 12'h084;
+  localparam addr_t AddrHeadroom = 12'h0A0;
+  localparam addr_t AddrOutActive = 12'h0C0;
+  localparam addr_t AddrFlushBusy = 12'h0C4;
   localparam addr_t AddrFenced = 12'h090;
   localparam addr_t AddrEccFirst = 12'h094;
   localparam addr_t AddrEccCorrected = 12'h098;
@@ -59,6 +65,9 @@ module mv_csr
   localparam logic [AgeWidth-1:0] AgeLimitReset = 512;
   localparam field_t ReservedMinReset = field_t'(CellsPerInput / 64);
   localparam logic [QuantumWidth-1:0] QuantumReset = 256;
+  localparam field_t XonHystReset = 8;
+  localparam alpha_t AlphaReset = alpha_t'(AlphaBias);
+  localparam field_t HeadroomReset = field_t'(CellsPerInput / 64);
 
   typedef enum logic [1:0] {
     StIdle,
@@ -87,6 +96,9 @@ module mv_csr
   logic [AgeWidth-1:0] age_limit_q;
   field_t reserved_min_q[NumClasses];
   logic [QuantumWidth-1:0] drr_quantum_q[NumClasses];
+  logic [NumClasses-1:0][AlphaWidth-1:0] alpha_q;
+  field_t headroom_q[NumClasses];
+  field_t xon_hysteresis_q;
   cfg_t shadow;
   cfg_t active_q;
 
@@ -97,9 +109,12 @@ module mv_csr
     shadow.rate_shift = rate_shift_q;
     shadow.rate_floor = rate_floor_q;
     shadow.age_limit  = age_limit_q;
+    shadow.alpha = alpha_q;
+    shadow.xon_hysteresis = clip_len(xon_hysteresis_q);
     for (int c = 0; c < NumClasses; c++) begin
       shadow.reserved_min[c] = clip_len(reserved_min_q[c]);
       shadow.drr_quantum[c]  = drr_quantum_q[c];
+      shadow.headroom[c] = clip_len(headroom_q[c]);
     end
   end
 
@@ -167,6 +182,16 @@ module mv_csr
       AddrLossless: read_data = 32'(lossless_q);
       AddrRateCfg: read_data = {rate_floor_q, 12'd0, rate_shift_q};
       AddrAgeLimit: read_data = 32'(age_limit_q);
+      AddrXonHyst: read_data = 32'(xon_hysteresis_q);
+      AddrAlpha: read_data = 32'(alpha_q);
+      AddrOutActive: begin
+        read_data = 32'(cfg.out_active);
+        read_only = 1'b1;
+      end
+      AddrFlushBusy: begin
+        read_data = 32'(flush.flushing);
+        read_only = 1'b1;
+      end
       AddrGroupIndex: read_data = 32'(group_index_q);
       AddrGroupData: ;
       AddrFenced: begin
@@ -194,6 +219,10 @@ module mv_csr
           end
           if (addr == AddrDrrQuantum + addr_t'(4 * c)) begin
             read_data = 32'(drr_quantum_q[c]);
+            mapped = 1'b1;
+          end
+          if (addr == AddrHeadroom + addr_t'(4 * c)) begin
+            read_data = 32'(headroom_q[c]);
             mapped = 1'b1;
           end
         end
@@ -284,9 +313,12 @@ module mv_csr
       rate_shift_q <= RateShiftReset;
       rate_floor_q <= RateFloorReset;
       age_limit_q  <= AgeLimitReset;
+      alpha_q <= {NumClasses{AlphaReset}};
+      xon_hysteresis_q <= XonHystReset;
       for (int c = 0; c < NumClasses; c++) begin
         reserved_min_q[c] <= ReservedMinReset;
         drr_quantum_q[c]  <= QuantumReset;
+        headroom_q[c] <= HeadroomReset;
       end
       int_enable_q  <= '0;
       group_index_q <= '0;
@@ -300,6 +332,8 @@ module mv_csr
           rate_floor_q <= pwdata[31:16];
         end
         AddrAgeLimit:   age_limit_q <= pwdata[AgeWidth-1:0];
+        AddrXonHyst:    xon_hysteresis_q <= pwdata[FieldWidth-1:0];
+        AddrAlpha:      alpha_q <= pwdata[NumClasses*AlphaWidth-1:0];
         AddrIntEnable:  int_enable_q <= pwdata[1:0];
         AddrGroupIndex: group_index_q <= pwdata[11:0];
         default: begin
@@ -308,6 +342,8 @@ module mv_csr
               reserved_min_q[c] <= pwdata[FieldWidth-1:0];
             if (addr == AddrDrrQuantum + addr_t'(4 * c))
               drr_quantum_q[c] <= pwdata[QuantumWidth-1:0];
+            if (addr == AddrHeadroom + addr_t'(4 * c))
+              headroom_q[c] <= pwdata[FieldWidth-1:0];
           end
         end
       endcase
@@ -328,9 +364,12 @@ module mv_csr
       active_q.rate_shift <= RateShiftReset;
       active_q.rate_floor <= RateFloorReset;
       active_q.age_limit <= AgeLimitReset;
+      active_q.alpha <= {NumClasses{AlphaReset}};
+      active_q.xon_hysteresis <= clip_len(XonHystReset);
       for (int c = 0; c < NumClasses; c++) begin
         active_q.reserved_min[c] <= clip_len(ReservedMinReset);
         active_q.drr_quantum[c]  <= QuantumReset;
+        active_q.headroom[c] <= clip_len(HeadroomReset);
       end
     end else begin
       if (apply_pending_q && slot_ending) begin
@@ -345,15 +384,15 @@ module mv_csr
   assign cfg.active = active_q;
 
   // error records
-  logic [SbeCountWidth-1:0] sbe_count;
+  logic [SbeSumWidth-1:0] sbe_count;
   logic [32:0] corrected_sum;
 
-  mv_popcount #(
-      .Width(NumPorts)
-  ) u_sbe_count (
-      .bits (err.sbe),
-      .count(sbe_count)
-  );
+  always_comb begin
+    sbe_count = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int m = 0; m < NumMems; m++) sbe_count = sbe_count + SbeSumWidth'(err.sbe_count[i][m]);
+    end
+  end
 
   assign corrected_sum = {1'b0, ecc_corrected_q} + 33'(sbe_count);
 
@@ -386,7 +425,7 @@ module mv_csr
   logic [1:0] int_event;
 
   assign int_clear = (write && addr == AddrIntStatus) ? pwdata[1:0] : 2'b00;
-  assign int_event = {err.sbe != '0, err.dbe != '0};
+  assign int_event = {sbe_count != '0, err.dbe != '0};
 
   always_ff @(posedge clk) begin
     if (!rst_n) int_status_q <= '0;
@@ -419,11 +458,14 @@ module mv_csr
 
   /* verilator lint_off UNUSEDSIGNAL */
   // event inputs kept for the statistics counter block, which is not built yet
+  // STATS-STUB
   logic stats_pending;
-  assign stats_pending = ^{stats.malformed, stats.accepted, stats.dropped, stats.served};
+  assign stats_pending = ^{stats.malformed, stats.accepted, stats.dropped, stats.served,
+      stats.flushed, stats.lossless_drop, stats.discarded, flush.done};
   for (genvar port = 0; port < NumPorts; port++) begin : g_stats_pending
     logic class_pending;
-    assign class_pending = ^{stats.in_class[port], stats.out_class[port]};
+    assign class_pending = ^{stats.in_class[port], stats.out_class[port], stats.flush_class[port],
+        stats.flush_count[port], stats.discard_class[port]};
   end
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -17,7 +17,7 @@ module mv_csr_checker
     input logic group_rd_req,
     input logic inject_valid,
     input port_mask_t dbe,
-    input port_mask_t sbe,
+    input logic sbe_any,
     input port_mask_t fenced_q,
     input logic [1:0] int_status_q,
     input logic [1:0] int_enable_q,
@@ -97,7 +97,7 @@ module mv_csr_checker
   else $error("csr: uncorrectable error not flagged");
 
   a_sbe_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n) sbe != '0 |=> int_status_q[1])
+  assert property (@(posedge clk) disable iff (!rst_n) sbe_any |=> int_status_q[1])
   else $error("csr: corrected error not flagged");
 
   a_corrected_monotonic :
@@ -129,7 +129,7 @@ bind mv_csr mv_csr_checker u_csr_checker (
     .group_rd_req   (group_rd_req_q),
     .inject_valid   (inject_valid_q),
     .dbe            (err.dbe),
-    .sbe            (err.sbe),
+    .sbe_any        (sbe_count != '0),
     .fenced_q       (fenced_q),
     .int_status_q   (int_status_q),
     .int_enable_q   (int_enable_q),

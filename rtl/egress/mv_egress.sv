@@ -10,6 +10,7 @@ module mv_egress
     mv_cell_stream_if.egress cells,
     mv_credit_if.egress credit,
     mv_stats_if.egress stats,
+    mv_flush_if.egress flush,
     output logic tx_tvalid,
     input logic tx_tready,
     output data_t tx_tdata,
@@ -308,6 +309,15 @@ module mv_egress
   end
 
   assign credit.credit_return[Index] = sent_q;
+  // FLUSH-STUB: the egress flush is not built yet
+  assign flush.egress_busy[Index] = 1'b0;
+  assign stats.discarded[Index] = 1'b0;
+  assign stats.discard_class[Index] = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_mask_t flushing_unused;
+  assign flushing_unused = flush.flushing;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign stats.served[Index] = sent_q;
   assign stats.out_class[Index] = sent_class_q;
 

@@ -3,6 +3,10 @@ interface mv_cfg_if;
 
   cfg_t active;
 
-  modport csr(output active);
-  modport unit(input active);
+  // outputs in service, the active enables held off while a flush runs
+  port_mask_t out_active;
+
+  modport csr(output active, input out_active);
+  modport flush(input active, output out_active);
+  modport unit(input active, input out_active);
 endinterface

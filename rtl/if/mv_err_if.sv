@@ -1,8 +1,8 @@
 interface mv_err_if;
   import mv_pkg::*;
 
-  // per-input memory error reports
-  port_mask_t sbe;
+  // per-input memory error reports, corrections counted per memory and cycle
+  sbe_count_t sbe_count[NumPorts][NumMems];
   port_mask_t dbe;
   mem_id_t dbe_mem[NumPorts];
   ptr_t dbe_addr[NumPorts];
@@ -14,7 +14,7 @@ interface mv_err_if;
   logic inject_double;
 
   modport csr(
-      input sbe,
+      input sbe_count,
       input dbe,
       input dbe_mem,
       input dbe_addr,
@@ -24,7 +24,7 @@ interface mv_err_if;
       output inject_double
   );
   modport admission(
-      output sbe,
+      output sbe_count,
       output dbe,
       output dbe_mem,
       output dbe_addr,

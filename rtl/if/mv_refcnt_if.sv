@@ -15,6 +15,10 @@ interface mv_refcnt_if;
   ptr_t dec_ptr;
   refcount_t dec_count;
 
+  // flush walk decrement, one copy
+  logic flush_valid;
+  ptr_t flush_ptr;
+
   modport replicator(
       output init_valid,
       output init_ptr,
@@ -22,7 +26,7 @@ interface mv_refcnt_if;
       output release_valid,
       output release_ptr
   );
-  modport voq(output dec_valid, output dec_ptr, output dec_count);
+  modport voq(output dec_valid, output dec_ptr, output dec_count, output flush_valid, output flush_ptr);
   modport admission(
       input init_valid,
       input init_ptr,
@@ -31,6 +35,8 @@ interface mv_refcnt_if;
       input release_ptr,
       input dec_valid,
       input dec_ptr,
-      input dec_count
+      input dec_count,
+      input flush_valid,
+      input flush_ptr
   );
 endinterface

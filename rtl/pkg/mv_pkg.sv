@@ -55,6 +55,9 @@ package mv_pkg;
   localparam int RateWidth = 16;
   localparam int RateShiftWidth = 4;
   localparam int AgeWidth = 16;
+  localparam int AlphaWidth = 4;
+  localparam int AlphaBias = 6;
+  localparam int CounterWidth = 48;
 
   // weights and arbiter keys
   localparam int WeightWidth = 14;
@@ -92,6 +95,19 @@ package mv_pkg;
   localparam logic [MemIdWidth-1:0] MemFreeList = 2'd0;
   localparam logic [MemIdWidth-1:0] MemRefCount = 2'd1;
   localparam logic [MemIdWidth-1:0] MemNextPtr = 2'd2;
+  localparam int NumMems = 3;
+  localparam int SbeCountWidth = $clog2(NumPorts + 2);
+
+  // output flush, slot starts from the disable before in-flight cells have reached the egress
+  localparam int FlushSettleSlots = 4;
+
+  // interrupt sources, bit numbers of INT_STATUS
+  localparam int IntBits = 5;
+  localparam int IntUncorrectable = 0;
+  localparam int IntCorrected = 1;
+  localparam int IntMalformed = 2;
+  localparam int IntLosslessDrop = 3;
+  localparam int IntFlushDone = 4;
 
   typedef logic [PortWidth-1:0] port_t;
   typedef logic [NumPorts-1:0] port_mask_t;
@@ -111,6 +127,8 @@ package mv_pkg;
   typedef logic [PendWidth-1:0] pend_t;
   typedef logic [EgressCreditWidth-1:0] credit_t;
   typedef logic [MemIdWidth-1:0] mem_id_t;
+  typedef logic [AlphaWidth-1:0] alpha_t;
+  typedef logic [SbeCountWidth-1:0] sbe_count_t;
 
   // cell header, byte k of the first beat is tdata[8k+7:8k]
   typedef struct packed {
@@ -148,6 +166,9 @@ package mv_pkg;
     logic [RateWidth-1:0] rate_floor;
     logic [AgeWidth-1:0] age_limit;
     logic [NumClasses-1:0][QuantumWidth-1:0] drr_quantum;
+    logic [NumClasses-1:0][AlphaWidth-1:0] alpha;
+    logic [NumClasses-1:0][LenWidth-1:0] headroom;
+    logic [LenWidth-1:0] xon_hysteresis;
   } cfg_t;
 
   // crc-16 over the fourteen leading header bytes, most significant bit first

@@ -59,7 +59,7 @@ module mv_replicator
   logic release_cell;
 
   assign issue  = issue_valid_q && (slot.phase == phase_t'(PhEnqueue));
-  assign masked = issue_q.bitmap & cfg.active.out_enable;
+  assign masked = issue_q.bitmap & cfg.out_active;
 
   mv_popcount #(
       .Width(NumPorts)

@@ -53,7 +53,7 @@ bind mv_replicator mv_replicator_checker u_replicator_checker (
     .phase         (slot.phase),
     .request_valid (enq_req.valid),
     .received_valid(received_valid_q),
-    .out_enable    (cfg.active.out_enable),
+    .out_enable    (cfg.out_active),
     .enq_valid     (voq_enq.valid),
     .enq_bitmap    (voq_enq.bitmap),
     .init_valid    (refcnt.init_valid),

@@ -110,7 +110,7 @@ module mv_scheduler
       .rst_n        (rst_n),
       .voq_len      (sched.voq_len),
       .fenced       (sched.fenced),
-      .out_enable   (cfg.active.out_enable),
+      .out_enable   (cfg.out_active),
       .committed    (committed),
       .snapshot     (at_snapshot),
       .update_drop  (update_drop),
@@ -286,7 +286,7 @@ module mv_scheduler
   always_comb begin
     for (int in = 0; in < NumPorts; in++) begin
       match_valid[in] = at_match && select_matched[in] && !sched.fenced[in] &&
-          cfg.active.out_enable[select_match_out[in]];
+          cfg.out_active[select_match_out[in]];
       match_out[in] = match_valid[in] ? select_match_out[in] : '0;
     end
   end
@@ -341,7 +341,7 @@ module mv_scheduler
       .own        (own),
       .match_valid(match_valid_q),
       .ext_cand   (ext_cand_q),
-      .out_free   (cfg.active.out_enable & ~matched_out_q),
+      .out_free   (cfg.out_active & ~matched_out_q),
       .credit     (out_credit),
       .pend_out   (pend_out),
       .own_out    (own_out),

@@ -23,9 +23,11 @@ module mv_input_tile
     mv_sched_if.admission sched_admission,
     mv_xbar_if.reader xbar,
     mv_err_if.admission err,
+    mv_flush_if.tile flush,
     mv_stats_if.ingress stats_ingress,
     mv_stats_if.replicator stats_replicator,
-    mv_stats_if.admission stats_admission
+    mv_stats_if.admission stats_admission,
+    mv_stats_if.voq stats_voq
 );
 
   // tile links
@@ -101,7 +103,9 @@ module mv_input_tile
       .weight  (weight.voq),
       .sched   (sched_voq),
       .read    (read.voq),
-      .ecc_link(ecc_link.voq)
+      .ecc_link(ecc_link.voq),
+      .flush   (flush),
+      .stats   (stats_voq)
   );
 
   mv_weight_gen #(

@@ -45,11 +45,20 @@ module mv_switch
   mv_credit_if credit ();
   mv_err_if err ();
   mv_stats_if stats ();
+  mv_flush_if flush ();
 
   mv_slot_timer u_slot_timer (
       .clk  (clk),
       .rst_n(rst_n),
       .slot (slot.timer)
+  );
+
+  mv_flush_ctrl u_flush_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot.unit),
+      .cfg  (cfg.flush),
+      .flush(flush.ctrl)
   );
 
   // input tiles
@@ -75,9 +84,11 @@ module mv_switch
         .sched_admission (sched.admission),
         .xbar            (xbar.reader),
         .err             (err.admission),
+        .flush           (flush.tile),
         .stats_ingress   (stats.ingress),
         .stats_replicator(stats.replicator),
-        .stats_admission (stats.admission)
+        .stats_admission (stats.admission),
+        .stats_voq       (stats.voq)
     );
   end
 
@@ -118,6 +129,7 @@ module mv_switch
         .cells    (cells.egress),
         .credit   (credit.egress),
         .stats    (stats.egress),
+        .flush    (flush.egress),
         .tx_tvalid(tx_tvalid[output_index]),
         .tx_tready(tx_tready[output_index]),
         .tx_tdata (tx_tdata[output_index]),
@@ -142,6 +154,7 @@ module mv_switch
       .group_cfg(group_cfg.csr),
       .err      (err.csr),
       .stats    (stats.csr),
+      .flush    (flush.csr),
       .irq      (irq)
   );
 

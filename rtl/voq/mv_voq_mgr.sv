@@ -12,7 +12,9 @@ module mv_voq_mgr
     mv_weight_if.voq weight,
     mv_sched_if.voq sched,
     mv_read_if.voq read,
-    mv_ecc_link_if.voq ecc_link
+    mv_ecc_link_if.voq ecc_link,
+    mv_flush_if.tile flush,
+    mv_stats_if.voq stats
 );
 
   localparam int CodeWidth = mv_secded_pkg::code_width(PtrWidth);
@@ -30,10 +32,12 @@ module mv_voq_mgr
     $error("mv_voq_mgr needs the enqueue write and the refill read in different phases");
   end
 
-  // the flush walk will read out_enable, it is not built yet
+  // FLUSH-STUB: the flush walk is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t cfg_active;
+  port_mask_t flushing_unused;
   assign cfg_active = cfg.active;
+  assign flushing_unused = flush.flushing;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // phase decode
@@ -414,7 +418,17 @@ module mv_voq_mgr
   assign refcnt.dec_ptr = bind_ptr_q;
   assign refcnt.dec_count = deq_count_q;
 
-  assign ecc_link.sbe = sbe_q;
+  assign ecc_link.sbe_count = sbe_count_t'(sbe_q);
+
+  // FLUSH-STUB: queued copies per output, no walk yet
+  for (genvar j = 0; j < NumPorts; j++) begin : g_flush_busy
+    assign flush.tile_busy[Index][j] = (voq_len_q[j] != '0) && !frozen;
+  end
+  assign refcnt.flush_valid = 1'b0;
+  assign refcnt.flush_ptr = '0;
+  assign stats.flushed[Index] = 1'b0;
+  assign stats.flush_class[Index] = '0;
+  assign stats.flush_count[Index] = '0;
   assign ecc_link.dbe = dbe_q;
   assign ecc_link.dbe_addr = dbe_addr_q;
 

@@ -158,9 +158,11 @@ module tb_admission;
     refcnt.release_valid = 1'b0;
     refcnt.release_ptr = '0;
     refcnt.dec_valid = 1'b0;
+    refcnt.flush_valid = 1'b0;
+    refcnt.flush_ptr = '0;
     refcnt.dec_ptr = '0;
     refcnt.dec_count = '0;
-    ecc_link.sbe = 1'b0;
+    ecc_link.sbe_count = '0;
     ecc_link.dbe = 1'b0;
     ecc_link.dbe_addr = '0;
     err.inject_valid = 1'b0;
@@ -296,7 +298,7 @@ module tb_admission;
     if (fence_seen && alloc.rsp_valid && alloc.rsp_ok && cycle > fence_cycle)
       fail("allocation granted after the fence");
 
-    if (err.sbe[Index]) sbe_seen++;
+    for (int m = 0; m < NumMems; m++) sbe_seen += int'(err.sbe_count[Index][m]);
     if (err.dbe[Index]) begin
       dbe_seen++;
       dbe_mem_seen = err.dbe_mem[Index];
@@ -626,10 +628,10 @@ module tb_admission;
     sbe_before = sbe_seen;
     tick();
     decrement(first, 1);
-    ecc_link.sbe = 1'b1;
+    ecc_link.sbe_count = 1;
     for (int index = 0; index < 7; index++) begin
       tick();
-      ecc_link.sbe = 1'b1;
+      ecc_link.sbe_count = 1;
     end
     quiet(16);
     if (sbe_seen != sbe_before + 9) fail("count single-bit error not reported once");
@@ -685,7 +687,7 @@ module tb_admission;
     sbe_before = sbe_seen;
     for (int index = 0; index < 3; index++) begin
       tick();
-      ecc_link.sbe = 1'b1;
+      ecc_link.sbe_count = 1;
     end
     quiet(8);
     if (sbe_seen != sbe_before + 3) fail("back-to-back corrected errors lost");
@@ -697,7 +699,7 @@ module tb_admission;
     wait_cycles(3);
     sbe_before = sbe_seen;
     tick();
-    ecc_link.sbe = 1'b1;
+    ecc_link.sbe_count = 1;
     ecc_link.dbe = 1'b1;
     ecc_link.dbe_addr = ptr_t'(Cells - 3);
     quiet(6);

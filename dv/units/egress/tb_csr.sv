@@ -114,8 +114,15 @@ module tb_csr;
   end
 
   // error and occupancy inputs
+  task automatic set_sbe(input port_mask_t bits);
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int m = 0; m < NumMems; m++) err.sbe_count[i][m] = '0;
+      err.sbe_count[i][0] = sbe_count_t'(bits[i]);
+    end
+  endtask
+
   initial begin
-    err.sbe = '0;
+    set_sbe('0);
     err.dbe = '0;
     for (int i = 0; i < NumPorts; i++) begin
       err.dbe_mem[i] = '0;
@@ -490,9 +497,9 @@ module tb_csr;
         port_mask_t bits;
         bits = port_mask_t'({$urandom, $urandom});
         @(negedge clk);
-        err.sbe = bits;
+        set_sbe(bits);
         @(negedge clk);
-        err.sbe = '0;
+        set_sbe('0);
         corrected += $countones(bits);
       end
       expect_read(12'h098, corrected, 0);
@@ -508,14 +515,14 @@ module tb_csr;
       err.dbe = '0;
       err.dbe[first_input] = 1'b1;
       err.dbe[0] = 1'b1;
-      err.sbe[0] = 1'b1;
+      set_sbe(port_mask_t'(1));
       err.dbe_mem[first_input] = 2'd2;
       err.dbe_addr[first_input] = ptr_t'(5);
       err.dbe_mem[0] = 2'd1;
       err.dbe_addr[0] = ptr_t'(9);
       @(negedge clk);
       err.dbe = '0;
-      err.sbe = '0;
+      set_sbe('0);
       expect_read(12'h090, 32'(1 << first_input) | 32'h1, 0);
       reg_read(12'h094, data, error);
       if (data != (32'h8000_0000 | (2 << 28) | (first_input << 20) | 5) && data != (32'h8000_0000 | (1 << 28) | 9))

@@ -16,6 +16,7 @@ module tb_egress;
   mv_cell_stream_if cells ();
   mv_credit_if credit ();
   mv_stats_if stats ();
+  mv_flush_if flush ();
 
   logic  tx_tvalid;
   logic  tx_tready;
@@ -33,6 +34,7 @@ module tb_egress;
       .cells    (cells.egress),
       .credit   (credit.egress),
       .stats    (stats.egress),
+      .flush    (flush.egress),
       .tx_tvalid(tx_tvalid),
       .tx_tready(tx_tready),
       .tx_tdata (tx_tdata),
@@ -139,6 +141,7 @@ module tb_egress;
       active.drr_quantum[c] = QuantumWidth'(quantum_cfg[c]);
     end
     cfg.active = active;
+    flush.flushing = '0;
   endtask
 
   // arrivals, at most one cell per slot, limited by the credits

@@ -56,6 +56,8 @@ module mv_voq_tb;
   mv_sched_if sched ();
   mv_read_if read ();
   mv_ecc_link_if ecc_link ();
+  mv_flush_if flush ();
+  mv_stats_if stats ();
 
   mv_slot_timer u_timer (
       .clk  (clk),
@@ -75,7 +77,9 @@ module mv_voq_tb;
       .weight  (weight),
       .sched   (sched),
       .read    (read),
-      .ecc_link(ecc_link)
+      .ecc_link(ecc_link),
+      .flush   (flush),
+      .stats   (stats)
   );
 
   // reference model: per output and class FIFO of cell pointers
@@ -257,7 +261,7 @@ module mv_voq_tb;
         seen_head_change[j][c] += int'(weight.head_change[j][c]);
       end
     end
-    if (ecc_link.sbe) seen_sbe++;
+    seen_sbe += int'(ecc_link.sbe_count);
     if (ecc_link.dbe) begin
       seen_dbe++;
       seen_dbe_addr = ecc_link.dbe_addr;
@@ -791,6 +795,8 @@ module mv_voq_tb;
     random_left = 0;
     cfg.active = '0;
     cfg.active.out_enable = '1;
+    cfg.out_active = '1;
+    flush.flushing = '0;
     ecc_link.fenced = 1'b0;
     clear_keys();
     weight.class_key = next_key;

@@ -8,6 +8,8 @@ rtl/if/mv_weight_if.sv
 rtl/if/mv_sched_if.sv
 rtl/if/mv_read_if.sv
 rtl/if/mv_ecc_link_if.sv
+rtl/if/mv_flush_if.sv
+rtl/if/mv_stats_if.sv
 rtl/common/mv_ram_sp.sv
 rtl/common/mv_popcount.sv
 rtl/common/mv_secded_enc.sv
