@@ -24,6 +24,12 @@ module tb_csr;
   mv_group_cfg_if group_cfg ();
   mv_err_if err ();
   mv_stats_if stats ();
+  mv_flush_if flush ();
+
+  // no flush runs in this testbench
+  assign cfg.out_active = cfg.active.out_enable;
+  assign flush.flushing = '0;
+  assign flush.done = '0;
 
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -57,6 +63,7 @@ module tb_csr;
       .group_cfg(group_cfg.store),
       .err      (err.admission),
       .stats    (stats.csr),
+      .flush    (flush.csr),
       .irq      (irq)
   );
 

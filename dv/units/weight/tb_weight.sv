@@ -34,6 +34,9 @@ module tb_weight;
   mv_refcnt_if refcnt ();
   mv_stats_if stats ();
 
+  // no flush runs in this testbench, so the outputs in service are the enabled ones
+  assign cfg.out_active = cfg.active.out_enable;
+
   mv_weight_gen #(
       .Index(0)
   ) u_weight (
