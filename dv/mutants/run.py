@@ -77,11 +77,16 @@ def load(units):
 
 
 def apply(copy, row):
+    # a line moved by later edits is found again by its text, nearest to where it was drawn
     path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not path.exists():
         return False
+    lines = path.read_text().splitlines(keepends=True)
+    drawn = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda candidate: abs(candidate - drawn))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
