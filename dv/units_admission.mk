@@ -39,7 +39,7 @@ test-admission:
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
 	    grep -q '^PASS' $(ADMISSION_DIR)/$$build.$$seed.log \
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
-	    grep 'answers' $(ADMISSION_DIR)/$$build.$$seed.log; \
+	    grep -E 'answers|headroom admits' $(ADMISSION_DIR)/$$build.$$seed.log; \
 	  done; \
 	done
 

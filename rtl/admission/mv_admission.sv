@@ -17,15 +17,30 @@ module mv_admission
 );
 
   localparam int SharedWidth = LenWidth + 3;
-  localparam int PendingWidth = 3;
+  localparam int ReserveWidth = LenWidth + 4;
+  localparam int MarginWidth = LenWidth + 2;
+  localparam int ScaledWidth = LenWidth + 7;
+  localparam int LimitWidth = ScaledWidth + 1;
+  localparam int FractionBits = 6;
 
   typedef logic [SharedWidth-1:0] shared_t;
-  typedef logic [PendingWidth-1:0] pending_t;
+  typedef logic [ReserveWidth-1:0] reserve_t;
+  typedef logic signed [MarginWidth-1:0] margin_t;
+  typedef logic [ScaledWidth-1:0] scaled_t;
+  typedef logic [LimitWidth-1:0] limit_t;
+  typedef logic [1:0] drop_count_t;
 
   // admission rule, the single place where a cell is accepted or refused
   function automatic logic admit_cell(input logic fenced, input logic free_cell,
-                                      input logic below_reserved, input logic shared_room);
-    return !fenced && free_cell && (below_reserved || shared_room);
+                                      input logic below_reserved, input logic shared_room,
+                                      input logic headroom_room);
+    return !fenced && free_cell && (below_reserved || shared_room || headroom_room);
+  endfunction
+
+  // v < max(0, pool - shared_sum) without forming the free pool first
+  function automatic logic below_free_pool(input scaled_t value, input shared_t shared_sum,
+                                           input len_t pool);
+    return limit_t'(value) + limit_t'(shared_sum) < limit_t'(pool);
   endfunction
 
   logic fence_q;
@@ -50,6 +65,7 @@ module mv_admission
   logic rc_double_error;
   ptr_t rc_error_addr;
   logic rc_underflow;
+  logic rc_flush_overflow;
 
   logic uncount_valid;
   class_t uncount_class;
@@ -57,27 +73,53 @@ module mv_admission
   logic class_collision;
 
   logic admit;
+  logic charge_headroom;
   logic answer_valid_q;
   logic answer_admit_q;
   class_t answer_class_q;
+  logic answer_lossless_q;
   logic answer_ok;
   logic undo;
+  logic lossless_drop_q;
 
   logic rsp_valid_q;
   logic rsp_ok_q;
   ptr_t rsp_ptr_q;
 
-  len_t use_q[NumClasses];
+  // class counts, use[c] is net_q[c] + head_q[c]
+  len_t net_q[NumClasses];
+  len_t head_q[NumClasses];
   len_t used_q;
   len_t returning_q;
+
+  // limit pipeline, stage a
+  logic [NumClasses-1:0] headroom_room_a_q;
+  len_t shared_a_q[NumClasses];
+  margin_t margin_a_q[NumClasses];
+  logic [NumClasses-1:0] drained_a_q;
+  alpha_t alpha_a_q[NumClasses];
+  logic [NumClasses-1:0] lossless_a_q;
+  logic [NumClasses-1:0] below_a_q;
+  reserve_t reserve_a_q;
+
+  // stage b
+  shared_t shared_sum_b_q;
+  scaled_t room_scaled_b_q[NumClasses];
+  scaled_t xon_scaled_b_q[NumClasses];
+  logic [NumClasses-1:0] xon_any_b_q;
+  logic [NumClasses-1:0] lossless_b_q;
+  logic [NumClasses-1:0] below_b_q;
+  logic [NumClasses-1:0] headroom_room_b_q;
+  len_t pool_b_q;
+
+  // stage c
+  logic [NumClasses-1:0] room;
+  logic [NumClasses-1:0] xon;
   logic [NumClasses-1:0] below_q;
-  shared_t excess_q[NumClasses];
-  shared_t excess_pair_q[NumClasses/2];
-  shared_t reserved_pair_q[NumClasses/2];
-  shared_t pool_q;
-  shared_t shared_use;
-  shared_t reserved_sum;
-  logic shared_room_q;
+  logic [NumClasses-1:0] room_q;
+  logic [NumClasses-1:0] headroom_room_q;
+  logic [NumClasses-1:0] lossless_q;
+  logic [NumClasses-1:0] xoff_q;
 
   logic dbe_q;
   mem_id_t dbe_mem_q;
@@ -98,8 +140,13 @@ module mv_admission
 
   // allocation request
   assign admit = alloc.req && admit_cell(
-      fence_q, free_available, below_q[alloc.req_class], shared_room_q
+      fence_q,
+      free_available,
+      below_q[alloc.req_class],
+      room_q[alloc.req_class],
+      lossless_q[alloc.req_class] && headroom_room_q[alloc.req_class]
   );
+  assign charge_headroom = !below_q[alloc.req_class] && !room_q[alloc.req_class];
 
   mv_free_list u_free_list (
       .clk             (clk),
@@ -130,7 +177,10 @@ module mv_admission
   end
 
   always_ff @(posedge clk) begin
-    if (alloc.req) answer_class_q <= alloc.req_class;
+    if (alloc.req) begin
+      answer_class_q <= alloc.req_class;
+      answer_lossless_q <= lossless_q[alloc.req_class];
+    end
   end
 
   // a popped word with a double-bit error, or a fence raised meanwhile, is refused
@@ -141,9 +191,11 @@ module mv_admission
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
       rsp_ok_q <= 1'b0;
+      lossless_drop_q <= 1'b0;
     end else begin
       rsp_valid_q <= answer_valid_q;
       rsp_ok_q <= answer_ok;
+      lossless_drop_q <= answer_valid_q && !answer_ok && answer_lossless_q;
     end
   end
 
@@ -157,22 +209,25 @@ module mv_admission
 
   // reference counts
   mv_refcount u_refcount (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_valid   (refcnt.init_valid),
-      .init_ptr     (refcnt.init_ptr),
-      .init_count   (refcnt.init_count),
-      .dec_valid    (refcnt.dec_valid),
-      .dec_ptr      (refcnt.dec_ptr),
-      .dec_count    (refcnt.dec_count),
-      .inject_arm   (inject_here && (err.inject_mem == MemRefCount)),
-      .inject_double(err.inject_double),
-      .free_valid   (rc_free_valid),
-      .free_ptr     (rc_free_ptr),
-      .single_error (rc_single_error),
-      .double_error (rc_double_error),
-      .error_addr   (rc_error_addr),
-      .underflow    (rc_underflow)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_valid    (refcnt.init_valid),
+      .init_ptr      (refcnt.init_ptr),
+      .init_count    (refcnt.init_count),
+      .dec_valid     (refcnt.dec_valid),
+      .dec_ptr       (refcnt.dec_ptr),
+      .dec_count     (refcnt.dec_count),
+      .flush_valid   (refcnt.flush_valid),
+      .flush_ptr     (refcnt.flush_ptr),
+      .inject_arm    (inject_here && (err.inject_mem == MemRefCount)),
+      .inject_double (err.inject_double),
+      .free_valid    (rc_free_valid),
+      .free_ptr      (rc_free_ptr),
+      .single_error  (rc_single_error),
+      .double_error  (rc_double_error),
+      .error_addr    (rc_error_addr),
+      .underflow     (rc_underflow),
+      .flush_overflow(rc_flush_overflow)
   );
 
   // freed cells back to the free list
@@ -195,70 +250,144 @@ module mv_admission
       .class_collision  (class_collision)
   );
 
-  // class use, raised at the decision and lowered at the free
+  // class counts, raised at the decision and lowered at the free
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < NumClasses; c++) use_q[c] <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        net_q[c]  <= '0;
+        head_q[c] <= '0;
+      end
       used_q <= '0;
       returning_q <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
-        use_q[c] <= use_q[c] + len_t'(admit && (alloc.req_class == class_t'(c)))
-            - len_t'(uncount_valid && (uncount_class == class_t'(c)))
-            - len_t'(undo && (answer_class_q == class_t'(c)));
+        logic raise;
+        drop_count_t falls;
+        drop_count_t head_falls;
+        drop_count_t net_falls;
+        raise = admit && (alloc.req_class == class_t'(c));
+        falls = drop_count_t'(uncount_valid && (uncount_class == class_t'(c)))
+            + drop_count_t'(undo && (answer_class_q == class_t'(c)));
+        // a freed cell is taken off the headroom charge first
+        if (head_q[c] >= len_t'(falls)) head_falls = falls;
+        else head_falls = drop_count_t'(head_q[c]);
+        net_falls = falls - head_falls;
+        head_q[c] <= head_q[c] + len_t'(raise && charge_headroom) - len_t'(head_falls);
+        net_q[c]  <= net_q[c] + len_t'(raise && !charge_headroom) - len_t'(net_falls);
       end
       used_q <= used_q + len_t'(admit) - len_t'(uncount_valid) - len_t'(undo);
       returning_q <= returning_q + len_t'(uncount_valid) - len_t'(push_valid);
     end
   end
 
-  assign shared_use = excess_pair_q[0] + excess_pair_q[1] + excess_pair_q[2] + excess_pair_q[3];
-  assign reserved_sum = reserved_pair_q[0] + reserved_pair_q[1] + reserved_pair_q[2]
-      + reserved_pair_q[3];
+  // The limits take three registered stages, and a decision uses the counts
+  // and configuration of one cycle throughout. It sees every earlier
+  // allocation because requests are at least SlotCycles apart.
 
-  // Shared use is summed over three registered stages. A decision sees the
-  // previous allocation because requests are at least SlotCycles apart.
+  // stage a, per class terms and the reserved cells
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      headroom_room_a_q <= '0;
+      drained_a_q <= '0;
+      lossless_a_q <= '0;
+      below_a_q <= '0;
+      reserve_a_q <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        shared_a_q[c] <= '0;
+        margin_a_q[c] <= '0;
+        alpha_a_q[c]  <= '0;
+      end
+    end else begin
+      reserve_t reserve;
+      reserve = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        len_t reserved;
+        len_t use_now;
+        reserved = cfg.active.reserved_min[c];
+        use_now  = net_q[c] + head_q[c];
+        below_a_q[c] <= net_q[c] < reserved;
+        headroom_room_a_q[c] <= head_q[c] < cfg.active.headroom[c];
+        shared_a_q[c] <= (net_q[c] > reserved) ? net_q[c] - reserved : '0;
+        margin_a_q[c] <= margin_t'(use_now) + margin_t'(cfg.active.xon_hysteresis)
+            - margin_t'(reserved) - margin_t'(1);
+        drained_a_q[c] <= use_now <= (reserved >> 1);
+        alpha_a_q[c] <= cfg.active.alpha[c];
+        lossless_a_q[c] <= cfg.active.lossless[c];
+        reserve = reserve + reserve_t'(reserved)
+            + (cfg.active.lossless[c] ? reserve_t'(cfg.active.headroom[c]) : '0);
+      end
+      reserve_a_q <= reserve;
+    end
+  end
+
+  // stage b, shared sum, pool and the alpha scaling
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shared_sum_b_q <= '0;
+      xon_any_b_q <= '0;
+      lossless_b_q <= '0;
+      below_b_q <= '0;
+      headroom_room_b_q <= '0;
+      pool_b_q <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        room_scaled_b_q[c] <= '0;
+        xon_scaled_b_q[c]  <= '0;
+      end
+    end else begin
+      shared_t shared_sum;
+      shared_sum = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        shared_sum = shared_sum + shared_t'(shared_a_q[c]);
+        // 64 x v < F x 2^alpha is (64 x v) >> alpha < F for integers
+        room_scaled_b_q[c] <= scaled_t'({shared_a_q[c], FractionBits'(0)}) >> alpha_a_q[c];
+        // use <= reserved + floor(F x 2^alpha / 64) - hysteresis is
+        // 64 x margin - 1 < F x 2^alpha, or margin <= 0
+        xon_scaled_b_q[c] <= scaled_t'({margin_a_q[c][MarginWidth-2:0], {FractionBits{1'b1}}})
+            >> alpha_a_q[c];
+        xon_any_b_q[c] <= margin_a_q[c] < 0 || drained_a_q[c];
+      end
+      shared_sum_b_q <= shared_sum;
+      lossless_b_q <= lossless_a_q;
+      below_b_q <= below_a_q;
+      headroom_room_b_q <= headroom_room_a_q;
+      pool_b_q <= (reserve_a_q >= reserve_t'(CellsPerInput)) ? '0 :
+          len_t'(reserve_t'(CellsPerInput) - reserve_a_q);
+    end
+  end
+
+  // stage c, limits and xoff
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      room[c] = below_free_pool(room_scaled_b_q[c], shared_sum_b_q, pool_b_q);
+      xon[c]  = xon_any_b_q[c] || below_free_pool(xon_scaled_b_q[c], shared_sum_b_q, pool_b_q);
+    end
+  end
+
+  // reaching the limit wins over the xon point when both hold
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       below_q <= '0;
-      shared_room_q <= 1'b0;
-      pool_q <= '0;
-      for (int c = 0; c < NumClasses; c++) excess_q[c] <= '0;
-      for (int pair = 0; pair < NumClasses / 2; pair++) begin
-        excess_pair_q[pair]   <= '0;
-        reserved_pair_q[pair] <= '0;
-      end
+      room_q <= '0;
+      headroom_room_q <= '0;
+      lossless_q <= '0;
+      xoff_q <= '0;
     end else begin
-      for (int c = 0; c < NumClasses; c++) begin
-        below_q[c] <= use_q[c] < cfg.active.reserved_min[c];
-        excess_q[c] <= (use_q[c] > cfg.active.reserved_min[c]) ?
-            shared_t'(use_q[c]) - shared_t'(cfg.active.reserved_min[c]) : '0;
-      end
-      for (int pair = 0; pair < NumClasses / 2; pair++) begin
-        excess_pair_q[pair] <= excess_q[2*pair] + excess_q[2*pair+1];
-        reserved_pair_q[pair] <= shared_t'(cfg.active.reserved_min[2*pair])
-            + shared_t'(cfg.active.reserved_min[2*pair+1]);
-      end
-      shared_room_q <= shared_use < pool_q;
-      pool_q <= (reserved_sum >= shared_t'(CellsPerInput)) ? '0 :
-          shared_t'(CellsPerInput) - reserved_sum;
+      below_q <= below_b_q;
+      room_q <= room;
+      headroom_room_q <= headroom_room_b_q;
+      lossless_q <= lossless_b_q;
+      xoff_q <= lossless_b_q & ((~below_b_q & ~room) | (xoff_q & ~xon));
     end
   end
 
   assign stats.buf_used[Index] = used_q;
-  assign xoff = '0;
+  assign stats.lossless_drop[Index] = lossless_drop_q;
+  assign xoff = xoff_q;
 
   // corrected errors per memory
   assign err.sbe_count[Index][MemFreeList] = sbe_count_t'(pop_single_error);
   assign err.sbe_count[Index][MemRefCount] = sbe_count_t'(rc_single_error);
   assign err.sbe_count[Index][MemNextPtr] = ecc_link.sbe_count;
-
-  // FLOW-STUB: flow control is not built yet
-  assign stats.lossless_drop[Index] = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic flush_unused;
-  assign flush_unused = ^{refcnt.flush_valid, refcnt.flush_ptr};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // uncorrectable errors and the fence
   always_ff @(posedge clk) begin

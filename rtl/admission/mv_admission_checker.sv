@@ -15,7 +15,13 @@ module mv_admission_checker
     input ptr_t dec_ptr,
     input logic release_valid,
     input ptr_t release_ptr,
+    input logic flush_valid,
+    input ptr_t flush_ptr,
 
+    input logic answer_valid,
+    input ptr_t pop_ptr,
+    input logic zero_valid,
+    input ptr_t zero_ptr,
     input logic push_valid,
     input ptr_t push_ptr,
     input len_t fresh_used,
@@ -26,10 +32,30 @@ module mv_admission_checker
     input logic queue_overflow,
     input logic class_collision,
     input logic underflow,
+    input logic flush_overflow,
 
     input logic fenced,
     input logic dbe
 );
+
+  // free set, every pointer free after reset, taken at a pop and given back at a push
+  logic [CellsPerInput-1:0] free_q;
+  logic [CellsPerInput-1:0] freeing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_q <= '1;
+      freeing_q <= '0;
+    end else begin
+      if (answer_valid) free_q[pop_ptr] <= 1'b0;
+      if (zero_valid) freeing_q[zero_ptr] <= 1'b1;
+      if (release_valid) freeing_q[release_ptr] <= 1'b1;
+      if (push_valid) begin
+        free_q[push_ptr] <= 1'b1;
+        freeing_q[push_ptr] <= 1'b0;
+      end
+    end
+  end
 
   // immediate forms, also taken by the formal flow
   always_ff @(posedge clk) begin
@@ -41,10 +67,15 @@ module mv_admission_checker
       a_free_queue_room : assert (!queue_overflow);
       a_class_port_free : assert (!class_collision);
       a_no_underflow : assert (!underflow);
+      a_flush_hold_room : assert (!flush_overflow);
       a_one_count_op : assert (!(init_valid && dec_valid));
       a_fenced_after_dbe : assert (!dbe || fenced);
       a_no_push_when_fenced : assert (!(fenced && push_valid));
       a_ok_in_answer : assert (!rsp_ok || rsp_valid);
+      a_no_double_free_now : assert (!push_valid || !free_q[push_ptr]);
+      a_free_once_now :
+      assert (!zero_valid || (!free_q[zero_ptr] && !freeing_q[zero_ptr]
+          && !(release_valid && release_ptr == zero_ptr)));
     end
   end
 
@@ -91,6 +122,26 @@ module mv_admission_checker
   a_release_owned :
   assert property (disable iff (!rst_n) release_valid |-> owned_q[release_ptr]);
 
+  a_flush_owned :
+  assert property (disable iff (!rst_n) flush_valid |-> owned_q[flush_ptr]);
+
+  a_pop_free :
+  assert property (disable iff (!rst_n) answer_valid && !fenced |-> free_q[pop_ptr]);
+
+  a_no_double_free :
+  assert property (disable iff (!rst_n) push_valid |-> !free_q[push_ptr]);
+
+  a_free_once :
+  assert property (disable iff (!rst_n) zero_valid |-> !free_q[zero_ptr] && !freeing_q[zero_ptr]
+      && !(release_valid && release_ptr == zero_ptr));
+
+  a_release_once :
+  assert property (disable iff (!rst_n) release_valid |-> !free_q[release_ptr]
+      && !freeing_q[release_ptr]);
+
+  a_push_freed :
+  assert property (disable iff (!rst_n) push_valid |-> freeing_q[push_ptr]);
+
   // fence
   a_fence_sticky :
   assert property (disable iff (!rst_n) fenced |=> fenced);
@@ -115,6 +166,12 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .dec_ptr        (refcnt.dec_ptr),
     .release_valid  (refcnt.release_valid),
     .release_ptr    (refcnt.release_ptr),
+    .flush_valid    (refcnt.flush_valid),
+    .flush_ptr      (refcnt.flush_ptr),
+    .answer_valid   (answer_admit_q && !pop_double_error),
+    .pop_ptr        (pop_ptr),
+    .zero_valid     (rc_free_valid),
+    .zero_ptr       (rc_free_ptr),
     .push_valid     (push_valid),
     .push_ptr       (push_ptr),
     .fresh_used     (fresh_used),
@@ -124,6 +181,7 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .queue_overflow (queue_overflow),
     .class_collision(class_collision),
     .underflow      (rc_underflow),
+    .flush_overflow (rc_flush_overflow),
     .fenced         (fence_q),
     .dbe            (dbe_q)
 );

@@ -12,6 +12,9 @@ module mv_refcount
     input ptr_t      dec_ptr,
     input refcount_t dec_count,
 
+    input logic flush_valid,
+    input ptr_t flush_ptr,
+
     input logic inject_arm,
     input logic inject_double,
 
@@ -23,7 +26,8 @@ module mv_refcount
     output logic double_error,
     output ptr_t error_addr,
 
-    output logic underflow
+    output logic underflow,
+    output logic flush_overflow
 );
 
   localparam int CodeWidth = mv_secded_pkg::code_width(RefCountWidth);
@@ -44,6 +48,11 @@ module mv_refcount
   } write_t;
 
   op_t op_in;
+  logic primary;
+  logic flush_issue;
+  logic held_issue;
+  logic flush_held_q;
+  ptr_t flush_held_ptr_q;
   op_t stage1_q;
   op_t stage2_q;
   write_t stage3_q;
@@ -79,6 +88,27 @@ module mv_refcount
   code_t write_code;
   code_t encoded;
 
+  // A flush decrement that meets a service decrement or an init waits in a
+  // one-entry hold and takes the next free cycle. Both decrements then pass
+  // the same pipeline in turn, so a cell hit by both is freed exactly once.
+  assign primary = dec_valid || init_valid;
+  assign held_issue = flush_held_q && !primary;
+  assign flush_issue = flush_valid && !primary && !flush_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_held_q <= 1'b0;
+    end else begin
+      flush_held_q <= (flush_held_q && !held_issue) || (flush_valid && !flush_issue);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_valid && !flush_issue) flush_held_ptr_q <= flush_ptr;
+  end
+
+  assign flush_overflow = flush_valid && flush_held_q && !held_issue;
+
   // stage 0, accept and read
   always_comb begin
     op_in = '0;
@@ -92,6 +122,16 @@ module mv_refcount
       op_in.dec = 1'b0;
       op_in.ptr = init_ptr;
       op_in.amount = init_count;
+    end else if (held_issue) begin
+      op_in.valid = 1'b1;
+      op_in.dec = 1'b1;
+      op_in.ptr = flush_held_ptr_q;
+      op_in.amount = refcount_t'(1);
+    end else if (flush_issue) begin
+      op_in.valid = 1'b1;
+      op_in.dec = 1'b1;
+      op_in.ptr = flush_ptr;
+      op_in.amount = refcount_t'(1);
     end
   end
 
@@ -103,8 +143,8 @@ module mv_refcount
       .wr_en  (stage3_q.valid),
       .wr_addr(stage3_q.ptr),
       .wr_data(write_code),
-      .rd_en  (dec_valid),
-      .rd_addr(dec_ptr),
+      .rd_en  (op_in.valid && op_in.dec),
+      .rd_addr(op_in.ptr),
       .rd_data(read_code)
   );
 

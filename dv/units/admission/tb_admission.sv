@@ -10,6 +10,12 @@ module tb_admission;
   localparam int ReturnWindow = 16;
   localparam int ResetSettle = 8;
 
+  // a class count reaches the admission rule within RuleLag cycles, and xoff
+  // follows the counts within one slot
+  localparam int RuleLag = SlotCycles;
+  localparam int XoffLag = SlotCycles;
+  localparam int Settle = 3 * SlotCycles;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -65,14 +71,63 @@ module tb_admission;
   typedef struct {
     int cycle;
     int cls;
+    int free_now;
+    int free_late;
     bit must_admit;
     bit may_admit;
+    bit lossless;
+    bit lossless_either;
+    bit decided;
+    bit admitted;
   } request_t;
+
+  // configuration of the limits as the testbench drove it
+  typedef struct {
+    int reserved[NumClasses];
+    int headroom[NumClasses];
+    int alpha[NumClasses];
+    bit lossless[NumClasses];
+    int hysteresis;
+  } limits_t;
+
+  // a class count lowered by a free, kept for the late view
+  typedef struct {
+    int cls;
+    int cycle;
+    bit from_head;
+  } uncount_t;
+
+  typedef struct {
+    int cls;
+    int cycle;
+  } unseen_t;
+
+  // rule outcomes
+  localparam int RuleDrop = 0;
+  localparam int RuleReserved = 1;
+  localparam int RuleShared = 2;
+  localparam int RuleHeadroom = 3;
 
   cell_t cells[int];
   int use_count[NumClasses];
   int used_total;
-  int reserved[NumClasses];
+  limits_t limits;
+  limits_t limits_before;
+  int limits_cycle;
+  int net_count[NumClasses];
+  int head_count[NumClasses];
+  uncount_t applied[$];
+  unseen_t unseen[$];
+  bit xoff_model[NumClasses];
+  bit [NumClasses-1:0] xoff_history[$];
+  int lossless_drops;
+  int xoff_rises;
+  int xoff_falls;
+  int headroom_admits;
+  int zero_frees;
+  int flushes;
+  int same_cell_flushes;
+  bit [NumClasses-1:0] xoff_last;
   free_t recent[$];
   int last_free[int];
   int waiting[$];
@@ -119,19 +174,58 @@ module tb_admission;
     if (errors > 20) $fatal(1, "too many errors");
   endfunction
 
-  // rule of the specification on one view of the buffer
-  function automatic bit rule(int cls, int class_use[NumClasses], int free_cells);
-    int shared_use;
-    int reserved_sum;
-    int pool;
-    shared_use   = 0;
-    reserved_sum = 0;
+  // free pool of the specification on one view of the counts
+  function automatic longint free_pool(limits_t l, int nets[NumClasses]);
+    longint pool;
+    longint shared_sum;
+    pool = Cells;
+    shared_sum = 0;
     for (int c = 0; c < NumClasses; c++) begin
-      if (class_use[c] > reserved[c]) shared_use += class_use[c] - reserved[c];
-      reserved_sum += reserved[c];
+      pool -= l.reserved[c];
+      if (l.lossless[c]) pool -= l.headroom[c];
+      if (nets[c] > l.reserved[c]) shared_sum += nets[c] - l.reserved[c];
     end
-    pool = (reserved_sum >= Cells) ? 0 : Cells - reserved_sum;
-    return (free_cells > 0) && (class_use[cls] < reserved[cls] || shared_use < pool);
+    if (pool < 0) pool = 0;
+    return (pool > shared_sum) ? pool - shared_sum : 0;
+  endfunction
+
+  function automatic int shared_of(limits_t l, int nets[NumClasses], int cls);
+    return (nets[cls] > l.reserved[cls]) ? nets[cls] - l.reserved[cls] : 0;
+  endfunction
+
+  // first rule of the admission table that holds, the buffer and fence aside
+  function automatic int rule(limits_t l, int cls, int nets[NumClasses], int heads[NumClasses]);
+    longint free_cells;
+    free_cells = free_pool(l, nets);
+    if (nets[cls] < l.reserved[cls]) return RuleReserved;
+    if (64 * longint'(shared_of(l, nets, cls)) < (free_cells << l.alpha[cls])) return RuleShared;
+    if (l.lossless[cls] && heads[cls] < l.headroom[cls]) return RuleHeadroom;
+    return RuleDrop;
+  endfunction
+
+  function automatic bit limit_reached(limits_t l, int cls, int nets[NumClasses]);
+    return nets[cls] >= l.reserved[cls] &&
+        64 * longint'(shared_of(l, nets, cls)) >= (free_pool(l, nets) << l.alpha[cls]);
+  endfunction
+
+  function automatic longint xon_point(limits_t l, int cls, int nets[NumClasses]);
+    longint point;
+    point = l.reserved[cls] + ((free_pool(l, nets) << l.alpha[cls]) >> 6) - l.hysteresis;
+    return (point > l.reserved[cls] / 2) ? point : l.reserved[cls] / 2;
+  endfunction
+
+  // counts with the frees of the last RuleLag cycles taken back
+  function automatic void late_view(output int nets[NumClasses], output int heads[NumClasses]);
+    for (int c = 0; c < NumClasses; c++) begin
+      nets[c]  = net_count[c];
+      heads[c] = head_count[c];
+    end
+    foreach (applied[index]) begin
+      if (applied[index].cycle >= cycle - RuleLag) begin
+        if (applied[index].from_head) heads[applied[index].cls]++;
+        else nets[applied[index].cls]++;
+      end
+    end
   endfunction
 
   function automatic void reset_model();
@@ -141,7 +235,15 @@ module tb_admission;
     waiting.delete();
     queued.delete();
     pending.delete();
-    for (int c = 0; c < NumClasses; c++) use_count[c] = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      use_count[c]  = 0;
+      net_count[c]  = 0;
+      head_count[c] = 0;
+      xoff_model[c] = 1'b0;
+    end
+    applied.delete();
+    unseen.delete();
+    xoff_history.delete();
     used_total = 0;
     fence_seen = 1'b0;
     dbe_seen = 0;
@@ -171,11 +273,30 @@ module tb_admission;
     err.inject_double = 1'b0;
   endfunction
 
-  function automatic void set_reserved(int values[NumClasses]);
+  function automatic void drive_limits(limits_t values);
+    limits_before = limits;
+    limits_cycle = cycle;
+    limits = values;
     for (int c = 0; c < NumClasses; c++) begin
-      reserved[c] = values[c];
-      cfg.active.reserved_min[c] = len_t'(values[c]);
+      cfg.active.reserved_min[c] = len_t'(values.reserved[c]);
+      cfg.active.headroom[c] = len_t'(values.headroom[c]);
+      cfg.active.alpha[c] = alpha_t'(values.alpha[c]);
+      cfg.active.lossless[c] = values.lossless[c];
     end
+    cfg.active.xon_hysteresis = len_t'(values.hysteresis);
+  endfunction
+
+  // reserved minimum only, every class lossy with the reset alpha
+  function automatic void set_reserved(int values[NumClasses]);
+    limits_t next;
+    for (int c = 0; c < NumClasses; c++) begin
+      next.reserved[c] = values[c];
+      next.headroom[c] = 0;
+      next.alpha[c] = AlphaBias;
+      next.lossless[c] = 1'b0;
+    end
+    next.hysteresis = 0;
+    drive_limits(next);
   endfunction
 
   function automatic void record_free(int ptr, bit from_count);
@@ -186,6 +307,7 @@ module tb_admission;
     entry.from_count = from_count;
     entry.seen = 1'b0;
     recent.push_back(entry);
+    unseen.push_back('{cls: entry.cls, cycle: cycle});
     use_count[entry.cls]--;
     used_total--;
     last_free[ptr] = cycle;
@@ -194,33 +316,132 @@ module tb_admission;
 
   // stimulus, called in the cycle the value is driven
   function automatic void request(int cls);
-    int use_now[NumClasses];
-    int use_late[NumClasses];
     int free_now;
     int free_late;
     request_t entry;
     if (cycle - last_request < SlotCycles) fail("testbench requests too close");
     last_request = cycle;
-    for (int c = 0; c < NumClasses; c++) begin
-      use_now[c]  = use_count[c];
-      use_late[c] = use_count[c];
-    end
-    free_now  = Cells - used_total;
+    free_now = Cells - used_total;
     free_late = Cells - used_total;
     foreach (recent[index]) begin
-      if (recent[index].cycle >= cycle) use_now[recent[index].cls]++;
-      if (recent[index].cycle >= cycle - FreeWindow) use_late[recent[index].cls]++;
       if (recent[index].cycle > cycle - SlotCycles) free_now--;
       if (recent[index].cycle >= cycle - SlotCycles - ReturnWindow) free_late--;
     end
+    entry = '{default: 0};
     entry.cycle = cycle;
     entry.cls = cls;
-    entry.must_admit = rule(cls, use_late, free_late) && !fence_seen;
-    entry.may_admit = rule(cls, use_now, free_now) && !fence_seen;
+    entry.free_now = free_now;
+    entry.free_late = free_late;
+    entry.lossless = limits.lossless[cls];
+    entry.lossless_either = (cycle - limits_cycle) < RuleLag
+        && limits_before.lossless[cls] != limits.lossless[cls];
     if (free_late <= 0 && free_now > 0) free_limited++;
     pending.push_back(entry);
     alloc.req = 1'b1;
     alloc.req_class = class_t'(cls);
+  endfunction
+
+  // The unit decides in the request cycle. The rule is checked against the
+  // counts with and without the frees of the last RuleLag cycles, and against
+  // both configurations in the cycles after a change. Where both charges are
+  // allowed the unit's choice is followed.
+  function automatic void judge(int index);
+    int nets_now[NumClasses];
+    int heads_now[NumClasses];
+    int nets_late[NumClasses];
+    int heads_late[NumClasses];
+    int rules[4];
+    bit fresh;
+    bit net_allowed;
+    bit head_allowed;
+    bit admitted;
+    bit to_head;
+    int cls;
+
+    cls = pending[index].cls;
+    late_view(nets_late, heads_late);
+    for (int c = 0; c < NumClasses; c++) begin
+      nets_now[c]  = net_count[c];
+      heads_now[c] = head_count[c];
+    end
+    fresh = (cycle - limits_cycle) < RuleLag;
+    rules[0] = rule(limits, cls, nets_late, heads_late);
+    rules[1] = rule(limits, cls, nets_now, heads_now);
+    rules[2] = fresh ? rule(limits_before, cls, nets_late, heads_late) : rules[0];
+    rules[3] = fresh ? rule(limits_before, cls, nets_now, heads_now) : rules[1];
+
+    pending[index].must_admit = rules[0] != RuleDrop && rules[2] != RuleDrop
+        && pending[index].free_late > 0 && !fence_seen && !err.dbe[Index];
+    pending[index].may_admit = (rules[1] != RuleDrop || rules[3] != RuleDrop)
+        && pending[index].free_now > 0 && !fence_seen;
+    net_allowed = rules[1] == RuleReserved || rules[1] == RuleShared
+        || rules[3] == RuleReserved || rules[3] == RuleShared;
+    head_allowed = rules[0] >= RuleHeadroom || rules[2] >= RuleHeadroom
+        || rules[0] == RuleDrop || rules[2] == RuleDrop;
+
+    admitted = dut.admit;
+    to_head = dut.charge_headroom;
+    pending[index].decided = 1'b1;
+    pending[index].admitted = admitted;
+    if (admitted && !pending[index].may_admit)
+      fail($sformatf(
+           "class %0d admitted against the rule (%0d %0d %0d %0d, free %0d)",
+           cls,
+           rules[0],
+           rules[1],
+           rules[2],
+           rules[3],
+           pending[index].free_now
+           ));
+    if (!admitted && pending[index].must_admit)
+      fail($sformatf(
+           "class %0d refused against the rule (%0d %0d %0d %0d, free %0d)",
+           cls,
+           rules[0],
+           rules[1],
+           rules[2],
+           rules[3],
+           pending[index].free_late
+           ));
+    if (admitted && to_head && !head_allowed)
+      fail($sformatf("class %0d charged to the headroom against the rule", cls));
+    if (admitted && !to_head && !net_allowed)
+      fail($sformatf("class %0d charged to the shared pool against the rule", cls));
+
+    if (admitted) begin
+      if (to_head) begin
+        head_count[cls]++;
+        headroom_admits++;
+      end else begin
+        net_count[cls]++;
+      end
+    end
+  endfunction
+
+  // a free of one class as the unit counts it
+  function automatic void uncount(int cls);
+    uncount_t entry;
+    entry.cls = cls;
+    entry.cycle = cycle;
+    entry.from_head = head_count[cls] > 0;
+    if (entry.from_head) head_count[cls]--;
+    else net_count[cls]--;
+    applied.push_back(entry);
+  endfunction
+
+  // xoff of the specification on the counts after this cycle
+  function automatic void step_xoff();
+    bit [NumClasses-1:0] now;
+    for (int c = 0; c < NumClasses; c++) begin
+      bit reached;
+      bit low;
+      reached = limit_reached(limits, c, net_count);
+      low = longint'(net_count[c] + head_count[c]) <= xon_point(limits, c, net_count);
+      xoff_model[c] = limits.lossless[c] && (reached || (xoff_model[c] && !low));
+      now[c] = xoff_model[c];
+    end
+    xoff_history.push_back(now);
+    while (xoff_history.size() > XoffLag + 1) void'(xoff_history.pop_front());
   endfunction
 
   function automatic void init_count(int ptr, int count);
@@ -246,6 +467,16 @@ module tb_admission;
     if (cells[ptr].remaining == 0) record_free(ptr, 1'b1);
   endfunction
 
+  // one copy removed by an output flush
+  function automatic void flush_copy(int ptr);
+    refcnt.flush_valid = 1'b1;
+    refcnt.flush_ptr   = ptr_t'(ptr);
+    flushes++;
+    if (refcnt.dec_valid && int'(refcnt.dec_ptr) == ptr) same_cell_flushes++;
+    cells[ptr].remaining--;
+    if (cells[ptr].remaining == 0) record_free(ptr, 1'b1);
+  endfunction
+
   function automatic void inject(int input_index, mem_id_t mem, bit double_flip);
     err.inject_valid = 1'b1;
     err.inject_input = port_t'(input_index);
@@ -257,7 +488,36 @@ module tb_admission;
   function automatic void observe();
     int lower;
     int upper;
+    bit drop_expected;
+    bit drop_either;
 
+    // class counts fall as the unit takes each free
+    if (dut.uncount_valid) begin
+      int found;
+      found = -1;
+      foreach (unseen[index]) begin
+        if (found < 0 && unseen[index].cls == int'(dut.uncount_class)) found = index;
+      end
+      if (found < 0) begin
+        fail($sformatf("class %0d count lowered without a free", dut.uncount_class));
+      end else begin
+        unseen.delete(found);
+        uncount(int'(dut.uncount_class));
+      end
+    end
+    while (unseen.size() != 0 && unseen[0].cycle < cycle - FreeWindow) begin
+      if (!fence_seen) fail($sformatf("free of class %0d never counted", unseen[0].cls));
+      void'(unseen.pop_front());
+    end
+    while (applied.size() != 0 && applied[0].cycle < cycle - RuleLag) void'(applied.pop_front());
+
+    // the decision of this cycle's request
+    if (alloc.req && pending.size() != 0 && pending[pending.size()-1].cycle == cycle)
+      judge(pending.size() - 1);
+    if (dut.undo) uncount(int'(dut.answer_class_q));
+
+    drop_expected = 1'b0;
+    drop_either   = 1'b0;
     if (alloc.rsp_valid) begin
       request_t entry;
       answers++;
@@ -267,9 +527,13 @@ module tb_admission;
         entry = pending.pop_front();
         last_ok = alloc.rsp_ok;
         last_ptr = int'(alloc.rsp_ptr);
+        if (alloc.rsp_ok && !entry.admitted) fail("answer granted after a refusal");
+        if (!alloc.rsp_ok && entry.admitted && !fence_seen && !err.dbe[Index])
+          fail("admitted cell refused without an error");
+        drop_expected = !alloc.rsp_ok && entry.lossless;
+        drop_either   = !alloc.rsp_ok && entry.lossless_either;
         if (alloc.rsp_ok) begin
           grants++;
-          if (!entry.may_admit) fail($sformatf("class %0d admitted against the rule", entry.cls));
           if (cells.exists(last_ptr))
             fail($sformatf("pointer %0d handed out while in use", last_ptr));
           if (last_free.exists(last_ptr) && entry.cycle - last_free[last_ptr] < SlotCycles)
@@ -284,8 +548,6 @@ module tb_admission;
           waiting.push_back(last_ptr);
         end else begin
           refusals++;
-          if (entry.must_admit && !(err.dbe[Index] && err.dbe_mem[Index] == MemFreeList))
-            fail($sformatf("class %0d refused against the rule", entry.cls));
         end
         if (entry.must_admit) forced_admits++;
         if (!entry.may_admit) forced_refusals++;
@@ -320,9 +582,36 @@ module tb_admission;
       next_inject_double_seen = ecc_link.inject_double;
     end
 
-    if (xoff != '0) fail("xoff raised");
+    // lossless drop events
+    if (stats.lossless_drop[Index] != drop_expected && !drop_either)
+      fail($sformatf(
+           "lossless drop event %0d, expected %0d", stats.lossless_drop[Index], drop_expected));
+    if (stats.lossless_drop[Index]) lossless_drops++;
+
+    // xoff matches the specification as it stood in the last slot
+    if (xoff_history.size() != 0) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        bit seen_high;
+        bit seen_low;
+        seen_high = 1'b0;
+        seen_low  = 1'b0;
+        foreach (xoff_history[index]) begin
+          if (xoff_history[index][c]) seen_high = 1'b1;
+          else seen_low = 1'b1;
+        end
+        if ((xoff[c] && !seen_high) || (!xoff[c] && !seen_low))
+          fail($sformatf("xoff[%0d] %0d against the specification", c, xoff[c]));
+      end
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      if (xoff[c] && !xoff_last[c]) xoff_rises++;
+      if (!xoff[c] && xoff_last[c]) xoff_falls++;
+    end
+    xoff_last = xoff;
+    step_xoff();
 
     // frees from the count pipeline match the model
+    if (dut.rc_free_valid) zero_frees++;
     if (dut.rc_free_valid) begin
       bit found;
       found = 1'b0;
@@ -395,7 +684,13 @@ module tb_admission;
   // any cycle, mostly on recently touched cells, to cover every forwarding
   // distance of the count pipeline.
   task automatic random_traffic(int cycles, int request_pct, int release_pct, int service_pct,
-                                int dense, int reset_at);
+                                int dense, int reset_at, int mode);
+    int flush_phase;
+    int flushed_ptr;
+    bit flushed_in_slot;
+    flush_phase = 0;
+    flushed_ptr = -1;
+    flushed_in_slot = 1'b0;
     for (int step = 0; step < cycles; step++) begin
       bit busy;
       tick();
@@ -405,6 +700,12 @@ module tb_admission;
         continue;
       end
       busy = 1'b0;
+      if (slot.phase == '0) begin
+        flush_phase = rand_below(SlotCycles);
+        flushed_in_slot = 1'b0;
+        // limits change at a slot start under traffic
+        if (rand_below(256) == 0) random_limits(mode);
+      end
 
       if (cycle - last_request >= SlotCycles && rand_below(100) < request_pct) begin
         int cls;
@@ -433,6 +734,10 @@ module tb_admission;
           int amount;
           if (dense != 0 && queued.size() > 4) index = queued.size() - 1 - rand_below(3);
           else index = rand_below(queued.size());
+          // the cell whose copy was flushed earlier in this slot
+          if (flushed_in_slot && rand_below(3) == 0) begin
+            foreach (queued[position]) if (queued[position] == flushed_ptr) index = position;
+          end
           ptr = queued[index];
           amount = (rand_below(2) == 0) ? cells[ptr].remaining :
               1 + rand_below(cells[ptr].remaining);
@@ -445,12 +750,29 @@ module tb_admission;
       if (dense != 0 && !refcnt.release_valid && waiting.size() > 2 && rand_below(8) == 0) begin
         release_cell(waiting.pop_front());
       end
+
+      // At most one flush copy per slot. In dense mode it keeps to cycles
+      // without a count operation, because the count operations there already
+      // ignore the phase plan.
+      if (!flushed_in_slot && queued.size() != 0 && rand_below(
+              3
+          ) != 0 && (dense != 0 ? !refcnt.dec_valid && !refcnt.init_valid :
+                     slot.phase == phase_t'(flush_phase))) begin
+        int index;
+        index = rand_below(queued.size());
+        if (refcnt.dec_valid && rand_below(2) == 0) begin
+          foreach (queued[position]) if (queued[position] == int'(refcnt.dec_ptr)) index = position;
+        end
+        flushed_ptr = queued[index];
+        flush_copy(flushed_ptr);
+        flushed_in_slot = 1'b1;
+        if (!cells.exists(flushed_ptr)) queued.delete(index);
+      end
     end
   endtask
 
   // serve every cell and check that the whole buffer can be handed out again
   task automatic drain_and_sweep();
-    int zero[NumClasses];
     int seen[int];
     bit ok;
     int ptr;
@@ -469,8 +791,7 @@ module tb_admission;
     if (stats.buf_used[Index] != '0)
       fail($sformatf("BUF_USED %0d after the drain", stats.buf_used[Index]));
 
-    for (int c = 0; c < NumClasses; c++) zero[c] = 0;
-    set_reserved(zero);
+    set_fill_limits();
     quiet(4);
     for (int index = 0; index < Cells; index++) begin
       allocate(index % NumClasses, ok, ptr);
@@ -493,22 +814,356 @@ module tb_admission;
     if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the sweep");
   endtask
 
-  function automatic void random_reserved(int mode);
+  // every cell reachable through the reserved minimums alone
+  function automatic void set_fill_limits();
     int values[NumClasses];
-    for (int c = 0; c < NumClasses; c++) begin
-      case (mode)
-        0: values[c] = Cells / 64;
-        1: values[c] = rand_below(Cells / 6 + 1);
-        2: values[c] = (c == 0) ? Cells - Cells / 8 : (c == 1) ? Cells / 4 : rand_below(Cells / 4);
-        default: values[c] = (c < 2) ? Cells / 8 : 0;
-      endcase
-    end
+    for (int c = 0; c < NumClasses; c++) values[c] = Cells / NumClasses;
     set_reserved(values);
   endfunction
 
+  // Reserved minimums by mode, and random alpha, headroom, hysteresis and
+  // lossless marks. A lossless class always has a reserved minimum, as the
+  // register block refuses any other apply.
+  function automatic void random_limits(int mode);
+    limits_t next;
+    for (int c = 0; c < NumClasses; c++) begin
+      case (mode)
+        0: next.reserved[c] = Cells / 64;
+        1: next.reserved[c] = rand_below(Cells / 6 + 1);
+        2:
+        next.reserved[c] = (c == 0) ?
+            Cells - Cells / 8 : (c == 1) ? Cells / 4 : rand_below(Cells / 4);
+        default: next.reserved[c] = (c < 2) ? Cells / 8 : 0;
+      endcase
+      case (rand_below(
+          4
+      ))
+        0: next.alpha[c] = 0;
+        1: next.alpha[c] = AlphaBias;
+        2: next.alpha[c] = AlphaBias + 3;
+        default: next.alpha[c] = rand_below(16);
+      endcase
+      next.lossless[c] = next.reserved[c] > 0 && rand_below(3) == 0;
+      next.headroom[c] = rand_below(Cells / 32 + 2);
+    end
+    next.hysteresis = rand_below(Cells / 16 + 2);
+    drive_limits(next);
+  endfunction
+
+  // cells one class can hold from an empty buffer, from the specification:
+  // the reserved minimum, every s with 64 x s < (P - s) x 2^alpha, and the
+  // headroom of a lossless class, all within the buffer
+  function automatic int shared_fill(int pool, int alpha);
+    longint scaled;
+    longint divisor;
+    if (pool <= 0) return 0;
+    scaled  = longint'(pool) << alpha;
+    divisor = 64 + (longint'(1) << alpha);
+    return int'((scaled + divisor - 1) / divisor);
+  endfunction
+
+  // the use at or below which xoff falls while one class drains, headroom first
+  function automatic bit drained_below_xon(int use_now, int reserved, int pool, int limit_cells,
+                                           int alpha, int hysteresis);
+    longint net;
+    longint shared_now;
+    longint free_cells;
+    longint point;
+    net = (use_now < limit_cells) ? use_now : limit_cells;
+    shared_now = (net > reserved) ? net - reserved : 0;
+    free_cells = (pool > shared_now) ? pool - shared_now : 0;
+    point = reserved + ((free_cells << alpha) >> 6) - hysteresis;
+    if (point < reserved / 2) point = reserved / 2;
+    // the limit still reached holds xoff, whatever the xon point
+    if (net >= reserved && 64 * shared_now >= (free_cells << alpha)) return 1'b0;
+    return use_now <= point;
+  endfunction
+
+  function automatic limits_t quiet_limits();
+    limits_t next;
+    for (int c = 0; c < NumClasses; c++) begin
+      next.reserved[c] = 0;
+      next.headroom[c] = 0;
+      next.alpha[c] = AlphaBias;
+      next.lossless[c] = 1'b0;
+    end
+    next.hysteresis = 0;
+    return next;
+  endfunction
+
+  // One class fills an empty buffer until it is refused three times, then
+  // drains one cell at a time. The admitted count, the xoff rise and the xon
+  // point are checked against the closed forms above.
+  task automatic limit_case(int cls, int reserved, int alpha, bit lossless, int headroom,
+                            int hysteresis);
+    limits_t next;
+    int pool;
+    int fill;
+    int expected;
+    int rise_at;
+    int admitted;
+    int refused;
+    int drops_before;
+    int fanout_ptr;
+    int held[$];
+    bit ok;
+    bit xoff_expected;
+    bit fell;
+    int ptr;
+
+    $display(
+        "limit case: class %0d reserved %0d alpha %0d lossless %0d headroom %0d hysteresis %0d",
+        cls, reserved, alpha, lossless, headroom, hysteresis);
+    apply_reset(4);
+    next = quiet_limits();
+    next.reserved[cls] = reserved;
+    next.alpha[cls] = alpha;
+    next.lossless[cls] = lossless;
+    next.headroom[cls] = headroom;
+    next.hysteresis = hysteresis;
+    drive_limits(next);
+    quiet(Settle);
+
+    pool = Cells - reserved - (lossless ? headroom : 0);
+    if (pool < 0) pool = 0;
+    fill = shared_fill(pool, alpha);
+    rise_at = reserved + fill;
+    expected = rise_at + (lossless ? headroom : 0);
+    if (expected > Cells) expected = Cells;
+
+    admitted = 0;
+    refused = 0;
+    fanout_ptr = -1;
+    drops_before = lossless_drops;
+    while (refused < 3 && admitted <= Cells) begin
+      allocate(cls, ok, ptr);
+      if (ok) begin
+        admitted++;
+        held.push_back(ptr);
+        void'(waiting.pop_back());
+        // a fanout-8 cell arriving at the threshold while xoff is high
+        if (lossless && admitted == rise_at + 1) begin
+          tick();
+          init_count(ptr, 8);
+          fanout_ptr = ptr;
+        end
+      end else begin
+        refused++;
+      end
+      quiet(XoffLag + 2);
+      xoff_expected = lossless && admitted >= rise_at;
+      if (xoff[cls] != xoff_expected)
+        fail($sformatf("xoff %0d after %0d cells, expected %0d", xoff[cls], admitted, xoff_expected
+             ));
+    end
+    if (admitted != expected)
+      fail($sformatf("class %0d took %0d cells, expected %0d", cls, admitted, expected));
+    if (lossless_drops - drops_before != (lossless ? 3 : 0))
+      fail($sformatf("%0d lossless drop events for 3 refusals", lossless_drops - drops_before));
+
+    // drain, the fanout-8 cell last
+    fell = !xoff[cls];
+    while (held.size() != 0) begin
+      int use_now;
+      ptr = held.pop_front();
+      if (ptr == fanout_ptr) begin
+        held.push_back(ptr);
+        if (held.size() == 1) begin
+          tick();
+          decrement(ptr, 5);
+          quiet(SlotCycles);
+          tick();
+          decrement(ptr, 3);
+          void'(held.pop_front());
+        end else begin
+          continue;
+        end
+      end else begin
+        tick();
+        release_cell(ptr);
+      end
+      quiet(FreeWindow + XoffLag + 2);
+      use_now = held.size();
+      if (lossless && !fell) begin
+        fell = drained_below_xon(use_now, reserved, pool, rise_at, alpha, hysteresis);
+      end
+      xoff_expected = lossless && !fell;
+      if (xoff[cls] != xoff_expected)
+        fail($sformatf(
+             "xoff %0d at use %0d while draining, expected %0d", xoff[cls], use_now, xoff_expected
+             ));
+    end
+    quiet(SlotCycles + ReturnWindow);
+    if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the limit case");
+  endtask
+
+  // A lossy flood takes the whole shared pool. A lossless class then reaches
+  // its limit at its reserved minimum, fills its headroom, loses cells, and
+  // drains. With no free pool its xon point is half its reserved minimum.
+  task automatic flood_case();
+    limits_t next;
+    int flood[$];
+    int lossless_held[$];
+    int nets[NumClasses];
+    int reserved;
+    int headroom;
+    int admitted;
+    int drops_before;
+    bit ok;
+    bit xoff_expected;
+    int ptr;
+
+    $display("lossless class under a lossy flood");
+    apply_reset(4);
+    reserved = Cells / 8;
+    headroom = Cells / 16;
+    next = quiet_limits();
+    next.alpha[0] = 15;
+    next.alpha[2] = 15;
+    next.reserved[1] = reserved;
+    next.headroom[1] = headroom;
+    next.lossless[1] = 1'b1;
+    next.hysteresis = reserved;
+    drive_limits(next);
+    quiet(Settle);
+
+    // two lossy classes until both are refused
+    for (int cls = 0; cls <= 2; cls += 2) begin
+      ok = 1'b1;
+      while (ok) begin
+        allocate(cls, ok, ptr);
+        if (ok) begin
+          flood.push_back(ptr);
+          void'(waiting.pop_back());
+        end
+      end
+    end
+    quiet(Settle);
+    for (int c = 0; c < NumClasses; c++) nets[c] = net_count[c];
+    if (free_pool(limits, nets) != 0) fail("flood left a free pool");
+
+    admitted = 0;
+    drops_before = lossless_drops;
+    for (int attempt = 0; attempt < reserved + headroom + 2; attempt++) begin
+      allocate(1, ok, ptr);
+      if (ok) begin
+        admitted++;
+        lossless_held.push_back(ptr);
+        void'(waiting.pop_back());
+      end
+      quiet(XoffLag + 2);
+      if (xoff[1] != (admitted >= reserved))
+        fail($sformatf("flood: xoff %0d after %0d lossless cells", xoff[1], admitted));
+    end
+    if (admitted != reserved + headroom)
+      fail($sformatf("flood: %0d lossless cells taken, expected %0d", admitted, reserved + headroom
+           ));
+    if (lossless_drops - drops_before != 2) fail("flood: lossless drops not reported");
+
+    // drain the lossless class to zero under the flood
+    while (lossless_held.size() != 0) begin
+      tick();
+      release_cell(lossless_held.pop_front());
+      quiet(FreeWindow + XoffLag + 2);
+      xoff_expected = lossless_held.size() > reserved / 2;
+      if (xoff[1] != xoff_expected)
+        fail($sformatf("flood: xoff %0d at use %0d", xoff[1], lossless_held.size()));
+    end
+    if (xoff[0] || xoff[2]) fail("flood: xoff raised for a lossy class");
+
+    foreach (flood[index]) begin
+      tick();
+      release_cell(flood[index]);
+    end
+    quiet(SlotCycles + ReturnWindow + FreeWindow);
+    if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the flood");
+  endtask
+
+  // flush decrements beside service decrements
+  task automatic flush_cases();
+    int ptrs[6];
+    int zeros_before;
+    bit ok;
+
+    $display("flush decrements");
+    apply_reset(4);
+    set_fill_limits();
+    quiet(4);
+    for (int index = 0; index < 6; index++) begin
+      allocate(index, ok, ptrs[index]);
+      if (!ok) fail("flush: allocation refused");
+    end
+    waiting.delete();
+    zeros_before = zero_frees;
+
+    // counts of 3, 2, 1, 2 and 4
+    while (slot.phase != phase_t'(PhEnqueue)) tick();
+    init_count(ptrs[0], 3);
+    for (int index = 1; index < 5; index++) begin
+      wait_cycles(SlotCycles);
+      init_count(ptrs[index], (index == 4) ? 4 : (index == 2) ? 1 : 2);
+    end
+    quiet(Settle);
+
+    // a service and a flush decrement of one cell in one cycle free it once
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[0], 2);
+    flush_copy(ptrs[0]);
+    quiet(Settle);
+
+    // the same in one slot, the flush first
+    while (slot.phase != '0) tick();
+    flush_copy(ptrs[1]);
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[1], 1);
+    quiet(Settle);
+
+    // a service decrement and a flush decrement of another cell in one cycle
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[3], 2);
+    flush_copy(ptrs[2]);
+    quiet(Settle);
+
+    // a multicast cell of fanout 4 served on one output, then on two, and
+    // its last copy flushed, the flush meeting an init in its cycle
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[4], 1);
+    quiet(Settle);
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[4], 2);
+    quiet(Settle);
+    if (zero_frees - zeros_before != 4) fail("flush: cell freed before its last copy");
+    while (slot.phase != phase_t'(PhEnqueue)) tick();
+    flush_copy(ptrs[4]);
+    init_count(ptrs[5], 1);
+    quiet(Settle);
+    tick();
+    flush_copy(ptrs[5]);
+    quiet(SlotCycles + ReturnWindow + FreeWindow);
+
+    if (zero_frees - zeros_before != 6)
+      fail($sformatf("flush: %0d cells freed, expected 6", zero_frees - zeros_before));
+    if (cells.size() != 0 || stats.buf_used[Index] != '0) fail("flush: cells left in the buffer");
+  endtask
+
+  // every admission rule at its edges
+  task automatic limit_cases();
+    int quarter;
+    quarter = Cells / 16;
+    limit_case(0, quarter, 0, 1'b0, 0, 0);
+    limit_case(1, quarter, AlphaBias, 1'b0, 0, 0);
+    limit_case(2, quarter, AlphaBias + 3, 1'b0, 0, 0);
+    limit_case(3, 1, 15, 1'b0, 0, 0);
+    limit_case(4, quarter, AlphaBias, 1'b1, quarter, Cells / 32);
+    limit_case(5, quarter, AlphaBias + 3, 1'b1, quarter / 2 + 1, 1);
+    limit_case(6, Cells / 4, 0, 1'b1, 2, Cells);
+    flood_case();
+    flush_cases();
+  endtask
+
   // single and double errors in the free list
   task automatic free_list_errors();
-    int zero[NumClasses];
+    int reserved_all[NumClasses];
     int held[$];
     bit ok;
     int ptr;
@@ -517,14 +1172,16 @@ module tb_admission;
 
     $display("free list errors");
     apply_reset(4);
-    for (int c = 0; c < NumClasses; c++) zero[c] = 0;
-    set_reserved(zero);
+    set_fill_limits();
     quiet(4);
     for (int index = 0; index < Cells; index++) begin
       allocate(index % NumClasses, ok, ptr);
       if (!ok) fail("fill refused");
       held.push_back(ptr);
     end
+    // every class may take any freed cell
+    for (int c = 0; c < NumClasses; c++) reserved_all[c] = Cells;
+    set_reserved(reserved_all);
 
     // an injection for another input leaves this one alone
     tick();
@@ -733,7 +1390,9 @@ module tb_admission;
     reset_model();
     $display("admission test, seed %0d, %0d cells, slot %0d", seed, Cells, SlotCycles);
 
-    // rounds of random traffic, the error tests before the last one
+    // directed cases of every rule, then rounds of random traffic, the error
+    // tests before the last one
+    limit_cases();
     apply_reset(5);
     for (int round = 0; round < 5; round++) begin
       if (round == 4) begin
@@ -745,16 +1404,19 @@ module tb_admission;
         apply_reset(3);
       end
       tick();
-      random_reserved(modes[round]);
+      random_limits(modes[round]);
       quiet(6);
       random_traffic(lengths[round], 90, (round == 0) ? 10 : 15, services[round], denses[round],
-                     (round == 2) ? lengths[round] / 2 : -1);
+                     (round == 2) ? lengths[round] / 2 : -1, modes[round]);
       drain_and_sweep();
     end
 
     $display(
         "answers %0d, granted %0d, refused %0d, rule forced %0d admits and %0d refusals, %0d near an empty free list",
         answers, grants, refusals, forced_admits, forced_refusals, free_limited);
+    $display(
+        "headroom admits %0d, lossless drops %0d, xoff rises %0d and falls %0d, flush copies %0d, %0d beside a service decrement of the same cell",
+        headroom_admits, lossless_drops, xoff_rises, xoff_falls, flushes, same_cell_flushes);
     if (forced_refusals < 10 || grants < 1000) fail("traffic did not reach the admission limits");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
