@@ -89,9 +89,12 @@ bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
 reported as a dropped arrival with its masked bitmap.
 
 ``mv_refcnt_if`` (to admission). ``dec`` comes from the queue manager in
-``PhDequeue`` with the popcount of the commit bitmap. A count that reaches
-zero and every release return the pointer to the free list no earlier than
-S cycles later, after the cell read of the same slot has finished.
+``PhDequeue`` with the popcount of the commit bitmap. ``flush`` comes from
+the queue manager's flush walk and removes one copy. It is raised at most
+once per slot, in any phase, and may meet a ``dec`` or an ``init`` of the
+same or another cell in one cycle. A count that reaches zero and every
+release return the pointer to the free list no earlier than S cycles later,
+after the cell read of the same slot has finished.
 
 ``mv_weight_if`` (queue manager and weight generator). The queue manager
 exports the exact length of every class queue and a one-cycle pulse per
@@ -111,14 +114,111 @@ Admission and buffer manager
 The free list hands out fresh pointers from a counter until every pointer has
 been used once and then pops a FIFO of recycled pointers held in a 1R1W RAM
 with SECDED. The reference counts are a 1R1W RAM of 6-bit counts with
-SECDED, written once at enqueue and read-modify-written at dequeue. A class
-counter per class tracks buffer use for admission and ``BUF_USED``. The class
-of every cell is kept in a small RAM written at allocation and read when the
-cell is freed.
+SECDED, written once at enqueue and read-modify-written for every decrement.
+The class of every cell is kept in a small RAM written at allocation and read
+when the cell is freed.
+
+Class counts
+~~~~~~~~~~~~
+
+Each class has two counters, ``net_q[c]`` for the cells charged to the
+reserved minimum and the shared pool and ``head_q[c]`` for the cells charged
+to the headroom, so ``use[c]`` of the specification is their sum. An
+admitted cell raises one of them, as the decision chose. A freed cell, and
+an admitted cell whose answer is withdrawn by the fence, lowers ``head_q[c]``
+while it is above zero and ``net_q[c]`` otherwise. Two falls of one class in
+one cycle are split the same way. No configuration change touches these
+counters, so no count can drift. ``BUF_USED`` is the total of admitted
+cells not yet freed.
+
+Limit pipeline
+~~~~~~~~~~~~~~
+
+The limits are computed from the counters in three registered stages, so a
+decision uses the counts and the configuration of one cycle for every rule.
+Requests are at least S cycles apart and S is at least 4, so every decision
+sees the counts left by the previous allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - a
+     - per class: ``net < RESERVED_MIN``, ``head < HEADROOM``, the shared use
+       ``max(0, net - RESERVED_MIN)``, the xon margin ``use + XON_HYST -
+       RESERVED_MIN - 1`` and ``use <= floor(RESERVED_MIN / 2)``. The sum of
+       the reserved minimums and of the headroom of the lossless classes.
+   * - b
+     - the shared sum ``S``, the pool ``P`` and, per class, the shared use and
+       the xon margin scaled by alpha
+   * - c
+     - per class, the shared rule and the xon point against the free pool,
+       the decision registers and ``xoff``
+
+No divider or multiplier is used. For integers v and F, ``64 x v < F x
+2^ALPHA`` holds exactly when ``(64 x v) >> ALPHA < F``, so stage b shifts
+``{v, 6'b0}`` right by ``ALPHA[c]``. The xon condition ``use <=
+RESERVED_MIN + floor(F x 2^ALPHA / 64) - XON_HYST`` is ``64 x m - 1 < F x
+2^ALPHA`` for the margin m above zero, so stage b shifts ``{m - 1, 6'h3F}``
+the same way. Stage c then compares each scaled value v with the free pool
+as ``v + S < P``, which also covers ``F = 0`` without forming F.
+
+The decision in the request cycle is a class select of three registered
+bits. A cell is admitted when the input is not fenced, the free list has a
+pointer, and the reserved bit, the shared bit, or the headroom bit of a
+lossless class is set. It is charged to the headroom when neither the
+reserved nor the shared bit is set.
+
+Flow control
+~~~~~~~~~~~~
+
+``xoff[c]`` is set in stage c when class c is lossless and its reserved and
+shared bits are both clear, and cleared when the xon condition holds and
+the limit is not reached. When both hold in one cycle, the limit wins,
+because the next cell would be charged to the headroom. The xoff register
+changes three cycles after the counts, so four cycles after the decision
+that moved them. A refused request of a lossless class, whatever the reason,
+gives a one-cycle ``stats.lossless_drop`` pulse with the refused answer.
+
+A configuration applied at a slot start reaches the decision registers
+three cycles later. A decision in the first three cycles of that slot uses
+the previous set in full.
+
+Reference counts and the flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The count pipeline has four stages: RAM read, SECDED decode, merge with the
+writes still in flight, and encode and write. It takes one operation per
+cycle. ``init`` and ``dec`` never meet, because they have their own phases.
+A ``flush`` that meets either of them waits in a one-entry hold and enters
+the pipeline in the next cycle without an ``init`` or ``dec``, which comes
+within one cycle since the two phases are not adjacent. A service decrement
+and a flush decrement of one cell therefore both apply in turn, the second
+one reads the first one's result through the merge, and only the operation
+that reaches zero frees the cell. Every decrement reads and decodes its
+word. A correction is reported unless the word was replaced by a write
+still in flight, so at most one correction per cycle comes from the counts.
+
+Frees from the count pipeline and releases enter a four-entry queue, which
+takes two pointers per cycle and sends one per cycle to the class RAM
+lookup. The lookup lowers the class count, and the pointer reaches the free
+list S cycles later, after the cell read of the freeing slot has finished.
+A slot brings at most three frees (one release, one service and one flush).
+
+Errors and the fence
+~~~~~~~~~~~~~~~~~~~~
 
 A double-bit error in any of the tile's three protected memories raises the
 fence: allocation answers are refused, no pointer is pushed to the free list
 again, and ``sched.fenced[i]`` removes the input from scheduling.
+``err.sbe_count[i]`` carries the corrections of the cycle per memory, the
+next-pointer count coming from the queue manager.
+
+The checker ``mv_admission_checker`` keeps the free set, every pointer after
+reset, clears a pointer when it is popped and sets it when it is pushed. It
+asserts that a popped pointer is free, that no pointer is pushed while it is
+free (a double free), and that no pointer is freed twice before its push.
 
 Queue manager
 -------------
