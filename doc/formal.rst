@@ -19,8 +19,9 @@ Admission
 ---------
 
 ``formal/mv_admission_formal.sv`` holds every pointer that the unit grants
-until the pointer is released or its count is decremented to zero. The
-stimulus is chosen freely every cycle within these rules.
+until the pointer is released or its count is decremented to zero by
+service and flush decrements. The stimulus is chosen freely every cycle
+within these rules.
 
 .. list-table::
    :header-rows: 1
@@ -39,14 +40,18 @@ stimulus is chosen freely every cycle within these rules.
    * - ``refcnt.dec``
      - in ``PhDequeue``, for a pointer with an outstanding count, by 1 up to
        that count
-   * - ``RESERVED_MIN``
-     - any value per class, chosen during reset and held
+   * - ``refcnt.flush``
+     - at most one per slot, in any phase, for a pointer with a count left
+       after a ``dec`` of the same cycle, so it may meet a ``dec`` or an
+       ``init`` of the same or another cell
+   * - ``RESERVED_MIN``, ``HEADROOM``, ``ALPHA``, ``LOSSLESS``, ``XON_HYST``
+     - any value, chosen during reset and held
    * - memory errors
      - none, and no injection
 
-The first slot after reset carries no request, because the class thresholds
-are registered and hold their reset value for one cycle. A request in the
-first cycle after reset is refused even when the buffer is empty. At the
+The first slot after reset carries no request, because the admission
+limits are registered and hold their reset value for three cycles. A request
+in those cycles is refused even when the buffer is empty. At the
 switch ports this cannot happen, since ``rx_tready`` stays low during the
 group-table sweep.
 
@@ -73,10 +78,15 @@ group-table sweep.
        and every freed pointer is pushed within 2S cycles
    * - no fence
      - ``sched.fenced`` stays low
+   * - flow control
+     - ``xoff`` is low for every lossy class, and a lossless drop event comes
+       only with a refused answer
    * - unit checker
      - conservation of cells over use, return path and free list, free-list
        range, return-queue room, class RAM port conflict, count underflow,
-       one count operation per cycle, no push when fenced
+       one count operation per cycle, room in the flush hold, no push when
+       fenced, no push of a pointer that is already free, and no pointer
+       freed twice before its push
 
 Free list
 ---------
@@ -158,7 +168,10 @@ short to reach the cases it is meant to check does not pass.
      - smtbmc bitwuzla, smtbmc yices
      - bounded, depth 48
      - five allocations, counts decremented in parts, a freed pointer
-       pushed back to the free list, a refused request
+       pushed back to the free list, a refused request, a service and a
+       flush decrement of one cell in one cycle that free it, a cell freed
+       by its flushed copy, ``xoff`` raised (step 21), a lossless drop event
+       (step 29)
    * - ``mv_free_list.sby bmc``, ``cover``
      - smtbmc bitwuzla, smtbmc yices
      - bounded, depth 23
@@ -173,7 +186,9 @@ short to reach the cases it is meant to check does not pass.
 A depth of D covers the reset cycle and the D-1 cycles after it. None of
 the results is a full proof. Each ``.sby`` file also holds a ``prove`` task
 with ``abc pdr``, which is left out of ``make formal-proofs`` because it was
-still undecided when stopped: admission after 20 minutes, the free list
+still undecided when stopped: admission after 20 minutes (with a harness
+that did not yet drive flush decrements or the flow-control settings, and
+not run since), the free list
 after 10 minutes and the scheduler after 15 minutes. The deepest bounds
 are set by run time, because the solver time per step grows steeply past
 them (about a minute per step for the free list beyond cycle 22).
@@ -187,7 +202,10 @@ Results
 -------
 
 Measured by ``make formal-proofs``, which runs one task at a time. The
-whole target takes about seven and a half minutes.
+admission rows come from ``make formal-proofs FORMAL_RUNS="admission:bmc
+admission:cover"`` on a shared, heavily loaded machine, and the other rows
+from an earlier run of the whole target, which then took about seven and a
+half minutes.
 
 .. list-table::
    :header-rows: 1
@@ -197,10 +215,10 @@ whole target takes about seven and a half minutes.
      - run time
    * - ``mv_admission.sby bmc``
      - pass, depth 48
-     - 123 s
+     - 1171 s
    * - ``mv_admission.sby cover``
-     - all 4 cover statements reached
-     - 11 s
+     - all 8 cover statements reached
+     - 14 s
    * - ``mv_free_list.sby bmc``
      - pass, depth 23
      - 138 s

@@ -12,14 +12,22 @@ module mv_admission_formal
     input logic dec_any,
     input ptr_t dec_ptr_any,
     input refcount_t dec_count_any,
-    input logic [NumClasses-1:0][LenWidth-1:0] reserved_any
+    input logic flush_any,
+    input ptr_t flush_ptr_any,
+    input logic [NumClasses-1:0][LenWidth-1:0] reserved_any,
+    input logic [NumClasses-1:0][LenWidth-1:0] headroom_any,
+    input logic [NumClasses-1:0][AlphaWidth-1:0] alpha_any,
+    input logic [NumClasses-1:0] lossless_any,
+    input logic [LenWidth-1:0] hysteresis_any
 );
 
   localparam int UseWindow = SlotCycles;
   localparam int ReturnWindow = 2 * SlotCycles;
   localparam int CountWidth = 3;
+  localparam int FreesWidth = 2;
 
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [FreesWidth-1:0] frees_t;
 
   logic rst_n = 1'b0;
   phase_t phase_q = '0;
@@ -48,23 +56,37 @@ module mv_admission_formal
 
   // configuration chosen once, during reset
   logic [NumClasses-1:0][LenWidth-1:0] reserved_q;
+  logic [NumClasses-1:0][LenWidth-1:0] headroom_q;
+  logic [NumClasses-1:0][AlphaWidth-1:0] alpha_q;
+  logic [NumClasses-1:0] lossless_q;
+  logic [LenWidth-1:0] hysteresis_q;
   cfg_t active;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) reserved_q <= reserved_any;
+    if (!rst_n) begin
+      reserved_q <= reserved_any;
+      headroom_q <= headroom_any;
+      alpha_q <= alpha_any;
+      lossless_q <= lossless_any;
+      hysteresis_q <= hysteresis_any;
+    end
   end
 
   always_comb begin
     active = '0;
-    for (int c = 0; c < NumClasses; c++) active.reserved_min[c] = reserved_q[c];
+    for (int c = 0; c < NumClasses; c++) begin
+      active.reserved_min[c] = reserved_q[c];
+      active.headroom[c] = headroom_q[c];
+      active.alpha[c] = alpha_q[c];
+    end
+    active.lossless = lossless_q;
+    active.xon_hysteresis = hysteresis_q;
   end
 
   assign cfg.active = active;
 
   // no memory errors and no injection
   assign ecc_link.sbe_count = '0;
-  assign refcnt.flush_valid = 1'b0;
-  assign refcnt.flush_ptr = '0;
   assign ecc_link.dbe = 1'b0;
   assign ecc_link.dbe_addr = '0;
   assign err.inject_valid = 1'b0;
@@ -121,9 +143,12 @@ module mv_admission_formal
     end
   end
 
-  // init or release in the enqueue phase, decrement in the dequeue phase
+  // init or release in the enqueue phase, decrement in the dequeue phase, and
+  // at most one flush decrement per slot in any phase
   logic at_enqueue;
   logic at_dequeue;
+  logic flushed_in_slot_q;
+  refcount_t flush_room;
 
   assign at_enqueue = rst_n && phase_q == phase_t'(PhEnqueue);
   assign at_dequeue = rst_n && phase_q == phase_t'(PhDequeue);
@@ -140,12 +165,29 @@ module mv_admission_formal
         && dec_count_any != '0 && dec_count_any <= refcount_t'(count_q[dec_ptr_any]);
     refcnt.dec_ptr = dec_ptr_any;
     refcnt.dec_count = dec_count_any;
+    // the copies left after a service decrement of the same cell in this cycle
+    flush_room = refcount_t'(count_q[flush_ptr_any]);
+    if (refcnt.dec_valid && dec_ptr_any == flush_ptr_any) flush_room = flush_room - dec_count_any;
+    refcnt.flush_valid = rst_n && flush_any && !flushed_in_slot_q && flush_room != '0;
+    refcnt.flush_ptr = flush_ptr_any;
   end
 
-  logic freed;
+  always_ff @(posedge clk) begin
+    if (!rst_n || phase_q == phase_t'(SlotCycles - 1)) flushed_in_slot_q <= 1'b0;
+    else if (refcnt.flush_valid) flushed_in_slot_q <= 1'b1;
+  end
 
-  assign freed = refcnt.release_valid
-      || (refcnt.dec_valid && dec_count_any == refcount_t'(count_q[dec_ptr_any]));
+  // cells freed in this cycle, by a release, by the last service decrement
+  // or by the last flushed copy
+  logic dec_frees;
+  logic flush_frees;
+  frees_t freed;
+
+  assign dec_frees = refcnt.dec_valid
+      && dec_count_any == refcount_t'(count_q[dec_ptr_any])
+      && !(refcnt.flush_valid && flush_ptr_any == dec_ptr_any);
+  assign flush_frees = refcnt.flush_valid && flush_room == refcount_t'(1);
+  assign freed = frees_t'(refcnt.release_valid) + frees_t'(dec_frees) + frees_t'(flush_frees);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,17 +202,22 @@ module mv_admission_formal
       if (refcnt.release_valid) allocated_q[refcnt.release_ptr] <= 1'b0;
       if (refcnt.dec_valid)
         count_q[refcnt.dec_ptr] <= count_q[refcnt.dec_ptr] - count_t'(refcnt.dec_count);
+      if (refcnt.flush_valid) count_q[refcnt.flush_ptr] <= count_t'(flush_room) - count_t'(1);
     end
   end
 
   // recent frees
-  logic [ReturnWindow-1:0] freed_q;
+  frees_t freed_q[ReturnWindow];
   len_t freed_recent;
   len_t freed_returning;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) freed_q <= '0;
-    else freed_q <= {freed_q[ReturnWindow-2:0], freed};
+    if (!rst_n) begin
+      freed_q <= '{default: '0};
+    end else begin
+      freed_q[0] <= freed;
+      for (int age = 1; age < ReturnWindow; age++) freed_q[age] <= freed_q[age-1];
+    end
   end
 
   always_comb begin
@@ -184,15 +231,14 @@ module mv_admission_formal
 
   // freed pointers on their way back to the free list
   logic [CellsPerInput-1:0] returning_q;
-  ptr_t freed_ptr;
-
-  assign freed_ptr = refcnt.release_valid ? refcnt.release_ptr : refcnt.dec_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       returning_q <= '0;
     end else begin
-      if (freed) returning_q[freed_ptr] <= 1'b1;
+      if (refcnt.release_valid) returning_q[refcnt.release_ptr] <= 1'b1;
+      if (dec_frees) returning_q[refcnt.dec_ptr] <= 1'b1;
+      if (flush_frees) returning_q[refcnt.flush_ptr] <= 1'b1;
       if (dut.push_valid) returning_q[dut.push_ptr] <= 1'b0;
     end
   end
@@ -221,6 +267,8 @@ module mv_admission_formal
       assert (!sched.fenced[0]);
       assert (!dut.push_valid || returning_q[dut.push_ptr]);
       assert (freed_returning != '0 || returning_q == '0);
+      for (int c = 0; c < NumClasses; c++) assert (lossless_q[c] || !xoff[c]);
+      assert (!stats.lossless_drop[0] || (alloc.rsp_valid && !alloc.rsp_ok));
     end
   end
 
@@ -231,6 +279,11 @@ module mv_admission_formal
       cover (room_q[AllocLatency-1] && held_count != '0 && freed_returning != '0);
       cover (alloc.rsp_valid && !alloc.rsp_ok);
       cover (dut.push_valid);
+      cover (refcnt.flush_valid && refcnt.dec_valid && refcnt.flush_ptr == refcnt.dec_ptr
+          && flush_frees);
+      cover (flush_frees && held_count != '0);
+      cover (xoff != '0);
+      cover (stats.lossless_drop[0]);
     end
   end
 
