@@ -168,10 +168,10 @@ short to reach the cases it is meant to check does not pass.
      - smtbmc bitwuzla, smtbmc yices
      - bounded, depth 48
      - five allocations, counts decremented in parts, a freed pointer
-       pushed back to the free list, a refused request, a service and a
-       flush decrement of one cell in one cycle that free it, a cell freed
-       by its flushed copy, ``xoff`` raised (step 21), a lossless drop event
-       (step 29)
+       pushed back to the free list (step 29), a refused request, a service
+       and a flush decrement of one cell in one cycle that free it (step
+       21), a cell freed by its flushed copy, ``xoff`` raised, a lossless
+       drop event
    * - ``mv_free_list.sby bmc``, ``cover``
      - smtbmc bitwuzla, smtbmc yices
      - bounded, depth 23
