@@ -1079,6 +1079,84 @@ module tb_admission;
     if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the flood");
   endtask
 
+  // A lossless class holding headroom cells turns lossy and back at slot
+  // starts. No cell changes its charge, xoff falls within a slot, and every
+  // decision follows the rule of the configuration of its cycle.
+  task automatic mode_change_case();
+    limits_t next;
+    int held[$];
+    bit ok;
+    int ptr;
+
+    $display("mode changes with headroom cells held");
+    apply_reset(4);
+    next = quiet_limits();
+    next.reserved[4] = Cells / 16;
+    next.headroom[4] = Cells / 16;
+    next.lossless[4] = 1'b1;
+    next.hysteresis = 1;
+    drive_limits(next);
+    quiet(Settle);
+    ok = 1'b1;
+    while (ok) begin
+      allocate(4, ok, ptr);
+      if (ok) begin
+        held.push_back(ptr);
+        void'(waiting.pop_back());
+      end
+    end
+    quiet(Settle);
+    if (head_count[4] != Cells / 16) fail("mode change: headroom not filled");
+    if (!xoff[4]) fail("mode change: xoff low with the headroom full");
+
+    // lossy, with a larger alpha, under requests
+    while (slot.phase != '0) tick();
+    next.lossless[4] = 1'b0;
+    next.alpha[4] = AlphaBias + 3;
+    drive_limits(next);
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      allocate(4, ok, ptr);
+      if (ok) begin
+        held.push_back(ptr);
+        void'(waiting.pop_back());
+      end
+    end
+    quiet(XoffLag + 2);
+    if (xoff[4]) fail("mode change: xoff high for a lossy class");
+    if (head_count[4] != Cells / 16) fail("mode change: headroom charge moved");
+
+    // free half, then lossless again
+    for (int index = 0; index < Cells / 32 + 1; index++) begin
+      tick();
+      release_cell(held.pop_back());
+    end
+    quiet(FreeWindow + Settle);
+    while (slot.phase != '0) tick();
+    next.lossless[4] = 1'b1;
+    next.alpha[4] = AlphaBias;
+    drive_limits(next);
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      allocate(4, ok, ptr);
+      if (ok) begin
+        held.push_back(ptr);
+        void'(waiting.pop_back());
+      end
+    end
+    quiet(Settle);
+    while (held.size() != 0) begin
+      tick();
+      release_cell(held.pop_front());
+    end
+    quiet(SlotCycles + ReturnWindow + FreeWindow);
+    if (net_count[4] != 0 || head_count[4] != 0) fail("mode change: model counts left over");
+    if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the mode changes");
+    allocate(4, ok, ptr);
+    if (!ok) fail("mode change: class refused in an empty buffer");
+    tick();
+    release_cell(waiting.pop_back());
+    quiet(SlotCycles + ReturnWindow + FreeWindow);
+  endtask
+
   // flush decrements beside service decrements
   task automatic flush_cases();
     int ptrs[6];
@@ -1158,6 +1236,7 @@ module tb_admission;
     limit_case(5, quarter, AlphaBias + 3, 1'b1, quarter / 2 + 1, 1);
     limit_case(6, Cells / 4, 0, 1'b1, 2, Cells);
     flood_case();
+    mode_change_case();
     flush_cases();
   endtask
 
