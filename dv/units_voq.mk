@@ -20,7 +20,7 @@ test-voq: $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/Vmv_voq_tb)
 	  echo "voq $$build seed $$seed"; \
 	  $(VOQ_DIR)/$$build/Vmv_voq_tb +seed=$$seed +slots=$(VOQ_SLOTS) >$(VOQ_DIR)/$$build.seed$$seed.log 2>&1 \
 	    || { tail -n 30 $(VOQ_DIR)/$$build.seed$$seed.log; exit 1; }; \
-	  grep -E "^(binds|same-slot|PASS)" $(VOQ_DIR)/$$build.seed$$seed.log; \
+	  grep -E "^(binds|same-slot|flushes|PASS)" $(VOQ_DIR)/$$build.seed$$seed.log; \
 	done; done
 
 TEST_TARGETS += test-voq

@@ -1,6 +1,8 @@
 module mv_voq_checker
   import mv_pkg::*;
-(
+#(
+    parameter int WalkPhase = PhCommit
+) (
     input logic   clk,
     input logic   rst_n,
     input phase_t phase,
@@ -33,7 +35,15 @@ module mv_voq_checker
     input ptr_t second_q[NumPorts][NumClasses],
     input ptr_t tail_q[NumPorts][NumClasses],
     input len_t len_q[NumPorts][NumClasses],
-    input len_t voq_len_q[NumPorts]
+    input len_t voq_len_q[NumPorts],
+
+    input port_mask_t flushing,
+    input logic walk_fire,
+    input port_t walk_out_q,
+    input class_t walk_cls_q,
+    input ptr_t walk_ptr_q,
+    input logic flush_valid,
+    input ptr_t flush_ptr
 );
 
   // extension candidates held from the bind for the commit check
@@ -78,6 +88,23 @@ module mv_voq_checker
   a_dec_count :
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_count != '0);
 
+  // flush walk
+  a_walk_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> phase == phase_t'(WalkPhase));
+  a_walk_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_fire |-> flushing[walk_out_q] && len_q[walk_out_q][walk_cls_q] != '0 &&
+      head_q[walk_out_q][walk_cls_q] == walk_ptr_q);
+  a_walk_decrement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid == walk_fire && (!walk_fire || flush_ptr == walk_ptr_q));
+  a_walk_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) frozen |-> !flush_valid);
+  a_flushing_no_enqueue :
+  assert property (@(posedge clk) disable iff (!rst_n) (enq_hit & flushing) == '0);
+  a_flushing_no_dequeue :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop & flushing) == '0);
+
   for (genvar j = 0; j < NumPorts; j++) begin : g_port
     len_t class_sum;
 
@@ -115,7 +142,9 @@ module mv_voq_checker
 
 endmodule
 
-bind mv_voq_mgr mv_voq_checker u_checker (
+bind mv_voq_mgr mv_voq_checker #(
+    .WalkPhase(PhWalk)
+) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .phase        (slot.phase),
@@ -144,5 +173,12 @@ bind mv_voq_mgr mv_voq_checker u_checker (
     .second_q     (second_q),
     .tail_q       (tail_q),
     .len_q        (len_q),
-    .voq_len_q    (voq_len_q)
+    .voq_len_q    (voq_len_q),
+    .flushing     (flush.flushing),
+    .walk_fire    (walk_fire),
+    .walk_out_q   (walk_out_q),
+    .walk_cls_q   (walk_cls_q),
+    .walk_ptr_q   (walk_ptr_q),
+    .flush_valid  (refcnt.flush_valid),
+    .flush_ptr    (refcnt.flush_ptr)
 );

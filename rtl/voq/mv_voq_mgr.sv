@@ -32,12 +32,18 @@ module mv_voq_mgr
     $error("mv_voq_mgr needs the enqueue write and the refill read in different phases");
   end
 
-  // FLUSH-STUB: the flush walk is not built yet
+  // the walk reads a bank outside its enqueue and refill phases, and its decrement takes a cycle
+  // of the reference-count pipeline that the initialisation and the service decrement leave free
+  localparam int PhWalk = PhCommit;
+
+  if (PhWalk == PhEnqueue || PhWalk == PhDequeue) begin : g_walk_phase
+    $error("mv_voq_mgr needs the flush walk in a phase of its own");
+  end
+
+  // only the outputs in service are read from the configuration
   /* verilator lint_off UNUSEDSIGNAL */
-  cfg_t cfg_active;
-  port_mask_t flushing_unused;
-  assign cfg_active = cfg.active;
-  assign flushing_unused = flush.flushing;
+  cfg_t active_unused;
+  assign active_unused = cfg.active;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // phase decode
@@ -45,11 +51,13 @@ module mv_voq_mgr
   logic in_enqueue;
   logic in_commit;
   logic in_dequeue;
+  logic in_walk;
 
   assign in_match   = (slot.phase == phase_t'(PhMatch));
   assign in_enqueue = (slot.phase == phase_t'(PhEnqueue));
   assign in_commit  = (slot.phase == phase_t'(PhCommit));
   assign in_dequeue = (slot.phase == phase_t'(PhDequeue));
+  assign in_walk    = (slot.phase == phase_t'(PhWalk));
 
   // class queue state
   ptr_t head_q[NumPorts][NumClasses];
@@ -80,14 +88,27 @@ module mv_voq_mgr
   port_mask_t refill_q;
   class_t refill_cls_q[NumPorts];
   ptr_t refill_addr_q[NumPorts];
-  logic err_single_q;
+  port_mask_t err_single_q;
   port_mask_t err_double_q;
-  logic sbe_q;
+  sbe_count_t sbe_q;
   logic dbe_q;
   ptr_t dbe_addr_q;
   logic dbe_seen_q;
   logic inject_pending_q;
   logic inject_double_q;
+
+  // flush walk and fenced report
+  logic walk_valid_q;
+  port_t walk_out_q;
+  class_t walk_cls_q;
+  ptr_t walk_ptr_q;
+  logic walk_fire;
+  port_mask_t walk_pop;
+  logic report_fire;
+  len_t report_len;
+  logic flushed_q;
+  class_t flush_class_q;
+  len_t flush_count_q;
 
   logic frozen;
   assign frozen = ecc_link.fenced || dbe_seen_q;
@@ -110,16 +131,21 @@ module mv_voq_mgr
     end
   end
 
-  // dequeue decode, one pop per bank and slot
+  // dequeue decode, one service pop and one walk pop per bank and slot at most
   port_mask_t pop;
-  class_t pop_cls[NumPorts];
+  port_mask_t take;
+  class_t take_cls[NumPorts];
   port_mask_t pop_read;
+
+  assign walk_fire = in_walk && walk_valid_q && !frozen;
 
   always_comb begin
     for (int j = 0; j < NumPorts; j++) begin
       pop[j] = deq_valid_q && deq_bitmap_q[j] && !frozen;
-      pop_cls[j] = bind_cls_q;
-      pop_read[j] = pop[j] && (len_q[j][pop_cls[j]] > len_t'(3));
+      walk_pop[j] = walk_fire && (walk_out_q == port_t'(j));
+      take[j] = pop[j] || walk_pop[j];
+      take_cls[j] = walk_pop[j] ? walk_cls_q : bind_cls_q;
+      pop_read[j] = take[j] && (len_q[j][take_cls[j]] > len_t'(3));
     end
   end
 
@@ -151,7 +177,7 @@ module mv_voq_mgr
     ptr_t  bank_addr;
 
     assign write_code = (inject_now && first_write[j]) ? (enq_code ^ inject_flip) : enq_code;
-    assign bank_addr  = bank_write[j] ? tail_q[j][enq_cls] : second_q[j][pop_cls[j]];
+    assign bank_addr  = bank_write[j] ? tail_q[j][enq_cls] : second_q[j][take_cls[j]];
 
     mv_ram_sp #(
         .Depth(CellsPerInput),
@@ -175,7 +201,7 @@ module mv_voq_mgr
     );
   end
 
-  // queue lengths
+  // queue lengths, a fenced report clears one class of a flushed output
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int j = 0; j < NumPorts; j++) begin
@@ -185,14 +211,20 @@ module mv_voq_mgr
       head_change_q <= '0;
     end else begin
       for (int j = 0; j < NumPorts; j++) begin
-        voq_len_q[j] <= voq_len_q[j] + len_t'(enq_hit[j]) - len_t'(pop[j]);
+        logic clear_out;
+        clear_out = report_fire && (walk_out_q == port_t'(j));
+        voq_len_q[j] <= voq_len_q[j] + len_t'(enq_hit[j]) - len_t'(take[j])
+            - (clear_out ? report_len : '0);
         for (int c = 0; c < NumClasses; c++) begin
           logic push_here;
           logic pop_here;
-          push_here = enq_hit[j] && (enq_cls == class_t'(c));
-          pop_here  = pop[j] && (pop_cls[j] == class_t'(c));
-          len_q[j][c] <= len_q[j][c] + len_t'(push_here) - len_t'(pop_here);
-          head_change_q[j][c] <= pop_here || (push_here && (len_q[j][c] == '0));
+          logic clear_here;
+          push_here  = enq_hit[j] && (enq_cls == class_t'(c));
+          pop_here   = take[j] && (take_cls[j] == class_t'(c));
+          clear_here = clear_out && (walk_cls_q == class_t'(c));
+          if (clear_here) len_q[j][c] <= '0;
+          else len_q[j][c] <= len_q[j][c] + len_t'(push_here) - len_t'(pop_here);
+          head_change_q[j][c] <= pop_here || clear_here || (push_here && (len_q[j][c] == '0));
         end
       end
     end
@@ -207,7 +239,7 @@ module mv_voq_mgr
           if (len_q[j][c] <= len_t'(1)) second_q[j][c] <= enq_ptr;
           tail_q[j][c] <= enq_ptr;
         end
-        if (pop[j] && (pop_cls[j] == class_t'(c))) begin
+        if (take[j] && (take_cls[j] == class_t'(c))) begin
           head_q[j][c] <= second_q[j][c];
           if (len_q[j][c] == len_t'(3)) second_q[j][c] <= tail_q[j][c];
         end
@@ -231,8 +263,8 @@ module mv_voq_mgr
   always_ff @(posedge clk) begin
     for (int j = 0; j < NumPorts; j++) begin
       if (pop_read[j]) begin
-        refill_cls_q[j]  <= pop_cls[j];
-        refill_addr_q[j] <= second_q[j][pop_cls[j]];
+        refill_cls_q[j]  <= take_cls[j];
+        refill_addr_q[j] <= second_q[j][take_cls[j]];
       end
     end
   end
@@ -271,7 +303,7 @@ module mv_voq_mgr
 
       for (int c = 0; c < NumClasses; c++) begin
         logic pop_here;
-        pop_here = pop[j] && (pop_cls[j] == class_t'(c));
+        pop_here = pop[j] && (bind_cls_q == class_t'(c));
         occupied[c] = (len_q[j][c] != '0) && !(pop_here && (len_q[j][c] == len_t'(1)));
         head_next[c] = pop_here ? second_q[j][c] : head_q[j][c];
       end
@@ -329,7 +361,7 @@ module mv_voq_mgr
 
   always_comb begin
     for (int j = 0; j < NumPorts; j++) begin
-      ext_d[j] = (port_t'(j) != match_out) && occupied_now[j][pick_cls] &&
+      ext_d[j] = (port_t'(j) != match_out) && cfg.out_active[j] && occupied_now[j][pick_cls] &&
           (head_q[j][pick_cls] == pick_ptr);
     end
   end
@@ -378,21 +410,30 @@ module mv_voq_mgr
     end
   end
 
-  // error reports and injection
+  // error reports and injection, every corrected word counts
+  logic [CountWidth-1:0] sbe_words;
+
+  mv_popcount #(
+      .Width(NumPorts)
+  ) u_sbe_count (
+      .bits (err_single_q),
+      .count(sbe_words)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_single_q <= 1'b0;
+      err_single_q <= '0;
       err_double_q <= '0;
-      sbe_q <= 1'b0;
+      sbe_q <= '0;
       dbe_q <= 1'b0;
       dbe_addr_q <= '0;
       dbe_seen_q <= 1'b0;
       inject_pending_q <= 1'b0;
       inject_double_q <= 1'b0;
     end else begin
-      err_single_q <= |(refill_q & read_single);
+      err_single_q <= refill_q & read_single;
       err_double_q <= refill_q & read_double;
-      sbe_q <= err_single_q;
+      sbe_q <= sbe_count_t'(sbe_words);
       dbe_q <= |err_double_q;
       for (int j = NumPorts - 1; j >= 0; j--) begin
         if (err_double_q[j]) dbe_addr_q <= refill_addr_q[j];
@@ -400,6 +441,69 @@ module mv_voq_mgr
       if (|(refill_q & read_double)) dbe_seen_q <= 1'b1;
       inject_pending_q <= inject_now && !(|bank_write);
       inject_double_q  <= inject_two;
+    end
+  end
+
+  // flush walk choice, lowest flushing output with a queued copy and its lowest class, taken
+  // every cycle so that a fenced tile can report one class per cycle
+  port_mask_t out_left;
+  class_t out_cls[NumPorts];
+  logic choice_valid;
+  port_t choice_out;
+  class_t choice_cls;
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      class_mask_t left;
+      for (int c = 0; c < NumClasses; c++) begin
+        left[c] = (len_q[j][c] != '0) &&
+            !(report_fire && (walk_out_q == port_t'(j)) && (walk_cls_q == class_t'(c)));
+      end
+      out_left[j] = flush.flushing[j] && (left != '0);
+      out_cls[j]  = '0;
+      for (int c = NumClasses - 1; c >= 0; c--) begin
+        if (left[c]) out_cls[j] = class_t'(c);
+      end
+    end
+    choice_valid = (out_left != '0);
+    choice_out   = '0;
+    for (int j = NumPorts - 1; j >= 0; j--) begin
+      if (out_left[j]) choice_out = port_t'(j);
+    end
+    choice_cls = out_cls[choice_out];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_q <= 1'b0;
+      walk_out_q   <= '0;
+      walk_cls_q   <= '0;
+    end else begin
+      walk_valid_q <= choice_valid;
+      walk_out_q   <= choice_out;
+      walk_cls_q   <= choice_cls;
+    end
+  end
+
+  // the head of a flushing output moves only by the walk, so the pointer taken in the cycle
+  // before PhWalk is still the head when it is removed
+  always_ff @(posedge clk) begin
+    walk_ptr_q <= head_q[choice_out][choice_cls];
+  end
+
+  // a fenced tile does not walk, it counts what is left of a class as flushed at once
+  assign report_len  = len_q[walk_out_q][walk_cls_q];
+  assign report_fire = frozen && walk_valid_q && (report_len != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+      flush_class_q <= '0;
+      flush_count_q <= '0;
+    end else begin
+      flushed_q <= walk_fire || report_fire;
+      flush_class_q <= walk_cls_q;
+      flush_count_q <= walk_fire ? len_t'(1) : report_len;
     end
   end
 
@@ -418,17 +522,16 @@ module mv_voq_mgr
   assign refcnt.dec_ptr = bind_ptr_q;
   assign refcnt.dec_count = deq_count_q;
 
-  assign ecc_link.sbe_count = sbe_count_t'(sbe_q);
+  assign ecc_link.sbe_count = sbe_q;
 
-  // FLUSH-STUB: queued copies per output, no walk yet
   for (genvar j = 0; j < NumPorts; j++) begin : g_flush_busy
     assign flush.tile_busy[Index][j] = (voq_len_q[j] != '0) && !frozen;
   end
-  assign refcnt.flush_valid = 1'b0;
-  assign refcnt.flush_ptr = '0;
-  assign stats.flushed[Index] = 1'b0;
-  assign stats.flush_class[Index] = '0;
-  assign stats.flush_count[Index] = '0;
+  assign refcnt.flush_valid = walk_fire;
+  assign refcnt.flush_ptr = walk_ptr_q;
+  assign stats.flushed[Index] = flushed_q;
+  assign stats.flush_class[Index] = flush_class_q;
+  assign stats.flush_count[Index] = flush_count_q;
   assign ecc_link.dbe = dbe_q;
   assign ecc_link.dbe_addr = dbe_addr_q;
 

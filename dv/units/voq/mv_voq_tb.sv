@@ -16,6 +16,8 @@ module mv_voq_tb;
     logic inject;
     logic inject_double;
     logic match_if_busy;
+    logic ext_none;
+    port_mask_t flush_start;
     int reset_phase;
   } plan_t;
 
@@ -23,7 +25,8 @@ module mv_voq_tb;
     StepSlot,
     StepDrain,
     StepRandom,
-    StepCall
+    StepCall,
+    StepWaitFlush
   } step_kind_e;
 
   typedef enum int {
@@ -33,7 +36,9 @@ module mv_voq_tb;
     CallCheckR1,
     CallCheckSbe,
     CallFence,
-    CallCheckFenced
+    CallCheckFenced,
+    CallCheckSbeBanks,
+    CallCheckWalkErrors
   } call_e;
 
   typedef struct packed {
@@ -102,6 +107,24 @@ module mv_voq_tb;
   ptr_t seen_dbe_addr;
   logic fenced;
 
+  // output flush, the testbench plays the flush controller
+  localparam int FlushSettle = 4;
+  port_mask_t flushing_now;
+  port_mask_t active_now;
+  int flush_age[NumPorts];
+  int flush_limit[NumPorts];
+  int expect_flushed[NumClasses];
+  int seen_flushed[NumClasses];
+  int walk_sbe_pending;
+  int walk_dbe_pending;
+  ptr_t walk_dbe_addr;
+  int walks_this_slot;
+  logic walk_due;
+  logic walk_seen_valid;
+  ptr_t walk_seen_ptr;
+  int sbe_banks_max;
+  logic frozen_checked;
+
   // statistics for the coverage report
   int errors;
   int stat_binds;
@@ -115,6 +138,13 @@ module mv_voq_tb;
   int stat_class_skip;
   int stat_resets;
   int stat_refill_errors;
+  int stat_flushes;
+  int stat_walks;
+  int stat_walk_same_slot;
+  int stat_fenced_reports;
+  int stat_walk_sbe;
+  int stat_walk_dbe;
+  int stat_sbe_banks;
 
   longint unsigned rng_state;
 
@@ -175,6 +205,50 @@ module mv_voq_tb;
     seen_sbe = 0;
     seen_dbe = 0;
     fenced = 1'b0;
+    flushing_now = '0;
+    active_now = '1;
+    for (int j = 0; j < NumPorts; j++) begin
+      flush_age[j]   = 0;
+      flush_limit[j] = 0;
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      expect_flushed[c] = 0;
+      seen_flushed[c]   = 0;
+    end
+    walk_sbe_pending = 0;
+    walk_dbe_pending = 0;
+    walks_this_slot = 0;
+    walk_due = 1'b0;
+    walk_seen_valid = 1'b0;
+    sbe_banks_max = 0;
+    frozen_checked = 1'b0;
+  endfunction
+
+  // a tile that has found an uncorrectable error takes no more walk steps
+  function automatic logic model_frozen();
+    return fenced || expect_dbe != 0 || walk_dbe_pending != 0;
+  endfunction
+
+  // a frozen tile counts every copy left for a flushing output as flushed and keeps its buffers
+  function automatic void model_frozen_report();
+    if (!model_frozen()) return;
+    for (int j = 0; j < NumPorts; j++) begin
+      if (flushing_now[j]) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (model_q[j][c].size() != 0) begin
+            expect_flushed[c] += model_q[j][c].size();
+            expect_head_change[j][c]++;
+            model_q[j][c].delete();
+            stat_fenced_reports++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // copies that a frozen tile may still be clearing, left out of the per-slot checks
+  function automatic port_mask_t report_pending();
+    return model_frozen() ? flushing_now : '0;
   endfunction
 
   function automatic int voq_total(int j);
@@ -252,6 +326,53 @@ module mv_voq_tb;
     refs[ptr] -= ones(bitmap);
     if (refs[ptr] < 0) fail($sformatf("reference count of %0d below zero", ptr));
     if (refs[ptr] == 0) pool.push_back(ptr);
+    model_frozen_report();
+  endfunction
+
+  // one walk step: the head of a flushing list leaves, its error check runs like a refill
+  function automatic void model_walk(ptr_t ptr);
+    int out;
+    int cls;
+    int size;
+    out = -1;
+    cls = -1;
+    for (int j = 0; j < NumPorts; j++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (out < 0 && flushing_now[j] && model_q[j][c].size() != 0 && model_q[j][c][0] == ptr) begin
+          out = j;
+          cls = c;
+        end
+      end
+    end
+    if (out < 0) begin
+      fail($sformatf("walk removed cell %0d, which heads no flushing list", ptr));
+      return;
+    end
+    size = model_q[out][cls].size();
+    if (size >= 4) begin
+      int key;
+      key = out * CellsPerInput + int'(model_q[out][cls][1]);
+      if (corrupt.exists(key)) begin
+        stat_refill_errors++;
+        if (corrupt[key] == 2) begin
+          walk_dbe_pending++;
+          walk_dbe_addr = model_q[out][cls][1];
+          stat_walk_dbe++;
+        end else begin
+          walk_sbe_pending++;
+          stat_walk_sbe++;
+        end
+        corrupt.delete(key);
+      end
+    end
+    void'(model_q[out][cls].pop_front());
+    expect_head_change[out][cls]++;
+    expect_flushed[cls]++;
+    refs[ptr]--;
+    if (refs[ptr] < 0) fail($sformatf("reference count of %0d below zero after a walk", ptr));
+    if (refs[ptr] == 0) pool.push_back(ptr);
+    stat_walks++;
+    model_frozen_report();
   endfunction
 
   // per-cycle monitors
@@ -262,16 +383,94 @@ module mv_voq_tb;
       end
     end
     seen_sbe += int'(ecc_link.sbe_count);
+    if (int'(ecc_link.sbe_count) > sbe_banks_max) sbe_banks_max = int'(ecc_link.sbe_count);
     if (ecc_link.dbe) begin
       seen_dbe++;
       seen_dbe_addr = ecc_link.dbe_addr;
     end
+
+    // walk steps and flushed counts
+    if (refcnt.flush_valid) begin
+      walks_this_slot++;
+      if (int'(slot.phase) != PhCommit) fail("walk decrement outside PhCommit");
+      if (model_frozen()) fail("walk decrement from a frozen tile");
+      if (walks_this_slot > 1) fail("two walk decrements in one slot");
+      walk_seen_valid = 1'b1;
+      walk_seen_ptr   = refcnt.flush_ptr;
+      model_walk(refcnt.flush_ptr);
+    end
+    if (stats.flushed[Index]) begin
+      int c;
+      c = int'(stats.flush_class[Index]);
+      if (stats.flush_count[Index] == '0) fail("flushed report with a count of zero");
+      seen_flushed[c] += int'(stats.flush_count[Index]);
+      if (seen_flushed[c] > expect_flushed[c]) begin
+        fail($sformatf(
+             "flushed class %0d: %0d reported, model %0d", c, seen_flushed[c], expect_flushed[c]));
+        seen_flushed[c] = expect_flushed[c];
+      end
+    end
+  endtask
+
+  function automatic logic flushed_settled();
+    for (int c = 0; c < NumClasses; c++) if (seen_flushed[c] != expect_flushed[c]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // flush start and finish, in the cycles in which the controller changes them
+  task automatic flush_update(int phase, port_mask_t start);
+    if (phase == PhMatch) begin
+      for (int j = 0; j < NumPorts; j++) if (flushing_now[j]) flush_age[j]++;
+      active_now = active_now & ~start;
+    end
+    if (phase == PhBind) begin
+      for (int j = 0; j < NumPorts; j++) begin
+        if (flushing_now[j] && voq_total(
+                j
+            ) == 0 && flush_age[j] >= FlushSettle && flushed_settled()) begin
+          flushing_now[j] = 1'b0;
+          active_now[j]   = 1'b1;
+          stat_flushes++;
+        end else if (flushing_now[j] && flush_age[j] > flush_limit[j]) begin
+          fail($sformatf("flush of output %0d not done after %0d slots", j, flush_age[j]));
+          for (int c = 0; c < NumClasses; c++) model_q[j][c].delete();
+          for (int c = 0; c < NumClasses; c++) seen_flushed[c] = expect_flushed[c];
+          flushing_now[j] = 1'b0;
+          active_now[j]   = 1'b1;
+        end
+      end
+      // one walk step per slot is shared by every flushing output of the tile
+      for (int j = 0; j < NumPorts; j++) begin
+        if (start[j] && !flushing_now[j]) begin
+          int copies;
+          copies = voq_total(j);
+          for (int k = 0; k < NumPorts; k++) begin
+            if (flushing_now[k]) begin
+              flush_limit[k] += copies;
+              copies += voq_total(k);
+            end
+          end
+          flushing_now[j] = 1'b1;
+          flush_age[j] = 0;
+          flush_limit[j] = copies + FlushSettle + 4;
+        end
+      end
+      model_frozen_report();
+      walk_due = 1'b0;
+      if (!model_frozen()) begin
+        for (int j = 0; j < NumPorts; j++)
+        if (flushing_now[j] && voq_total(j) != 0) walk_due = 1'b1;
+      end
+    end
+    flush.flushing = flushing_now;
+    cfg.out_active = active_now;
   endtask
 
   task automatic check_lengths(string where, port_mask_t slack_bitmap, int slack_cls);
     for (int j = 0; j < NumPorts; j++) begin
       int total;
       int low;
+      if (report_pending() [j]) continue;
       total = voq_total(j);
       low   = slack_bitmap[j] ? total - 1 : total;
       if (int'(sched.voq_len[Index][j]) < low || int'(sched.voq_len[Index][j]) > total) begin
@@ -308,6 +507,8 @@ module mv_voq_tb;
     drive_idle();
     rst_n = 1'b0;
     ecc_link.fenced = 1'b0;
+    flush.flushing = '0;
+    cfg.out_active = '1;
     repeat (cycles) @(negedge clk);
     // release just after a rising edge so the next cycle is the first of slot 0
     @(posedge clk);
@@ -336,7 +537,12 @@ module mv_voq_tb;
     for (int phase = 0; phase < SlotCycles; phase++) begin
       @(negedge clk);
       drive_idle();
+      if (phase == PhMatch) begin
+        walks_this_slot = 0;
+        walk_seen_valid = 1'b0;
+      end
       monitor();
+      if (phase == PhMatch || phase == PhBind) flush_update(phase, plan.flush_start);
 
       if (int'(slot.phase) != phase)
         fail($sformatf("slot phase %0d, expected %0d", slot.phase, phase));
@@ -362,7 +568,17 @@ module mv_voq_tb;
 
       if (phase == PhMatch) begin
         check_lengths("PhMatch", '0, -1);
-        if (plan.match && !fenced) begin
+        // an error found by the last refill read freezes the tile up to two cycles into this slot
+        for (int j = 0; j < NumPorts; j++) begin
+          logic busy;
+          busy = (voq_total(j) != 0) && !model_frozen();
+          if (!report_pending()[j] && model_frozen() == frozen_checked &&
+              flush.tile_busy[Index][j] != busy) begin
+            fail($sformatf("tile_busy[%0d] %b, model %b", j, flush.tile_busy[Index][j], busy));
+          end
+        end
+        frozen_checked = model_frozen();
+        if (plan.match && !fenced && active_now[plan.out]) begin
           bind_cls = pick_class(int'(plan.out));
           if (bind_cls < 0) begin
             fail($sformatf("plan matches empty VOQ %0d", plan.out));
@@ -370,7 +586,7 @@ module mv_voq_tb;
             matched  = 1'b1;
             bind_ptr = model_q[plan.out][bind_cls][0];
             for (int j = 0; j < NumPorts; j++) begin
-              if (j != int'(plan.out) && model_q[j][bind_cls].size() != 0) begin
+              if (j != int'(plan.out) && active_now[j] && model_q[j][bind_cls].size() != 0) begin
                 expect_ext[j] = (model_q[j][bind_cls][0] == bind_ptr);
               end
             end
@@ -400,7 +616,7 @@ module mv_voq_tb;
         end
         for (int j = 0; j < NumPorts; j++) begin
           for (int c = 0; c < NumClasses; c++) begin
-            if (seen_head_change[j][c] != expect_head_change[j][c]) begin
+            if (!report_pending() [j] && seen_head_change[j][c] != expect_head_change[j][c]) begin
               fail($sformatf(
                    "head_change[%0d][%0d] pulses %0d, model %0d",
                    j,
@@ -414,7 +630,10 @@ module mv_voq_tb;
         end
       end
 
-      if (phase == PhEnqueue && plan.enq && pool.size() != 0) begin
+      // the replicator masks the destinations with the outputs in service
+      if (phase == PhEnqueue) plan.bitmap = plan.bitmap & active_now;
+
+      if (phase == PhEnqueue && plan.enq && plan.bitmap != '0 && pool.size() != 0) begin
         ptr_t ptr;
         ptr = pool.pop_front();
         voq_enq.valid = 1'b1;
@@ -439,7 +658,7 @@ module mv_voq_tb;
         if (matched) begin
           commit = port_mask_t'(1) << plan.out;
           for (int j = 0; j < NumPorts; j++) begin
-            if (expect_ext[j] && (plan.ext_all || chance(70))) commit[j] = 1'b1;
+            if (expect_ext[j] && !plan.ext_none && (plan.ext_all || chance(70))) commit[j] = 1'b1;
           end
           stat_ext += ones(expect_ext);
           stat_ext_taken += ones(commit) - 1;
@@ -450,6 +669,9 @@ module mv_voq_tb;
       end
 
       if (phase == PhDequeue) begin
+        // at least one walk step in every slot in which a flushing list holds a copy
+        if (walk_due && walks_this_slot == 0) fail("no walk step in a slot with copies to flush");
+        if (matched && walk_seen_valid && walk_seen_ptr == bind_ptr) stat_walk_same_slot++;
         // the slot's enqueue may or may not show yet, the dequeue must not
         check_lengths("PhDequeue", enq_bitmap, enq_cls);
         if (seen_sbe != expect_sbe)
@@ -481,6 +703,14 @@ module mv_voq_tb;
         end else if (read.valid || refcnt.dec_valid) begin
           fail("read or dec without a commit");
         end
+        // errors found by this slot's walk step are reported from the next slot
+        expect_sbe += walk_sbe_pending;
+        walk_sbe_pending = 0;
+        if (walk_dbe_pending != 0) begin
+          expect_dbe += walk_dbe_pending;
+          expect_dbe_addr  = walk_dbe_addr;
+          walk_dbe_pending = 0;
+        end
       end
     end
   endtask
@@ -493,6 +723,7 @@ module mv_voq_tb;
   int match_percent;
   int multicast_percent;
   int class_span;
+  int flush_percent;
   port_mask_t group[4];
   ptr_t r1_first_low;
 
@@ -637,6 +868,136 @@ module mv_voq_tb;
     end
   endfunction
 
+  function automatic void add_flush(port_mask_t outputs);
+    plan_t plan;
+    plan = idle_plan();
+    plan.flush_start = outputs;
+    add_plan(plan);
+    add_step(StepWaitFlush, CallClearKeys, 0);
+  endfunction
+
+  // unicast lists of every length class, one output flushed while another keeps its cells
+  function automatic void script_flush_unicast();
+    int out;
+    int other;
+    out   = 2 % NumPorts;
+    other = 3 % NumPorts;
+    add_call(CallClearKeys);
+    add_idle(1);
+    for (int k = 0; k < 1; k++) add_enqueue(0, bit_of(out));
+    for (int k = 0; k < 2; k++) add_enqueue(3, bit_of(out));
+    for (int k = 0; k < 3; k++) add_enqueue(4, bit_of(out));
+    for (int k = 0; k < 7; k++) add_enqueue(5, bit_of(out));
+    for (int k = 0; k < 3; k++) add_enqueue(1, bit_of(other));
+    add_flush(bit_of(out));
+    for (int k = 0; k < 2; k++) add_enqueue(5, bit_of(out));
+    add_drain();
+  endfunction
+
+  // multicast cells served on one output and flushed from the other, also in the same slot
+  function automatic void script_flush_multicast();
+    int out;
+    int other;
+    plan_t plan;
+    out   = 4 % NumPorts;
+    other = 6 % NumPorts;
+    add_call(CallClearKeys);
+    add_idle(1);
+    for (int k = 0; k < 6; k++) add_enqueue(2, bit_of(out) | bit_of(other));
+    for (int k = 0; k < 2; k++) begin
+      plan = idle_plan();
+      plan.match = 1'b1;
+      plan.out = port_t'(other);
+      plan.ext_none = 1'b1;
+      add_plan(plan);
+    end
+    // the walk takes the cell that heads both lists while the same cell is served
+    plan = idle_plan();
+    plan.match = 1'b1;
+    plan.out = port_t'(other);
+    plan.ext_none = 1'b1;
+    add_plan(plan);
+    for (int k = 0; k < 4; k++) add_enqueue(2, bit_of(out) | bit_of(other));
+    plan = idle_plan();
+    plan.flush_start = bit_of(out);
+    plan.match = 1'b1;
+    plan.out = port_t'(other);
+    add_plan(plan);
+    for (int k = 0; k < 3; k++) add_match(other);
+    add_step(StepWaitFlush, CallClearKeys, 0);
+    add_drain();
+
+    // both lists start at the same cell when the flush starts
+    for (int k = 0; k < 5; k++) add_enqueue(1, bit_of(out) | bit_of(other));
+    plan = idle_plan();
+    plan.flush_start = bit_of(out);
+    plan.match = 1'b1;
+    plan.out = port_t'(other);
+    add_plan(plan);
+    for (int k = 0; k < 4; k++) add_match(other);
+    add_step(StepWaitFlush, CallClearKeys, 0);
+    add_drain();
+  endfunction
+
+  // two banks correct a word in the same cycle
+  function automatic void script_sbe_banks();
+    int out;
+    int other;
+    plan_t plan;
+    out   = 1 % NumPorts;
+    other = 2 % NumPorts;
+    add_call(CallClearKeys);
+    add_idle(1);
+    add_enqueue(6, bit_of(out) | bit_of(other));
+    add_enqueue(6, bit_of(out) | bit_of(other));
+    plan = idle_plan();
+    plan.inject = 1'b1;
+    plan.enq = 1'b1;
+    plan.cls = class_t'(6);
+    plan.bitmap = bit_of(other);
+    add_plan(plan);
+    plan.bitmap = bit_of(out);
+    add_plan(plan);
+    add_enqueue(6, bit_of(out) | bit_of(other));
+    add_match(out);
+    add_idle(1);
+    add_call(CallCheckSbeBanks);
+    add_drain();
+  endfunction
+
+  // corrected and uncorrectable errors read by the walk, then a flush of a fenced tile
+  function automatic void script_flush_ecc();
+    int out;
+    int other;
+    plan_t plan;
+    out   = 6 % NumPorts;
+    other = 7 % NumPorts;
+    add_call(CallClearKeys);
+    add_idle(1);
+    for (int double_bit = 0; double_bit < 2; double_bit++) begin
+      add_enqueue(4, bit_of(out));
+      add_enqueue(4, bit_of(out));
+      plan = idle_plan();
+      plan.inject = 1'b1;
+      plan.inject_double = double_bit[0];
+      plan.enq = 1'b1;
+      plan.cls = class_t'(4);
+      plan.bitmap = bit_of(out);
+      add_plan(plan);
+      for (int k = 0; k < 4; k++) add_enqueue(4, bit_of(out));
+      add_enqueue(3, bit_of(out) | bit_of(other));
+      add_flush(bit_of(out));
+    end
+    add_call(CallCheckWalkErrors);
+    add_call(CallFence);
+    add_idle(1);
+    // the fenced tile still holds copies for the other output
+    add_flush(bit_of(other) | bit_of(out));
+    plan = idle_plan();
+    plan.reset_phase = PhBind;
+    add_plan(plan);
+  endfunction
+
   function automatic void run_call(call_e call);
     int out;
     out = 5 % NumPorts;
@@ -670,6 +1031,17 @@ module mv_voq_tb;
         end
         stat_dbe++;
       end
+      CallCheckSbeBanks: begin
+        if (sbe_banks_max < 2) fail("two corrected words in one cycle not counted as two");
+        if (seen_sbe != expect_sbe) fail("corrected words miscounted");
+        stat_sbe_banks++;
+      end
+      CallCheckWalkErrors: begin
+        if (stat_walk_sbe == 0 || stat_walk_dbe == 0) fail("walk read no corrupted word");
+        if (seen_dbe != 1 || expect_dbe != 1 || seen_sbe != expect_sbe) begin
+          fail("errors found by the walk not reported");
+        end
+      end
       default: fail("unknown script call");
     endcase
   endfunction
@@ -690,6 +1062,7 @@ module mv_voq_tb;
       match_percent = 30 + rand_below(70);
       multicast_percent = rand_below(100);
       class_span = 1 + rand_below(NumClasses);
+      flush_percent = chance(50) ? 0 : 1 + rand_below(3);
       for (int g = 0; g < 4; g++) begin
         group[g] = port_mask_t'({rand32(), rand32()});
         if (group[g] == '0) group[g][0] = 1'b1;
@@ -712,7 +1085,7 @@ module mv_voq_tb;
       for (int k = 0; k < NumPorts; k++) begin
         int j;
         j = (start + k) % NumPorts;
-        if (voq_total(j) != 0) begin
+        if (voq_total(j) != 0 && active_now[j]) begin
           plan.match = 1'b1;
           plan.out   = port_t'(j);
           break;
@@ -720,6 +1093,9 @@ module mv_voq_tb;
       end
     end
     plan.ext_all = chance(50);
+    if (ones(flushing_now) < 2 && chance(flush_percent)) begin
+      plan.flush_start = port_mask_t'(1) << rand_below(NumPorts);
+    end
     if (!inject_pending && chance(3)) plan.inject = 1'b1;
     if (index == random_total / 2) plan.reset_phase = int'(rand_below(SlotCycles));
     // keys change in the commit phase, often to equal values
@@ -754,13 +1130,24 @@ module mv_voq_tb;
         end
         StepDrain: begin
           for (int j = 0; j < NumPorts; j++) begin
-            if (voq_total(j) != 0) begin
+            if (voq_total(j) != 0 && active_now[j] && !fenced) begin
               plan = idle_plan();
               plan.match = 1'b1;
               plan.out = port_t'(j);
               plan.ext_all = 1'b1;
               return 1'b1;
             end
+          end
+          if (flushing_now != '0) begin
+            plan = idle_plan();
+            return 1'b1;
+          end
+          void'(script.pop_front());
+        end
+        StepWaitFlush: begin
+          if (flushing_now != '0) begin
+            plan = idle_plan();
+            return 1'b1;
           end
           void'(script.pop_front());
         end
@@ -804,6 +1191,10 @@ module mv_voq_tb;
 
     script_r1();
     script_short_queues();
+    script_flush_unicast();
+    script_flush_multicast();
+    script_sbe_banks();
+    script_flush_ecc();
     script_ecc();
     add_step(StepRandom, CallClearKeys, slots);
     add_drain();
@@ -819,10 +1210,17 @@ module mv_voq_tb;
              stat_short_same_slot[1], stat_short_same_slot[2], stat_short_same_slot[3]);
     $display("binds past an empty higher-key class %0d, refill errors %0d, resets %0d",
              stat_class_skip, stat_refill_errors, stat_resets);
+    $display(
+        "flushes %0d, walk steps %0d, walk and service of one cell in a slot %0d, fenced reports %0d",
+        stat_flushes, stat_walks, stat_walk_same_slot, stat_fenced_reports);
 
     // the directed cases and the random mix must have exercised every path
-    if (stat_r1 == 0 || stat_sbe == 0 || stat_dbe == 0 || stat_resets < 2) begin
+    if (stat_r1 == 0 || stat_sbe == 0 || stat_dbe == 0 || stat_resets < 3) begin
       fail("a directed case did not run");
+    end
+    if (stat_flushes == 0 || stat_walk_same_slot == 0 || stat_fenced_reports == 0 ||
+        stat_walk_sbe == 0 || stat_walk_dbe == 0 || stat_sbe_banks == 0) begin
+      fail("a flush case did not run");
     end
     if (stat_refill_errors < 3) fail("too few injected errors read back");
     if (stat_ext_taken == 0 || stat_class_skip == 0 || stat_multicast == 0)
