@@ -24,12 +24,31 @@ module mv_egress
   // a class can carry an unspent quantum in each of the eight tiers after tier changes
   localparam int DeficitWidth = QuantumWidth + 4;
   localparam int OutDepth = 3;
+  localparam int OutIndexWidth = $clog2(OutDepth);
   localparam int OutLevelWidth = $clog2(OutDepth + 1);
-  localparam int OutWidth = ClassWidth + 1 + DataWidth;
 
   typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [EgressCells-1:0] slot_mask_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [PayloadLenWidth-1:0] payload_len_t;
+  typedef logic [OutIndexWidth-1:0] out_index_t;
+  typedef logic [OutLevelWidth-1:0] out_level_t;
+
+  typedef struct packed {
+    class_t cls;
+    logic   first;
+    logic   last;
+    data_t  data;
+  } out_beat_t;
+
+  // beats of a cell not yet presented are dropped from the output stage during a flush, which
+  // never holds a whole cell, so a dropped cell always ends on the read side
+  if (OutDepth >= SlotCycles) begin : g_out_depth
+    $error("mv_egress expects an output stage shorter than a cell");
+  end
+
+  logic flushing;
+  assign flushing = flush.flushing[Index];
 
   // arriving beats
   logic in_valid;
@@ -48,11 +67,10 @@ module mv_egress
   assign in_header = header_t'(in_data[HeaderWidth-1:0]);
 
   // free cell slots, lowest free slot first
-  logic [EgressCells-1:0] free_q;
+  slot_mask_t free_q;
   logic alloc;
   slot_t alloc_slot;
-  logic release_valid;
-  slot_t release_slot;
+  slot_mask_t release_mask;
 
   always_comb begin
     alloc_slot = '0;
@@ -65,8 +83,7 @@ module mv_egress
     if (!rst_n) begin
       free_q <= '1;
     end else begin
-      if (alloc) free_q[alloc_slot] <= 1'b0;
-      if (release_valid) free_q[release_slot] <= 1'b1;
+      free_q <= (free_q & ~(slot_mask_t'(alloc) << alloc_slot)) | release_mask;
     end
   end
 
@@ -78,11 +95,16 @@ module mv_egress
   slot_t wr_slot;
   beat_t wr_beat;
   logic append;
+  logic arrival_drop;
+  logic arriving;
 
-  assign alloc   = in_valid && in_first;
+  // a cell whose last beat arrives during a flush is dropped instead of queued
+  assign alloc = in_valid && in_first;
   assign wr_slot = in_first ? alloc_slot : wr_slot_q;
   assign wr_beat = in_first ? '0 : wr_beat_q;
-  assign append  = in_valid && in_last && !in_first;
+  assign append = in_valid && in_last && !in_first && !flushing;
+  assign arrival_drop = in_valid && in_last && !in_first && flushing;
+  assign arriving = in_valid || (wr_beat_q != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,6 +150,8 @@ module mv_egress
   logic pick_valid;
   class_t pick_class;
   slot_t pick_slot;
+  logic list_drop;
+  class_t list_drop_class;
   logic [NumClasses-1:0] waiting;
   logic [NumClasses-1:0] single;
   logic [NumClasses-1:0][PayloadLenWidth-1:0] head_len;
@@ -141,6 +165,16 @@ module mv_egress
   end
 
   assign pick_slot = head_q[pick_class];
+
+  // during a flush the lists lose one cell per cycle, lowest class first
+  always_comb begin
+    list_drop_class = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      if (waiting[c]) list_drop_class = class_t'(c);
+    end
+  end
+
+  assign list_drop = flushing && (waiting != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,7 +201,8 @@ module mv_egress
         logic push;
         logic pop;
         push = append && (wr_class_q == class_t'(c));
-        pop  = pick_valid && (pick_class == class_t'(c));
+        pop  = (pick_valid && (pick_class == class_t'(c))) ||
+            (list_drop && (list_drop_class == class_t'(c)));
         count_q[c] <= count_q[c] + count_t'(push) - count_t'(pop);
         if (push) tail_q[c] <= wr_slot_q;
         if (pop && count_q[c] != count_t'(1)) begin
@@ -194,7 +229,8 @@ module mv_egress
       .waiting   (waiting),
       .single    (single),
       .head_len  (head_len),
-      .enable    (next_free),
+      .clear     (flushing),
+      .enable    (next_free && !flushing),
       .pick_valid(pick_valid),
       .pick_class(pick_class)
   );
@@ -209,18 +245,29 @@ module mv_egress
   beat_t rd_beat_q;
   logic rd_last;
   logic take_next;
-  logic [OutLevelWidth-1:0] out_level;
+  logic next_drop;
+  logic cur_drop;
+  out_level_t out_level_q;
   logic rd_pending_q;
+  logic rd_first_q;
   logic rd_last_q;
   class_t rd_class_q;
 
-  assign rd_en = cur_valid_q && (32'(out_level) + 32'(rd_pending_q) < OutDepth);
+  // a cell read during a flush that is not the presented one needs no room, its beats are dropped
+  assign rd_en = cur_valid_q && (cur_drop || (32'(out_level_q) + 32'(rd_pending_q) < OutDepth));
   assign rd_addr = {cur_slot_q, rd_beat_q};
   assign rd_last = rd_en && (rd_beat_q == beat_t'(SlotCycles - 1));
-  assign take_next = next_valid_q && (!cur_valid_q || rd_last);
+  assign take_next = next_valid_q && !flushing && (!cur_valid_q || rd_last);
+  assign next_drop = next_valid_q && flushing;
   assign next_free = !next_valid_q || take_next;
-  assign release_valid = rd_last;
-  assign release_slot = cur_slot_q;
+
+  always_comb begin
+    release_mask = '0;
+    if (rd_last) release_mask[cur_slot_q] = 1'b1;
+    if (next_drop) release_mask[next_slot_q] = 1'b1;
+    if (list_drop) release_mask[head_q[list_drop_class]] = 1'b1;
+    if (arrival_drop) release_mask[wr_slot_q] = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -232,6 +279,7 @@ module mv_egress
       cur_class_q <= '0;
       rd_beat_q <= '0;
       rd_pending_q <= 1'b0;
+      rd_first_q <= 1'b0;
       rd_last_q <= 1'b0;
       rd_class_q <= '0;
     end else begin
@@ -239,7 +287,7 @@ module mv_egress
         next_valid_q <= 1'b1;
         next_slot_q  <= pick_slot;
         next_class_q <= pick_class;
-      end else if (take_next) begin
+      end else if (take_next || next_drop) begin
         next_valid_q <= 1'b0;
       end
 
@@ -254,44 +302,77 @@ module mv_egress
       if (rd_en) rd_beat_q <= rd_beat_q + beat_t'(1);
 
       rd_pending_q <= rd_en;
+      rd_first_q <= rd_en && (rd_beat_q == '0);
       rd_last_q <= rd_last;
       rd_class_q <= cur_class_q;
     end
   end
 
   // output stage, deep enough to read at full rate without looking at tready
+  out_beat_t out_q[OutDepth];
+  out_index_t out_head_q;
+  logic presented_q;
+  out_beat_t out_head;
+  logic [OutDepth-1:0] last_at;
+  logic out_has_last;
+  out_level_t last_keep;
+  logic open_cell;
+  out_level_t out_keep;
   logic out_push;
-  logic [OutWidth-1:0] out_push_data;
   logic out_pop;
-  logic [OutWidth-1:0] out_pop_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // reads are issued against the level, so the stage cannot overflow
-  logic out_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic out_empty;
+  out_index_t out_push_index;
 
-  assign out_push = rd_pending_q;
-  assign out_push_data = {rd_class_q, rd_last_q, rd_data};
+  function automatic out_index_t out_index(input out_index_t base, input int offset);
+    return out_index_t'((32'(base) + offset) % OutDepth);
+  endfunction
+
+  assign out_head = out_q[out_head_q];
+
+  always_comb begin
+    for (int k = 0; k < OutDepth; k++) begin
+      last_at[k] = (32'(out_level_q) > k) && out_q[out_index(out_head_q, k)].last;
+    end
+    out_has_last = (last_at != '0);
+    last_keep = out_level_q;
+    for (int k = OutDepth - 1; k >= 0; k--) begin
+      if (last_at[k]) last_keep = out_level_t'(k + 1);
+    end
+  end
+
+  // during a flush only beats of the presented cell stay, the one whose first beat has been on
+  // tx_tvalid, so a stalled port holds one cell and nothing behind it
+  assign open_cell = presented_q && !out_has_last;
+  assign out_keep = !flushing ? out_level_q : (presented_q ? last_keep : '0);
+  assign out_push = rd_pending_q && (!flushing || open_cell);
   assign out_pop = tx_tvalid && tx_tready;
+  assign out_push_index = out_index(out_head_q, 32'(out_keep));
+  assign cur_drop = flushing && !(open_cell && !(rd_pending_q && rd_last_q));
 
-  mv_fifo #(
-      .Depth(OutDepth),
-      .Width(OutWidth)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (out_push),
-      .push_data(out_push_data),
-      .full     (out_full),
-      .pop      (out_pop),
-      .pop_data (out_pop_data),
-      .empty    (out_empty),
-      .level    (out_level)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_head_q  <= '0;
+      out_level_q <= '0;
+      presented_q <= 1'b0;
+    end else begin
+      if (out_pop) out_head_q <= out_index(out_head_q, 1);
+      out_level_q <= out_keep + out_level_t'(out_push) - out_level_t'(out_pop);
+      presented_q <= (presented_q || (tx_tvalid && out_head.first)) && !(out_pop && out_head.last);
+    end
+  end
 
-  assign tx_tvalid = rst_n && !out_empty;
-  assign tx_tdata  = out_pop_data[DataWidth-1:0];
-  assign tx_tlast  = out_pop_data[DataWidth];
+  always_ff @(posedge clk) begin
+    if (out_push)
+      out_q[out_push_index] <= '{
+          cls: rd_class_q,
+          first: rd_first_q,
+          last: rd_last_q,
+          data: rd_data
+      };
+  end
+
+  assign tx_tvalid = rst_n && (out_level_q != '0) && (presented_q || !flushing);
+  assign tx_tdata  = out_head.data;
+  assign tx_tlast  = out_head.last;
   assign tx_tkeep  = '1;
 
   // credit and service report
@@ -304,19 +385,53 @@ module mv_egress
       sent_class_q <= '0;
     end else begin
       sent_q <= out_pop && tx_tlast;
-      sent_class_q <= out_pop_data[DataWidth+1+:ClassWidth];
+      sent_class_q <= out_head.cls;
     end
   end
 
-  assign credit.credit_return[Index] = sent_q;
-  // FLUSH-STUB: the egress flush is not built yet
-  assign flush.egress_busy[Index] = 1'b0;
-  assign stats.discarded[Index] = 1'b0;
-  assign stats.discard_class[Index] = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  port_mask_t flushing_unused;
-  assign flushing_unused = flush.flushing;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // discarded cells, several can be found in one cycle and are reported one per cycle
+  logic read_drop;
+  count_t drop_pending_q[NumClasses];
+  logic [NumClasses-1:0] drop_waiting;
+  logic drop_report;
+  class_t drop_class;
+
+  assign read_drop = rd_pending_q && rd_last_q && !out_push;
+
+  always_comb begin
+    drop_class = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      drop_waiting[c] = (drop_pending_q[c] != '0);
+      if (drop_waiting[c]) drop_class = class_t'(c);
+    end
+  end
+
+  // a served cell's credit goes first, a discard waits a cycle
+  assign drop_report = (drop_waiting != '0) && !sent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) drop_pending_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        drop_pending_q[c] <= drop_pending_q[c]
+            + count_t'(list_drop && (list_drop_class == class_t'(c)))
+            + count_t'(next_drop && (next_class_q == class_t'(c)))
+            + count_t'(read_drop && (rd_class_q == class_t'(c)))
+            + count_t'(arrival_drop && (wr_class_q == class_t'(c)))
+            - count_t'(drop_report && (drop_class == class_t'(c)));
+      end
+    end
+  end
+
+  assign credit.credit_return[Index] = sent_q || drop_report;
+  assign stats.discarded[Index] = drop_report;
+  assign stats.discard_class[Index] = drop_class;
+
+  // everything but the presented cell holds up the flush
+  assign flush.egress_busy[Index] = arriving || (waiting != '0) || next_valid_q ||
+      (cur_valid_q && cur_drop) || (rd_pending_q && !out_push) || (out_keep != out_level_q) ||
+      (drop_waiting != '0);
 
   assign stats.served[Index] = sent_q;
   assign stats.out_class[Index] = sent_class_q;

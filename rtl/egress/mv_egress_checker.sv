@@ -21,7 +21,12 @@ module mv_egress_checker
     input data_t tx_tdata,
     input keep_t tx_tkeep,
     input logic tx_tlast,
-    input logic sent_q
+    input logic sent_q,
+    input logic flushing,
+    input logic presented_q,
+    input logic discarded,
+    input logic credit_return,
+    input logic egress_busy
 );
 
   // arrival framing
@@ -114,6 +119,25 @@ module mv_egress_checker
   ))
   else $error("egress: credit without a sent cell");
 
+  // output flush
+  a_flush_presented_only :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing && tx_tvalid |-> presented_q)
+  else $error("egress: a cell not yet presented shown during a flush");
+
+  a_flush_no_append :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !pick_valid)
+  else $error("egress: a cell picked during a flush");
+
+  a_discard_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) discarded |-> credit_return && !sent_q)
+  else $error("egress: a discard without its credit");
+
+  a_flush_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flushing && !egress_busy |-> waiting == '0 && !next_valid_q && !in_valid &&
+    used <= 32'(cur_valid_q))
+  else $error("egress: flush idle with cells held");
+
   a_credit_for_every_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_tvalid && tx_tready && tx_tlast |=> sent_q)
@@ -124,23 +148,28 @@ endmodule
 bind mv_egress mv_egress_checker #(
     .CountWidth(CountWidth)
 ) u_egress_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (in_valid),
-    .in_first    (in_first),
-    .in_last     (in_last),
-    .alloc       (alloc),
-    .free_q      (free_q),
-    .count_q     (count_q),
-    .waiting     (waiting),
-    .pick_valid  (pick_valid),
-    .pick_class  (pick_class),
-    .next_valid_q(next_valid_q),
-    .cur_valid_q (cur_valid_q),
-    .tx_tvalid   (tx_tvalid),
-    .tx_tready   (tx_tready),
-    .tx_tdata    (tx_tdata),
-    .tx_tkeep    (tx_tkeep),
-    .tx_tlast    (tx_tlast),
-    .sent_q      (sent_q)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .in_first     (in_first),
+    .in_last      (in_last),
+    .alloc        (alloc),
+    .free_q       (free_q),
+    .count_q      (count_q),
+    .waiting      (waiting),
+    .pick_valid   (pick_valid),
+    .pick_class   (pick_class),
+    .next_valid_q (next_valid_q),
+    .cur_valid_q  (cur_valid_q),
+    .tx_tvalid    (tx_tvalid),
+    .tx_tready    (tx_tready),
+    .tx_tdata     (tx_tdata),
+    .tx_tkeep     (tx_tkeep),
+    .tx_tlast     (tx_tlast),
+    .sent_q       (sent_q),
+    .flushing     (flushing),
+    .presented_q  (presented_q),
+    .discarded    (stats.discarded[Index]),
+    .credit_return(credit.credit_return[Index]),
+    .egress_busy  (flush.egress_busy[Index])
 );

@@ -10,6 +10,7 @@ module mv_egress_drr
     input logic [NumClasses-1:0] waiting,
     input logic [NumClasses-1:0] single,
     input logic [NumClasses-1:0][PayloadLenWidth-1:0] head_len,
+    input logic clear,
     input logic enable,
     output logic pick_valid,
     output class_t pick_class
@@ -60,9 +61,10 @@ module mv_egress_drr
     end
   end
 
-  // whole rounds of the top tier in which no class reaches its head cell are added in one
-  // step, up to 2**(SkipSteps-1) rounds at a time, so small quanta cost few cycles
-  localparam int SkipSteps = 5;
+  // whole rounds of the top tier in which no class reaches its head cell are added in one step,
+  // up to 2**(SkipSteps-1) rounds at a time, so that a quantum of one byte reaches a full head
+  // cell in at most seven steps
+  localparam int SkipSteps = 8;
   localparam int SkipWidth = DeficitWidth + SkipSteps;
 
   typedef logic [SkipWidth-1:0] reach_t;
@@ -109,6 +111,10 @@ module mv_egress_drr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) deficit_q[c] <= '0;
+      open_q <= '0;
+      for (int t = 0; t < NumTiers; t++) last_q[t] <= class_t'(NumClasses - 1);
+    end else if (clear) begin
       for (int c = 0; c < NumClasses; c++) deficit_q[c] <= '0;
       open_q <= '0;
       for (int t = 0; t < NumTiers; t++) last_q[t] <= class_t'(NumClasses - 1);

@@ -1,7 +1,9 @@
 module mv_egress_drr_checker
   import mv_pkg::*;
 #(
-    parameter int DeficitWidth = 16
+    parameter int DeficitWidth = 16,
+    // seven steps that add whole rounds and seven turns that reach no head cell
+    parameter int PickBound = 14
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,9 +13,25 @@ module mv_egress_drr_checker
     input logic [NumClasses-1:0][PayloadLenWidth-1:0] head_len,
     input logic [DeficitWidth-1:0] deficit_q[NumClasses],
     input logic current_fits,
+    input logic clear,
+    input logic enable,
     input logic pick_valid,
     input class_t pick_class
 );
+
+  // enabled cycles without a pick since the set of waiting classes last changed
+  int unsigned idle_steps;
+  logic [NumClasses-1:0] waiting_q;
+
+  always_ff @(posedge clk) begin
+    waiting_q <= waiting;
+    if (!rst_n || clear || pick_valid || waiting != waiting_q) idle_steps <= 0;
+    else if (enable && waiting != '0) idle_steps <= idle_steps + 1;
+  end
+
+  a_pick_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_steps <= PickBound)
+  else $error("egress drr: %0d enabled cycles without a pick", idle_steps);
 
   // highest waiting tier, computed independently
   tier_t top;
@@ -63,6 +81,8 @@ bind mv_egress_drr mv_egress_drr_checker #(
     .head_len    (head_len),
     .deficit_q   (deficit_q),
     .current_fits(current_fits),
+    .clear       (clear),
+    .enable      (enable),
     .pick_valid  (pick_valid),
     .pick_class  (pick_class)
 );

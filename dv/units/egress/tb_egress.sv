@@ -4,6 +4,8 @@ module tb_egress;
   localparam int Index = NumPorts - 1;
   localparam int Rounds = 40;
   localparam int StreamCells = 3000;
+  localparam int FlushRuns = 20;
+  localparam int FlushSettleCycles = FlushSettleSlots * SlotCycles;
   localparam int Seed = 7;
 
   logic clk = 1'b0;
@@ -141,7 +143,6 @@ module tb_egress;
       active.drr_quantum[c] = QuantumWidth'(quantum_cfg[c]);
     end
     cfg.active = active;
-    flush.flushing = '0;
   endtask
 
   // arrivals, at most one cell per slot, limited by the credits
@@ -182,6 +183,10 @@ module tb_egress;
   logic hold_last;
   longint beat_cycle[$];
   longint cycle = 0;
+  int discards[NumClasses];
+  int discard_total = 0;
+  logic presented = 1'b0;
+  data_t presented_beat0;
 
   always @(posedge clk) begin
     cycle++;
@@ -197,6 +202,20 @@ module tb_egress;
       hold_q <= tx_tvalid && !tx_tready;
       hold_data <= tx_tdata;
       hold_last <= tx_tlast;
+      // a cell is presented from the first sampled tx_tvalid of its first beat to its last beat
+      if (tx_tvalid && rx_beat == 0 && !presented) begin
+        presented = 1'b1;
+        presented_beat0 = tx_tdata;
+      end
+      if (tx_tvalid && tx_tready && tx_tlast) presented = 1'b0;
+      if (stats.discarded[Index]) begin
+        discards[stats.discard_class[Index]]++;
+        discard_total++;
+        if (!flush.flushing[Index] && !flush.egress_busy[Index]) begin
+          $display("ERROR: discard outside a flush");
+          errors++;
+        end
+      end
       if (tx_tvalid && tx_tready) begin
         cell_t entry;
         rx_beats[rx_beat] = tx_tdata;
@@ -266,6 +285,10 @@ module tb_egress;
     int class_weight;
 
     random_cfg(round % 4);
+    // quanta of a few bytes make every pick wait for many rounds of deficit
+    if (round % 5 == 4) begin
+      for (int c = 0; c < NumClasses; c++) quantum_cfg[c] = $urandom_range(1, 3);
+    end
     full_rate = (round % 3 == 0);
     if (full_rate) begin
       for (int c = 0; c < NumClasses; c++) quantum_cfg[c] = $urandom_range(240, 1000);
@@ -342,6 +365,171 @@ module tb_egress;
     end
   endtask
 
+  // output flush: a cell presented on the stalled port is sent whole after the flush, every other
+  // cell held or arriving is discarded with its credit, and the deficits restart at zero
+  int flush_presented_runs = 0;
+  int flush_idle_runs = 0;
+  int flush_arrival_drops = 0;
+
+  task automatic run_flush(int run);
+    int variant;
+    int count;
+    int first_rx;
+    int sent_before;
+    int credits_before;
+    int discards_before;
+    int wait_cycles;
+    logic was_presented;
+    data_t beat0;
+    cell_t by_id[int];
+    cell_t batch[$];
+
+    variant = run % 5;
+    random_cfg(0);
+    for (int c = 0; c < NumClasses; c++) quantum_cfg[c] = $urandom_range(1, 300);
+    apply_cfg();
+    tx_tready = 1'b0;
+    count = $urandom_range(3, EgressCells / 2);
+    for (int k = 0; k < count; k++) begin
+      batch.push_back(make_cell(next_id++, $urandom_range(0, 7), $urandom_range(1, PayloadMaxBytes)
+                      ));
+      by_id[batch[k].id] = batch[k];
+    end
+    first_rx = received.size();
+    credits_before = credits;
+    discards_before = discard_total;
+    // variant 3 starts the flush while the first cell is still arriving, variant 4 in the cycle
+    // its first beat reaches the port, so in both nothing has been presented
+    if (variant == 3) begin
+      fork
+        foreach (batch[k]) send_cell(batch[k]);
+      join_none
+      repeat ($urandom_range(0, SlotCycles - 2)) @(negedge clk);
+    end else if (variant == 4) begin
+      fork
+        foreach (batch[k]) send_cell(batch[k]);
+      join_none
+      while (!tx_tvalid) @(negedge clk);
+    end else begin
+      foreach (batch[k]) send_cell(batch[k]);
+      repeat (8) @(negedge clk);
+    end
+
+    // variant 0 stops the port inside a cell, variant 1 before any beat, variant 2 runs it at random
+    if (variant == 0) begin
+      int stop_beat;
+      stop_beat = $urandom_range(1, SlotCycles - 1);
+      tx_tready = 1'b1;
+      while (!(received.size() >= first_rx + $urandom_range(
+          0, count / 2
+      ) && rx_beat == stop_beat))
+      @(negedge clk);
+      tx_tready = 1'b0;
+    end else if (variant == 2) begin
+      repeat ($urandom_range(
+          0, 6 * SlotCycles
+      )) begin
+        tx_tready = ($urandom_range(0, 1) == 0);
+        @(negedge clk);
+      end
+    end
+    if (variant < 3) @(negedge clk);
+
+    // start the flush, a cell arrives during it
+    was_presented = presented;
+    beat0 = presented_beat0;
+    sent_before = received.size();
+    flush.flushing[Index] = 1'b1;
+    @(negedge clk);
+    if (!flush.egress_busy[Index] && received.size() + 1 < first_rx + count) begin
+      $display("ERROR: flush %0d: egress_busy low with cells held", run);
+      errors++;
+    end
+    if (variant >= 3) wait fork;
+    if (variant != 1) begin
+      cell_t late;
+      late = make_cell(next_id++, $urandom_range(0, 7), $urandom_range(1, PayloadMaxBytes));
+      by_id[late.id] = late;
+      send_cell(late);
+      flush_arrival_drops++;
+    end
+
+    // completion waits for nothing but the presented cell, whatever tready does
+    wait_cycles = 0;
+    while (flush.egress_busy[Index] || wait_cycles < FlushSettleCycles) begin
+      if (variant == 2) tx_tready = ($urandom_range(0, 1) == 0);
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 4 * EgressCells + 16 * SlotCycles) begin
+        $display("ERROR: flush %0d: egress still busy after %0d cycles", run, wait_cycles);
+        errors++;
+        break;
+      end
+    end
+    tx_tready = 1'b0;
+    repeat (2) @(negedge clk);
+    if (received.size() > sent_before + (was_presented ? 1 : 0)) begin
+      $display("ERROR: flush %0d: %0d cells sent during the flush", run,
+               received.size() - sent_before);
+      errors++;
+    end
+    if (outstanding != ((presented && received.size() == sent_before) ? 1 : 0)) begin
+      $display("ERROR: flush %0d: %0d credits missing after the flush", run, outstanding);
+      errors++;
+    end
+    flush.flushing[Index] = 1'b0;
+
+    // the port stays stalled after the output returns to service
+    repeat ($urandom_range(
+        SlotCycles, 40 * SlotCycles
+    )) begin
+      if (flush.egress_busy[Index]) begin
+        $display("ERROR: flush %0d: egress_busy with only the presented cell held", run);
+        errors++;
+        break;
+      end
+      @(negedge clk);
+    end
+    tx_tready = 1'b1;
+    repeat (4 * SlotCycles) @(negedge clk);
+
+    // the presented cell, and nothing else, leaves whole
+    if (was_presented && received.size() == sent_before) begin
+      $display("ERROR: flush %0d: the presented cell was not sent", run);
+      errors++;
+    end
+    for (int k = first_rx; k < received.size(); k++) begin
+      if (!by_id.exists(received[k].id)) begin
+        $display("ERROR: flush %0d: unknown or repeated cell %0d", run, received[k].id);
+        errors++;
+      end else begin
+        check_cell(received[k], by_id[received[k].id], $sformatf("flush %0d", run));
+        by_id.delete(received[k].id);
+      end
+    end
+    if (received.size() > sent_before && was_presented &&
+        received[sent_before].beats[0] !== beat0) begin
+      $display("ERROR: flush %0d: the cell sent is not the presented one", run);
+      errors++;
+    end
+    if (discard_total - discards_before != by_id.size()) begin
+      $display("ERROR: flush %0d: %0d discards, %0d cells not sent", run,
+               discard_total - discards_before, by_id.size());
+      errors++;
+    end
+    if (credits - credits_before != received.size() - first_rx + by_id.size()) begin
+      $display("ERROR: flush %0d: %0d credits for %0d cells", run, credits - credits_before,
+               received.size() - first_rx + by_id.size());
+      errors++;
+    end
+    if (was_presented) flush_presented_runs++;
+    else flush_idle_runs++;
+
+    // the next cells start from zero deficits
+    model_reset();
+    run_round(run);
+  endtask
+
   // free-running traffic with random backpressure and configuration changes
   task automatic run_stream();
     int first_rx;
@@ -407,20 +595,27 @@ module tb_egress;
       quantum_cfg[c] = 256;
     end
     apply_cfg();
+    flush.flushing = '0;
     model_reset();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
     for (int round = 0; round < Rounds; round++) run_round(round);
+    for (int run = 0; run < FlushRuns; run++) run_flush(run);
+    if (flush_presented_runs == 0 || flush_idle_runs == 0 || flush_arrival_drops == 0) begin
+      $display("ERROR: flush runs missed a case: %0d presented, %0d idle, %0d arrivals",
+               flush_presented_runs, flush_idle_runs, flush_arrival_drops);
+      errors++;
+    end
     run_stream();
     tx_tready = 1'b1;
     repeat (10) @(negedge clk);
 
-    // one credit and one service report per entry, with its class
-    if (credits != received.size() || served_class.size() != received.size()) begin
-      $display("ERROR: %0d cells, %0d credits, %0d service reports", received.size(), credits,
-               served_class.size());
+    // one credit per cell and one service or discard report per cell, with its class
+    if (credits != received.size() + discard_total || served_class.size() != received.size()) begin
+      $display("ERROR: %0d cells, %0d discards, %0d credits, %0d service reports", received.size(),
+               discard_total, credits, served_class.size());
       errors++;
     end else begin
       foreach (received[k]) begin
@@ -431,11 +626,27 @@ module tb_egress;
         end
       end
     end
-    if (received.size() != sent_cells.size()) begin
-      $display("ERROR: %0d cells sent, %0d received", sent_cells.size(), received.size());
+    if (received.size() + discard_total != sent_cells.size()) begin
+      $display("ERROR: %0d cells sent, %0d received, %0d discarded", sent_cells.size(),
+               received.size(), discard_total);
       errors++;
     end
+    for (int c = 0; c < NumClasses; c++) begin
+      int offered;
+      int taken;
+      offered = 0;
+      taken   = 0;
+      foreach (sent_cells[k]) offered += int'(sent_cells[k].cls == c);
+      foreach (received[k]) taken += int'(received[k].cls == c);
+      if (offered - taken != discards[c]) begin
+        $display("ERROR: class %0d: %0d cells not sent, %0d discards reported", c, offered - taken,
+                 discards[c]);
+        errors++;
+      end
+    end
 
+    $display("flush runs %0d: presented cell held %0d, none presented %0d, discards %0d",
+             FlushRuns, flush_presented_runs, flush_idle_runs, discard_total);
     if (errors == 0) $display("PASS: tb_egress, %0d cells", received.size());
     else $display("FAIL: tb_egress, %0d errors", errors);
     done = 1'b1;
