@@ -56,7 +56,8 @@ module mv_flush_ctrl
       in_service_q <= cfg.out_active;
       done_q <= finish;
       for (int j = 0; j < NumPorts; j++) begin
-        if (start[j]) settle_q[j] <= settle_t'(FlushSettleSlots);
+        // counted down at the next slot starts, so the fourth one after the start may finish
+        if (start[j]) settle_q[j] <= settle_t'(FlushSettleSlots - 1);
         else if (slot.slot_start && settle_q[j] != '0) settle_q[j] <= settle_q[j] - 1'b1;
       end
     end
