@@ -89,9 +89,15 @@ bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
 reported as a dropped arrival with its masked bitmap.
 
 ``mv_refcnt_if`` (to admission). ``dec`` comes from the queue manager in
-``PhDequeue`` with the popcount of the commit bitmap. A count that reaches
-zero and every release return the pointer to the free list no earlier than
-S cycles later, after the cell read of the same slot has finished.
+``PhDequeue`` with the popcount of the commit bitmap. ``flush_valid`` comes
+from the queue manager in ``PhCommit``, at most once per slot, and removes
+one copy of ``flush_ptr``. The walk and the service decrement of one cell can
+fall in the same slot, one cycle apart, so the reference-count pipeline must
+merge them like two service decrements. A count that reaches zero and every
+release return the pointer to the free list no earlier than S cycles later,
+after the cell read of the same slot has finished. A walk decrement can
+reach zero while the cell is still being read for a service in the
+previous slot, so this delay also applies to it.
 
 ``mv_weight_if`` (queue manager and weight generator). The queue manager
 exports the exact length of every class queue and a one-cycle pulse per
@@ -103,7 +109,15 @@ committed pointer.
 
 ``mv_ecc_link_if`` (queue manager to admission). Next-pointer error reports,
 the tile's fence state and the injection request for the next-pointer
-memory.
+memory. ``sbe_count`` is the number of words corrected in one cycle, over all
+banks, two cycles after the reads.
+
+``mv_flush_if`` (flush controller, tiles and egress units). ``flushing[j]``
+is high from the cycle after output j leaves service until the cycle after
+its flush is done. ``tile_busy[i][j]`` is high while tile i holds a copy for
+output j and is not fenced. ``egress_busy[j]`` is high while egress j holds
+or receives any cell other than the presented one, or still owes a discard
+report. ``done[j]`` pulses once when the flush of output j completes.
 
 Admission and buffer manager
 ----------------------------
@@ -136,6 +150,38 @@ head pointer P and raises ``ext_cand[i][j]`` for every other output whose
 queue of the same class has P at its head. In ``PhDequeue`` it removes P from
 every list in the commit bitmap, sends the decrement and the read, and
 updates the lengths, which are visible from the next ``PhMatch``.
+
+While an output is flushed its banks see neither enqueues, because the
+replicator masks the destination set with ``cfg.out_active`` in
+``PhEnqueue``, nor dequeues, because the scheduler drops the output from
+every commit. The flush walk uses ``PhCommit``, which is free on every bank
+and in the reference-count pipeline. In the cycle before, the tile chooses
+the lowest flushing output that still has a copy, and its lowest non-empty
+class, and registers that class's head pointer. Only the walk moves the head
+of a flushing output, so the pointer is still the head in ``PhCommit``. There
+the tile removes it exactly as a dequeue would, through the head cache and,
+for lists of four or more, one bank read of the next pointer with the SECDED
+check. It raises ``refcnt.flush_valid`` with the pointer, pulses
+``head_change`` and, one cycle later, reports the copy on ``stats.flushed``
+with ``flush_count`` 1.
+
+The walk removes one copy per slot per tile, shared by all outputs that the
+tile is flushing, because the reference-count pipeline takes one flush
+decrement per slot. A tile holding n copies for flushing outputs therefore
+clears them in n slots. ``flush.tile_busy[i][j]`` is the tile's VOQ length
+for output j being non-zero, so it falls in the cycle after the decrement of
+the last copy has been issued.
+
+Walk reads are checked like refill reads. A corrected word is counted. On a
+double-bit error the second entry is left as it was, the error is reported
+with its address and the tile freezes at once, ahead of the fence from
+admission. A frozen tile (fenced, or with a double-bit error found) does not
+walk and keeps ``tile_busy`` low. For every output it is flushing it reports
+what is left, one class per cycle, as ``stats.flushed`` with ``flush_count``
+equal to the class length, and clears that class length, and the VOQ length
+with it. Buffers and reference counts are not touched. The lengths of a
+frozen tile are zero after such a report, so a later flush of the same
+output reports nothing again, and the fenced input stays out of service.
 
 Weight generator
 ----------------
@@ -230,6 +276,59 @@ An egress unit writes arriving beats into a 1R1W buffer of E cells, keeps one
 FIFO of cell slots per class and transmits by strict priority between tiers
 and deficit round robin within a tier. It pulses ``credit_return`` when the
 last beat of a cell is accepted on the transmit port.
+
+The picker chooses the next cell while the current one is read. Whole rounds
+of the top tier in which no class reaches its head cell are added in one
+step, up to 128 rounds at a time. While a top-tier class waits and the
+picker is enabled, a cell is picked within 15 enabled cycles after the set
+of waiting classes last changed: at most seven steps add rounds, at most
+seven turns pass classes whose head cell does not fit yet, and the next turn
+picks. The bound holds for every quantum from 1 to 4095 bytes and is
+checked by ``a_pick_bound`` in ``mv_egress_drr_checker`` (``make
+test-egress`` runs rounds with quanta of 1 to 3 bytes). Quanta of at least
+the payload length make every step a pick, so cells leave back to back on a
+ready port. Smaller quanta can leave gaps between cells, because a pick can
+take longer than a slot.
+
+Beats leave the buffer through a three-entry output stage that reads ahead
+of ``tx_tready``. A cell is presented from the first cycle in which its first
+beat is on ``tx_tvalid`` until its last beat is accepted.
+
+While ``flush.flushing[Index]`` is high:
+
+* ``tx_tvalid`` is raised only for beats of the presented cell, which keeps
+  its credit until its last beat is accepted, however long ``tx_tready``
+  stays low;
+* every beat of another cell is removed from the output stage, and a cell
+  being read that is not the presented one is read to its end without
+  waiting for room and its beats are dropped;
+* the picker is stopped and its deficits, open turns and turn positions
+  return to their reset values, a picked cell is dropped, and the class
+  lists lose one cell per cycle, lowest class first;
+* a cell whose last beat arrives from the crossbar is dropped instead of
+  queued.
+
+Every dropped cell frees its buffer slot at once and is counted in a
+per-class pending count. One pending cell per cycle is reported on
+``stats.discarded`` with its class, together with its ``credit_return``
+pulse, except in a cycle in which a served cell returns its credit.
+``flush.egress_busy`` stays high while a cell arrives, a class list, the
+picked cell or a dropped cell being read is held, the output stage holds a
+beat of a cell other than the presented one, or a discard is pending. The
+presented cell alone never holds it up, so the flush completes on a stalled
+port, and the next cell starts after the presented one has ended.
+
+Flush controller
+----------------
+
+``mv_flush_ctrl`` drives ``cfg.out_active``, the active enables with every
+output being flushed held off. An output that leaves service starts its
+flush in the same cycle, at a slot start, and ``flush.flushing`` rises one
+cycle later. The flush finishes at a slot start that is at least
+``FlushSettleSlots`` (4) slot starts after the one at which it began, once
+every tile and the egress unit were idle for the output in the cycle before.
+``flushing`` then falls one cycle later, so ``cfg.out_active`` returns in
+phase 1 of that slot, and ``done`` pulses once.
 
 Register block
 --------------
