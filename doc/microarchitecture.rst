@@ -89,15 +89,9 @@ bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
 reported as a dropped arrival with its masked bitmap.
 
 ``mv_refcnt_if`` (to admission). ``dec`` comes from the queue manager in
-``PhDequeue`` with the popcount of the commit bitmap. ``flush_valid`` comes
-from the queue manager in ``PhCommit``, at most once per slot, and removes
-one copy of ``flush_ptr``. The walk and the service decrement of one cell can
-fall in the same slot, one cycle apart, so the reference-count pipeline must
-merge them like two service decrements. A count that reaches zero and every
-release return the pointer to the free list no earlier than S cycles later,
-after the cell read of the same slot has finished. A walk decrement can
-reach zero while the cell is still being read for a service in the
-previous slot, so this delay also applies to it.
+``PhDequeue`` with the popcount of the commit bitmap. A count that reaches
+zero and every release return the pointer to the free list no earlier than
+S cycles later, after the cell read of the same slot has finished.
 
 ``mv_weight_if`` (queue manager and weight generator). The queue manager
 exports the exact length of every class queue and a one-cycle pulse per
@@ -163,7 +157,9 @@ the tile removes it exactly as a dequeue would, through the head cache and,
 for lists of four or more, one bank read of the next pointer with the SECDED
 check. It raises ``refcnt.flush_valid`` with the pointer, pulses
 ``head_change`` and, one cycle later, reports the copy on ``stats.flushed``
-with ``flush_count`` 1.
+with ``flush_count`` 1. The walk and the service decrement of one cell can
+fall in the same slot, the walk one cycle earlier, and the reference-count
+pipeline applies them in turn.
 
 The walk removes one copy per slot per tile, shared by all outputs that the
 tile is flushing, because the reference-count pipeline takes one flush
