@@ -12,6 +12,9 @@ EGRESS_UNIT_SOURCES = \
   rtl/egress/mv_egress_drr_checker.sv \
   rtl/egress/mv_egress.sv \
   rtl/egress/mv_egress_checker.sv \
+  rtl/csr/mv_stats_bank.sv \
+  rtl/csr/mv_stats.sv \
+  rtl/csr/mv_stats_checker.sv \
   rtl/csr/mv_csr.sv \
   rtl/csr/mv_csr_checker.sv \
   rtl/top/mv_slot_timer.sv \

@@ -10,3 +10,4 @@ xbar/mv_xbar_checker.sv
 egress/mv_egress_checker.sv
 egress/mv_egress_drr_checker.sv
 csr/mv_csr_checker.sv
+csr/mv_stats_checker.sv

@@ -50,6 +50,8 @@ xbar/mv_cell_read.sv
 xbar/mv_crossbar.sv
 egress/mv_egress.sv
 egress/mv_egress_drr.sv
+csr/mv_stats_bank.sv
+csr/mv_stats.sv
 csr/mv_csr.sv
 top/mv_input_tile.sv
 top/mv_slot_timer.sv
