@@ -21,7 +21,12 @@ module mv_csr
 );
 
   localparam int FieldWidth = 12;
-  localparam int SbeSumWidth = $clog2(NumPorts * NumMems * (NumPorts + 2) + 1);
+  localparam int InputSbeWidth = $clog2(NumMems * (2 ** SbeCountWidth - 1) + 1);
+  localparam int SbeSumWidth = $clog2(NumPorts * (2 ** InputSbeWidth - 1) + 1);
+  localparam int StatSetWidth = 4;
+  localparam int StatPortWidth = 5;
+  localparam int StatSubWidth = 3;
+  localparam int StatHighWidth = CounterWidth - 32;
   localparam int MaxLen = 2 ** LenWidth - 1;
 
   typedef logic [11:0] addr_t;
@@ -49,6 +54,9 @@ module mv_csr
   localparam addr_t AddrHeadroom = 12'h0A0;
   localparam addr_t AddrOutActive = 12'h0C0;
   localparam addr_t AddrFlushBusy = 12'h0C4;
+  localparam addr_t AddrStatSelect = 12'h0D0;
+  localparam addr_t AddrStatLow = 12'h0D4;
+  localparam addr_t AddrStatHigh = 12'h0D8;
   localparam addr_t AddrFenced = 12'h090;
   localparam addr_t AddrEccFirst = 12'h094;
   localparam addr_t AddrEccCorrected = 12'h098;
@@ -69,10 +77,15 @@ module mv_csr
   localparam alpha_t AlphaReset = alpha_t'(AlphaBias);
   localparam field_t HeadroomReset = field_t'(CellsPerInput / 64);
 
-  typedef enum logic [1:0] {
+  // control bits
+  localparam int CtrlApply = 0;
+  localparam int CtrlStatClear = 1;
+
+  typedef enum logic [2:0] {
     StIdle,
     StGroupWait,
     StGroupRead,
+    StStatRead,
     StDone
   } state_e;
 
@@ -105,15 +118,15 @@ module mv_csr
   always_comb begin
     shadow.out_enable = out_enable_q;
     shadow.class_tier = class_tier_q;
-    shadow.lossless   = lossless_q;
+    shadow.lossless = lossless_q;
     shadow.rate_shift = rate_shift_q;
     shadow.rate_floor = rate_floor_q;
-    shadow.age_limit  = age_limit_q;
+    shadow.age_limit = age_limit_q;
     shadow.alpha = alpha_q;
     shadow.xon_hysteresis = clip_len(xon_hysteresis_q);
     for (int c = 0; c < NumClasses; c++) begin
       shadow.reserved_min[c] = clip_len(reserved_min_q[c]);
-      shadow.drr_quantum[c]  = drr_quantum_q[c];
+      shadow.drr_quantum[c] = drr_quantum_q[c];
       shadow.headroom[c] = clip_len(headroom_q[c]);
     end
   end
@@ -123,8 +136,19 @@ module mv_csr
   logic [31:0] prdata_q;
   logic pslverr_q;
   logic apply_pending_q;
-  logic [1:0] int_status_q;
-  logic [1:0] int_enable_q;
+  logic [IntBits-1:0] int_status_q;
+  logic [IntBits-1:0] int_enable_q;
+  logic irq_q;
+  logic [StatSetWidth-1:0] stat_set_q;
+  logic [StatPortWidth-1:0] stat_port_q;
+  logic [StatSubWidth-1:0] stat_sub_q;
+  logic [StatHighWidth-1:0] stat_high_q;
+  logic stat_req_q;
+  logic stat_clear_q;
+  logic stat_clear_busy;
+  logic stat_sweep_busy;
+  logic stat_valid;
+  logic [CounterWidth-1:0] stat_data;
   logic [11:0] group_index_q;
   logic group_wr_valid_q;
   port_mask_t group_wr_bitmap_q;
@@ -148,10 +172,26 @@ module mv_csr
   logic group_data;
   logic access;
   logic write;
+  logic refused;
+  logic stat_low;
+  logic stat_selected;
+  logic lossless_unreserved;
 
   assign addr = paddr;
   assign access = psel && penable && (state_q == StIdle);
   assign group_data = (addr == AddrGroupData);
+  assign stat_low = (addr == AddrStatLow);
+
+  // sets 6 and 7 have one counter per memory
+  assign stat_selected = (32'(stat_set_q) < 8) && (32'(stat_port_q) < NumPorts) &&
+      ((32'(stat_set_q) < 6) || (32'(stat_sub_q) < NumMems));
+
+  always_comb begin
+    lossless_unreserved = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (lossless_q[c] && reserved_min_q[c] == '0) lossless_unreserved = 1'b1;
+    end
+  end
 
   always_comb begin
     read_data = '0;
@@ -170,9 +210,11 @@ module mv_csr
         read_data = Build2Value;
         read_only = 1'b1;
       end
-      AddrCtrl: read_data = 32'(apply_pending_q);
+      AddrCtrl: read_data = 32'({stat_clear_busy, apply_pending_q});
       AddrStatus: begin
-        read_data = 32'({apply_pending_q, group_cfg.sweep_done});
+        read_data = 32'({
+          stat_clear_busy, flush.flushing != '0, apply_pending_q, group_cfg.sweep_done
+        });
         read_only = 1'b1;
       end
       AddrIntStatus: read_data = 32'(int_status_q);
@@ -184,6 +226,12 @@ module mv_csr
       AddrAgeLimit: read_data = 32'(age_limit_q);
       AddrXonHyst: read_data = 32'(xon_hysteresis_q);
       AddrAlpha: read_data = 32'(alpha_q);
+      AddrStatSelect: read_data = 32'({stat_sub_q, 3'd0, stat_port_q, 4'd0, stat_set_q});
+      AddrStatLow: read_only = 1'b1;
+      AddrStatHigh: begin
+        read_data = 32'(stat_high_q);
+        read_only = 1'b1;
+      end
       AddrOutActive: begin
         read_data = 32'(cfg.out_active);
         read_only = 1'b1;
@@ -237,7 +285,16 @@ module mv_csr
     endcase
   end
 
-  assign write = access && pwrite && mapped && !read_only;
+  // a zero quantum, or an apply while a lossless class has no reserved minimum, is refused whole
+  always_comb begin
+    refused = 1'b0;
+    if (addr == AddrCtrl && pwdata[CtrlApply] && lossless_unreserved) refused = 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (addr == AddrDrrQuantum + addr_t'(4 * c) && pwdata[QuantumWidth-1:0] == '0) refused = 1'b1;
+    end
+  end
+
+  assign write = access && pwrite && mapped && !read_only && !refused;
 
   // transfer sequencing
   always_ff @(posedge clk) begin
@@ -248,15 +305,26 @@ module mv_csr
       group_wr_valid_q <= 1'b0;
       group_wr_bitmap_q <= '0;
       group_rd_req_q <= 1'b0;
+      stat_req_q <= 1'b0;
+      stat_high_q <= '0;
     end else begin
       group_wr_valid_q <= 1'b0;
-      group_rd_req_q   <= 1'b0;
+      group_rd_req_q <= 1'b0;
+      stat_req_q <= 1'b0;
       unique case (state_q)
         StIdle: begin
           if (access) begin
             prdata_q  <= pwrite ? '0 : read_data;
-            pslverr_q <= !mapped || (pwrite && read_only);
-            if (!group_data) begin
+            pslverr_q <= !mapped || (pwrite && (read_only || refused));
+            if (stat_low && !pwrite) begin
+              if (stat_selected) begin
+                stat_req_q <= 1'b1;
+                state_q <= StStatRead;
+              end else begin
+                stat_high_q <= '0;
+                state_q <= StDone;
+              end
+            end else if (!group_data) begin
               state_q <= StDone;
             end else if (!group_cfg.sweep_done) begin
               state_q <= StGroupWait;
@@ -288,6 +356,13 @@ module mv_csr
             state_q  <= StDone;
           end
         end
+        StStatRead: begin
+          if (stat_valid) begin
+            prdata_q <= stat_data[31:0];
+            stat_high_q <= stat_data[CounterWidth-1:32];
+            state_q <= StDone;
+          end
+        end
         StDone:  state_q <= StIdle;
         default: state_q <= StIdle;
       endcase
@@ -309,19 +384,22 @@ module mv_csr
     if (!rst_n) begin
       out_enable_q <= '1;
       class_tier_q <= tier_reset();
-      lossless_q   <= '0;
+      lossless_q <= '0;
       rate_shift_q <= RateShiftReset;
       rate_floor_q <= RateFloorReset;
-      age_limit_q  <= AgeLimitReset;
+      age_limit_q <= AgeLimitReset;
       alpha_q <= {NumClasses{AlphaReset}};
       xon_hysteresis_q <= XonHystReset;
       for (int c = 0; c < NumClasses; c++) begin
         reserved_min_q[c] <= ReservedMinReset;
-        drr_quantum_q[c]  <= QuantumReset;
+        drr_quantum_q[c] <= QuantumReset;
         headroom_q[c] <= HeadroomReset;
       end
-      int_enable_q  <= '0;
+      int_enable_q <= '0;
       group_index_q <= '0;
+      stat_set_q <= '0;
+      stat_port_q <= '0;
+      stat_sub_q <= '0;
     end else if (write) begin
       unique case (addr)
         AddrOutEnable:  out_enable_q <= pwdata[NumPorts-1:0];
@@ -334,16 +412,20 @@ module mv_csr
         AddrAgeLimit:   age_limit_q <= pwdata[AgeWidth-1:0];
         AddrXonHyst:    xon_hysteresis_q <= pwdata[FieldWidth-1:0];
         AddrAlpha:      alpha_q <= pwdata[NumClasses*AlphaWidth-1:0];
-        AddrIntEnable:  int_enable_q <= pwdata[1:0];
+        AddrIntEnable:  int_enable_q <= pwdata[IntBits-1:0];
         AddrGroupIndex: group_index_q <= pwdata[11:0];
+        AddrStatSelect: begin
+          stat_set_q  <= pwdata[StatSetWidth-1:0];
+          stat_port_q <= pwdata[8+:StatPortWidth];
+          stat_sub_q  <= pwdata[16+:StatSubWidth];
+        end
         default: begin
           for (int c = 0; c < NumClasses; c++) begin
             if (addr == AddrReservedMin + addr_t'(4 * c))
               reserved_min_q[c] <= pwdata[FieldWidth-1:0];
             if (addr == AddrDrrQuantum + addr_t'(4 * c))
               drr_quantum_q[c] <= pwdata[QuantumWidth-1:0];
-            if (addr == AddrHeadroom + addr_t'(4 * c))
-              headroom_q[c] <= pwdata[FieldWidth-1:0];
+            if (addr == AddrHeadroom + addr_t'(4 * c)) headroom_q[c] <= pwdata[FieldWidth-1:0];
           end
         end
       endcase
@@ -368,14 +450,14 @@ module mv_csr
       active_q.xon_hysteresis <= clip_len(XonHystReset);
       for (int c = 0; c < NumClasses; c++) begin
         active_q.reserved_min[c] <= clip_len(ReservedMinReset);
-        active_q.drr_quantum[c]  <= QuantumReset;
+        active_q.drr_quantum[c] <= QuantumReset;
         active_q.headroom[c] <= clip_len(HeadroomReset);
       end
     end else begin
       if (apply_pending_q && slot_ending) begin
         active_q <= shadow;
         apply_pending_q <= 1'b0;
-      end else if (write && addr == AddrCtrl && pwdata[0]) begin
+      end else if (write && addr == AddrCtrl && pwdata[CtrlApply]) begin
         apply_pending_q <= 1'b1;
       end
     end
@@ -383,18 +465,41 @@ module mv_csr
 
   assign cfg.active = active_q;
 
-  // error records
-  logic [SbeSumWidth-1:0] sbe_count;
+  // corrected words, summed per input and then over inputs in two register stages
+  logic [InputSbeWidth-1:0] input_sbe_q[NumPorts];
+  logic [SbeSumWidth-1:0] sbe_total_q;
+  logic [SbeSumWidth-1:0] sbe_total;
   logic [32:0] corrected_sum;
+  logic sbe_any;
 
   always_comb begin
-    sbe_count = '0;
+    sbe_any = 1'b0;
     for (int i = 0; i < NumPorts; i++) begin
-      for (int m = 0; m < NumMems; m++) sbe_count = sbe_count + SbeSumWidth'(err.sbe_count[i][m]);
+      for (int m = 0; m < NumMems; m++) sbe_any = sbe_any || (err.sbe_count[i][m] != '0);
+    end
+    sbe_total = '0;
+    for (int i = 0; i < NumPorts; i++) sbe_total = sbe_total + SbeSumWidth'(input_sbe_q[i]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NumPorts; i++) input_sbe_q[i] <= '0;
+      sbe_total_q <= '0;
+    end else begin
+      for (int i = 0; i < NumPorts; i++) begin
+        logic [InputSbeWidth-1:0] input_sum;
+        input_sum = '0;
+        for (int m = 0; m < NumMems; m++)
+        input_sum = input_sum + InputSbeWidth'(err.sbe_count[i][m]);
+        input_sbe_q[i] <= input_sum;
+      end
+      sbe_total_q <= sbe_total;
     end
   end
 
-  assign corrected_sum = {1'b0, ecc_corrected_q} + 33'(sbe_count);
+  assign corrected_sum = {1'b0, ecc_corrected_q} + 33'(sbe_total_q);
+
+  // error records
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -421,18 +526,37 @@ module mv_csr
   end
 
   // interrupt, an event beats a clear in the same cycle
-  logic [1:0] int_clear;
-  logic [1:0] int_event;
+  logic [IntBits-1:0] int_clear;
+  logic [IntBits-1:0] int_event;
+  logic [IntBits-1:0] int_status_next;
+  logic [IntBits-1:0] int_enable_next;
 
-  assign int_clear = (write && addr == AddrIntStatus) ? pwdata[1:0] : 2'b00;
-  assign int_event = {sbe_count != '0, err.dbe != '0};
+  assign int_clear = (write && addr == AddrIntStatus) ? pwdata[IntBits-1:0] : '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) int_status_q <= '0;
-    else int_status_q <= (int_status_q & ~int_clear) | int_event;
+  always_comb begin
+    int_event = '0;
+    int_event[IntUncorrectable] = err.dbe != '0;
+    int_event[IntCorrected] = sbe_any;
+    int_event[IntMalformed] = stats.malformed != '0;
+    int_event[IntLosslessDrop] = stats.lossless_drop != '0;
+    int_event[IntFlushDone] = flush.done != '0;
   end
 
-  assign irq = rst_n && ((int_status_q & int_enable_q) != '0);
+  assign int_status_next = (int_status_q & ~int_clear) | int_event;
+  assign int_enable_next = (write && addr == AddrIntEnable) ? pwdata[IntBits-1:0] : int_enable_q;
+
+  // irq leaves a register so that the reset reaches the pin through a flop only
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      int_status_q <= int_status_next;
+      irq_q <= (int_status_next & int_enable_next) != '0;
+    end
+  end
+
+  assign irq = irq_q;
 
   // error injection, an input number beyond the port count is ignored
   always_ff @(posedge clk) begin
@@ -456,17 +580,29 @@ module mv_csr
   assign err.inject_mem = inject_mem_q;
   assign err.inject_double = inject_double_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // event inputs kept for the statistics counter block, which is not built yet
-  // STATS-STUB
-  logic stats_pending;
-  assign stats_pending = ^{stats.malformed, stats.accepted, stats.dropped, stats.served,
-      stats.flushed, stats.lossless_drop, stats.discarded, flush.done};
-  for (genvar port = 0; port < NumPorts; port++) begin : g_stats_pending
-    logic class_pending;
-    assign class_pending = ^{stats.in_class[port], stats.out_class[port], stats.flush_class[port],
-        stats.flush_count[port], stats.discard_class[port]};
+  // statistics counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) stat_clear_q <= 1'b0;
+    else stat_clear_q <= write && addr == AddrCtrl && pwdata[CtrlStatClear];
   end
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stat_clear_busy = stat_clear_q || stat_sweep_busy;
+
+  mv_stats u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .stats     (stats),
+      .sbe_count (err.sbe_count),
+      .dbe       (err.dbe),
+      .dbe_mem   (err.dbe_mem),
+      .clear_req (stat_clear_q),
+      .clear_busy(stat_sweep_busy),
+      .read_req  (stat_req_q),
+      .read_set  (stat_set_q[2:0]),
+      .read_port (port_t'(stat_port_q)),
+      .read_sub  (stat_sub_q),
+      .read_valid(stat_valid),
+      .read_data (stat_data)
+  );
 
 endmodule

@@ -8,6 +8,7 @@ module mv_csr_checker
     input logic [11:0] paddr,
     input logic pready,
     input logic pslverr,
+    input logic pwdata_apply,
     input logic slot_ending,
     input logic apply_pending_q,
     input cfg_t shadow,
@@ -19,13 +20,19 @@ module mv_csr_checker
     input port_mask_t dbe,
     input logic sbe_any,
     input port_mask_t fenced_q,
-    input logic [1:0] int_status_q,
-    input logic [1:0] int_enable_q,
+    input logic [IntBits-1:0] int_status_q,
+    input logic [IntBits-1:0] int_enable_q,
+    input logic write,
+    input logic refused,
+    input logic lossless_unreserved,
     input logic [31:0] ecc_corrected_q,
     input logic irq
 );
 
   localparam logic [11:0] AddrGroupData = 12'h084;
+  localparam logic [11:0] AddrStatLow = 12'h0D4;
+  localparam logic [11:0] AddrCtrl = 12'h010;
+  localparam int StatReadLimit = 64;
 
   logic access;
   logic access_q;
@@ -48,12 +55,41 @@ module mv_csr_checker
 
   a_ready_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    access && !access_q && paddr != AddrGroupData |=> pready)
+    access && !access_q && paddr != AddrGroupData && paddr != AddrStatLow |=> pready)
   else $error("csr: register access without pready in the next cycle");
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
   else $error("csr: pslverr without pready");
+
+  // a counter read waits for one drain round at most
+  int stat_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pready || !(access && paddr == AddrStatLow)) stat_wait_q <= 0;
+    else stat_wait_q <= stat_wait_q + 1;
+  end
+
+  a_stat_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_wait_q < StatReadLimit)
+  else $error("csr: STAT_LOW read held pready low for %0d cycles", stat_wait_q);
+
+  // refusals
+  a_refused_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) refused |-> !write)
+  else $error("csr: refused write took effect");
+
+  a_quantum_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shadow.drr_quantum[0] != '0 && shadow.drr_quantum[1] != '0 && shadow.drr_quantum[2] != '0 &&
+    shadow.drr_quantum[3] != '0 && shadow.drr_quantum[4] != '0 && shadow.drr_quantum[5] != '0 &&
+    shadow.drr_quantum[6] != '0 && shadow.drr_quantum[7] != '0)
+  else $error("csr: a shadow DRR quantum is zero");
+
+  a_apply_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write && paddr == AddrCtrl && pwdata_apply |-> !lossless_unreserved)
+  else $error("csr: apply accepted with a lossless class lacking a reserved minimum");
 
   // apply
   a_apply_copies :
@@ -113,26 +149,30 @@ module mv_csr_checker
 endmodule
 
 bind mv_csr mv_csr_checker u_csr_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .psel           (psel),
-    .penable        (penable),
-    .paddr          (paddr),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .slot_ending    (slot_ending),
-    .apply_pending_q(apply_pending_q),
-    .shadow         (shadow),
-    .active_q       (active_q),
-    .sweep_done     (group_cfg.sweep_done),
-    .group_wr_valid (group_wr_valid_q),
-    .group_rd_req   (group_rd_req_q),
-    .inject_valid   (inject_valid_q),
-    .dbe            (err.dbe),
-    .sbe_any        (sbe_count != '0),
-    .fenced_q       (fenced_q),
-    .int_status_q   (int_status_q),
-    .int_enable_q   (int_enable_q),
-    .ecc_corrected_q(ecc_corrected_q),
-    .irq            (irq)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .psel               (psel),
+    .penable            (penable),
+    .paddr              (paddr),
+    .pready             (pready),
+    .pslverr            (pslverr),
+    .pwdata_apply       (pwdata[0]),
+    .slot_ending        (slot_ending),
+    .apply_pending_q    (apply_pending_q),
+    .shadow             (shadow),
+    .active_q           (active_q),
+    .sweep_done         (group_cfg.sweep_done),
+    .group_wr_valid     (group_wr_valid_q),
+    .group_rd_req       (group_rd_req_q),
+    .inject_valid       (inject_valid_q),
+    .dbe                (err.dbe),
+    .sbe_any            (sbe_any),
+    .fenced_q           (fenced_q),
+    .int_status_q       (int_status_q),
+    .int_enable_q       (int_enable_q),
+    .write              (write),
+    .refused            (refused),
+    .lossless_unreserved(lossless_unreserved),
+    .ecc_corrected_q    (ecc_corrected_q),
+    .irq                (irq)
 );

@@ -4,6 +4,23 @@ module tb_csr;
   localparam int Seed = 11;
   localparam int SweepCycles = 40;
 
+  // addresses and limits from the register table
+  localparam logic [11:0] AddrCtrl = 12'h010;
+  localparam logic [11:0] AddrStatus = 12'h014;
+  localparam logic [11:0] AddrIntStatus = 12'h018;
+  localparam logic [11:0] AddrIntEnable = 12'h01C;
+  localparam logic [11:0] AddrLossless = 12'h028;
+  localparam logic [11:0] AddrReservedMin = 12'h040;
+  localparam logic [11:0] AddrDrrQuantum = 12'h060;
+  localparam logic [11:0] AddrEccCorrected = 12'h098;
+  localparam logic [11:0] AddrOutActive = 12'h0C0;
+  localparam logic [11:0] AddrFlushBusy = 12'h0C4;
+  localparam logic [11:0] AddrStatSelect = 12'h0D0;
+  localparam logic [11:0] AddrStatLow = 12'h0D4;
+  localparam logic [11:0] AddrStatHigh = 12'h0D8;
+  localparam int StatReadLimit = 64;
+  localparam int StatAgeSlots = 16;
+
   // build values from the build table
 `ifdef MV_BUILD_LARGE
   localparam int BuildN = 32, BuildS = 4, BuildC = 2048, BuildG = 4096, BuildE = 64, BuildL = 5;
@@ -26,10 +43,8 @@ module tb_csr;
   mv_stats_if stats ();
   mv_flush_if flush ();
 
-  // no flush runs in this testbench
+  // outputs in service follow the enables, flush state is driven by the tests
   assign cfg.out_active = cfg.active.out_enable;
-  assign flush.flushing = '0;
-  assign flush.done = '0;
 
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -120,7 +135,7 @@ module tb_csr;
     end
   end
 
-  // error and occupancy inputs
+  // error, flush and occupancy inputs
   task automatic set_sbe(input port_mask_t bits);
     for (int i = 0; i < NumPorts; i++) begin
       for (int m = 0; m < NumMems; m++) err.sbe_count[i][m] = '0;
@@ -128,20 +143,122 @@ module tb_csr;
     end
   endtask
 
-  initial begin
+  task automatic clear_events();
     set_sbe('0);
     err.dbe = '0;
-    for (int i = 0; i < NumPorts; i++) begin
-      err.dbe_mem[i] = '0;
-      err.dbe_addr[i] = '0;
-      stats.buf_used[i] = '0;
-      stats.in_class[i] = '0;
-      stats.out_class[i] = '0;
-    end
     stats.malformed = '0;
     stats.accepted = '0;
     stats.dropped = '0;
+    stats.flushed = '0;
+    stats.lossless_drop = '0;
     stats.served = '0;
+    stats.discarded = '0;
+    flush.done = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      err.dbe_mem[i] = '0;
+      stats.in_class[i] = '0;
+      stats.out_class[i] = '0;
+      stats.flush_class[i] = '0;
+      stats.flush_count[i] = '0;
+      stats.discard_class[i] = '0;
+    end
+  endtask
+
+  initial begin
+    clear_events();
+    flush.flushing = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      err.dbe_addr[i]   = '0;
+      stats.buf_used[i] = '0;
+    end
+  end
+
+  // event traffic: random, every source in every cycle, or one flushed counter
+  typedef enum {
+    TrafficOff,
+    TrafficRandom,
+    TrafficFull,
+    TrafficOneFlush
+  } traffic_e;
+
+  localparam int NumSets = 8;
+  localparam int OnePort = 1;
+  localparam int OneClass = 3;
+  localparam int OneEntry = OnePort * NumClasses + OneClass;
+
+  traffic_e traffic = TrafficOff;
+  traffic_e traffic_last = TrafficOff;
+
+  always @(negedge clk) begin
+    if (traffic == TrafficRandom || traffic == TrafficFull) begin
+      bit full;
+      full = (traffic == TrafficFull);
+      for (int p = 0; p < NumPorts; p++) begin
+        stats.accepted[p] = full || ($urandom_range(0, 1) == 1);
+        stats.dropped[p] = full || ($urandom_range(0, 2) == 0);
+        stats.in_class[p] = class_t'($urandom);
+        stats.flushed[p] = full || ($urandom_range(0, 3) == 0);
+        stats.flush_class[p] = class_t'($urandom);
+        stats.flush_count[p] = full ? '1 : len_t'($urandom);
+        stats.malformed[p] = full || ($urandom_range(0, 3) == 0);
+        stats.lossless_drop[p] = full || ($urandom_range(0, 7) == 0);
+        stats.served[p] = full || ($urandom_range(0, 1) == 1);
+        stats.out_class[p] = class_t'($urandom);
+        stats.discarded[p] = full || ($urandom_range(0, 3) == 0);
+        stats.discard_class[p] = class_t'($urandom);
+        for (int m = 0; m < NumMems; m++) begin
+          err.sbe_count[p][m] = full ?
+              '1 : (($urandom_range(0, 3) == 0) ? sbe_count_t'($urandom) : '0);
+        end
+        err.dbe[p] = full || ($urandom_range(0, 7) == 0);
+        err.dbe_mem[p] = mem_id_t'($urandom_range(0, NumMems - 1));
+      end
+      flush.done = full ? '1 : port_mask_t'({$urandom, $urandom} & {$urandom, $urandom});
+    end else if (traffic == TrafficOneFlush) begin
+      clear_events();
+      stats.flushed[OnePort] = 1'b1;
+      stats.flush_class[OnePort] = class_t'(OneClass);
+      stats.flush_count[OnePort] = len_t'($urandom_range(1, 3));
+    end else if (traffic_last != TrafficOff) begin
+      clear_events();
+    end
+    traffic_last = traffic;
+  end
+
+  // the testbench's own tally of every counter and of ECC_CORRECTED
+  localparam longint unsigned CounterMask = (64'd1 << CounterWidth) - 1;
+
+  longint unsigned tally[NumSets][NumPorts][NumClasses];
+  longint unsigned corrected_tally = 0;
+  bit tally_on = 1'b1;
+
+  task automatic zero_tally();
+    for (int set = 0; set < NumSets; set++)
+      for (int p = 0; p < NumPorts; p++) for (int c = 0; c < NumClasses; c++) tally[set][p][c] = 0;
+  endtask
+
+  initial zero_tally();
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zero_tally();
+      corrected_tally = 0;
+    end else if (tally_on) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (stats.accepted[p]) tally[0][p][stats.in_class[p]]++;
+        if (stats.dropped[p]) tally[1][p][stats.in_class[p]]++;
+        if (stats.flushed[p]) tally[2][p][stats.flush_class[p]] += stats.flush_count[p];
+        if (stats.malformed[p]) tally[3][p][0]++;
+        if (stats.served[p]) tally[4][p][stats.out_class[p]]++;
+        if (stats.discarded[p]) tally[5][p][stats.discard_class[p]]++;
+        for (int m = 0; m < NumMems; m++) begin
+          tally[6][p][m] += err.sbe_count[p][m];
+          corrected_tally += err.sbe_count[p][m];
+        end
+        if (err.dbe[p]) tally[7][p][err.dbe_mem[p]]++;
+      end
+      if (corrected_tally > 64'hFFFF_FFFF) corrected_tally = 64'hFFFF_FFFF;
+    end
   end
 
   int inject_pulses = 0;
@@ -181,11 +298,18 @@ module tb_csr;
     penable = 1'b0;
   endtask
 
+  int stat_waits_max = 0;
+
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data, output bit error);
     int waits;
     apb(0, addr, 0, data, error, waits);
-    if (addr != 12'h084 && waits != 1)
+    if (addr == AddrStatLow) begin
+      if (waits > stat_waits_max) stat_waits_max = waits;
+      if (waits < 1 || waits > StatReadLimit)
+        fail($sformatf("read of STAT_LOW took %0d wait cycles", waits));
+    end else if (addr != 12'h084 && waits != 1) begin
       fail($sformatf("read of %03h took %0d wait cycles", addr, waits));
+    end
   endtask
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data, output bit error);
@@ -213,6 +337,7 @@ module tb_csr;
     if (error !== want_error)
       fail($sformatf("write %03h: err %0d, expected %0d", addr, error, want_error));
   endtask
+
 
   // register table
   typedef enum {
@@ -246,44 +371,102 @@ module tb_csr;
     add(12'h000, Ro, 32'h4D56_5130, '0);
     add(12'h004, Ro, BuildN | (BuildS << 8) | (BuildC << 16), '0);
     add(12'h008, Ro, BuildG | (BuildE << 16) | (BuildL << 24), '0);
-    add(12'h010, Rw, 0, '0);
-    add(12'h014, Ro, 0, '0);
-    add(12'h018, W1c, 0, '0);
-    add(12'h01C, Rw, 0, 32'h3);
+    add(AddrCtrl, Rw, 0, '0);
+    add(AddrStatus, Ro, 0, '0);
+    add(AddrIntStatus, W1c, 0, '0);
+    add(AddrIntEnable, Rw, 0, 32'h1F);
     add(12'h020, Shadow, PortMask, PortMask);
     add(12'h024, Shadow, 32'h00FA_C688, 32'h00FF_FFFF);
-    add(12'h028, Shadow, 0, 32'hFF);
+    add(AddrLossless, Shadow, 0, 32'hFF);
     add(12'h02C, Shadow, 32'h0040_0004, 32'hFFFF_000F);
     add(12'h030, Shadow, 512, 32'hFFFF);
-    for (int c = 0; c < 8; c++) add(12'h040 + 12'(4 * c), Shadow, BuildC / 64, 32'hFFF);
-    for (int c = 0; c < 8; c++) add(12'h060 + 12'(4 * c), Shadow, 256, 32'hFFF);
+    add(12'h034, Shadow, 8, 32'hFFF);
+    add(12'h038, Shadow, 32'h6666_6666, 32'hFFFF_FFFF);
+    for (int c = 0; c < 8; c++) add(AddrReservedMin + 12'(4 * c), Shadow, BuildC / 64, 32'hFFF);
+    for (int c = 0; c < 8; c++) add(AddrDrrQuantum + 12'(4 * c), Shadow, 256, 32'hFFF);
     add(12'h080, Rw, 0, 32'hFFF);
     add(12'h090, Ro, 0, '0);
     add(12'h094, Ro, 0, '0);
-    add(12'h098, Ro, 0, '0);
+    add(AddrEccCorrected, Ro, 0, '0);
     add(12'h09C, Wo, 0, '0);
+    for (int c = 0; c < 8; c++) add(12'h0A0 + 12'(4 * c), Shadow, BuildC / 64, 32'hFFF);
+    add(AddrOutActive, Ro, PortMask, '0);
+    add(AddrFlushBusy, Ro, 0, '0);
+    add(AddrStatSelect, Rw, 0, 32'h0007_1F0F);
+    add(AddrStatLow, Ro, 0, '0);
+    add(AddrStatHigh, Ro, 0, '0);
     for (int i = 0; i < BuildN; i++) add(12'h100 + 12'(4 * i), Ro, 0, '0);
   endfunction
 
   // expected active set from register values
-  function automatic cfg_t expected_cfg(logic [31:0] out_enable, logic [31:0] tiers,
-                                        logic [31:0] lossless, logic [31:0] rate, logic [31:0] age,
-                                        logic [31:0] reserved[8], logic [31:0] quantum[8]);
+  typedef struct {
+    logic [31:0] out_enable;
+    logic [31:0] tiers;
+    logic [31:0] lossless;
+    logic [31:0] rate;
+    logic [31:0] age;
+    logic [31:0] xon;
+    logic [31:0] alpha;
+    logic [31:0] reserved[8];
+    logic [31:0] quantum[8];
+    logic [31:0] headroom[8];
+  } reg_values_t;
+
+  function automatic len_t clip(logic [31:0] value);
+    int limit;
+    limit = (1 << LenWidth) - 1;
+    return (value > limit) ? len_t'(limit) : len_t'(value);
+  endfunction
+
+  function automatic cfg_t expected_cfg(reg_values_t values);
     cfg_t want;
-    want.out_enable = port_mask_t'(out_enable);
+    want.out_enable = port_mask_t'(values.out_enable);
     for (int c = 0; c < 8; c++) begin
-      int limit;
-      want.class_tier[c] = tiers[3*c+:3];
-      want.drr_quantum[c] = QuantumWidth'(quantum[c]);
-      limit = (1 << LenWidth) - 1;
-      want.reserved_min[c] = (reserved[c] > limit) ? len_t'(limit) : len_t'(reserved[c]);
+      want.class_tier[c] = values.tiers[3*c+:3];
+      want.drr_quantum[c] = QuantumWidth'(values.quantum[c]);
+      want.reserved_min[c] = clip(values.reserved[c]);
+      want.headroom[c] = clip(values.headroom[c]);
+      want.alpha[c] = values.alpha[4*c+:4];
     end
-    want.lossless   = lossless[7:0];
-    want.rate_shift = rate[3:0];
-    want.rate_floor = rate[31:16];
-    want.age_limit  = age[15:0];
+    want.lossless = values.lossless[7:0];
+    want.rate_shift = values.rate[3:0];
+    want.rate_floor = values.rate[31:16];
+    want.age_limit = values.age[15:0];
+    want.xon_hysteresis = clip(values.xon);
     return want;
   endfunction
+
+  function automatic reg_values_t reset_values();
+    reg_values_t values;
+    values.out_enable = PortMask;
+    values.tiers = 32'h00FA_C688;
+    values.lossless = 0;
+    values.rate = 32'h0040_0004;
+    values.age = 512;
+    values.xon = 8;
+    values.alpha = 32'h6666_6666;
+    for (int c = 0; c < 8; c++) begin
+      values.reserved[c] = BuildC / 64;
+      values.quantum[c]  = 256;
+      values.headroom[c] = BuildC / 64;
+    end
+    return values;
+  endfunction
+
+  task automatic write_values(reg_values_t values);
+    expect_write(12'h020, values.out_enable, 0);
+    expect_write(12'h024, values.tiers, 0);
+    expect_write(AddrLossless, values.lossless, 0);
+    expect_write(12'h02C, values.rate, 0);
+    expect_write(12'h030, values.age, 0);
+    expect_write(12'h034, values.xon, 0);
+    expect_write(12'h038, values.alpha, 0);
+    for (int c = 0; c < 8; c++) begin
+      expect_write(AddrReservedMin + 12'(4 * c), values.reserved[c], 0);
+      expect_write(AddrDrrQuantum + 12'(4 * c), values.quantum[c], 0);
+      expect_write(12'h0A0 + 12'(4 * c), values.headroom[c], 0);
+    end
+  endtask
 
   // active set changes only in a cycle that starts a slot
   cfg_t active_q;
@@ -301,14 +484,86 @@ module tb_csr;
     active_q <= cfg.active;
   end
 
+  // counters
+  function automatic logic [31:0] select_value(int set, int port, int sub);
+    return 32'(set) | (32'(port) << 8) | (32'(sub) << 16);
+  endfunction
+
+  task automatic read_counter(input int set, input int port, input int sub,
+                              output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    bit error;
+    expect_write(AddrStatSelect, select_value(set, port, sub), 0);
+    reg_read(AddrStatLow, low, error);
+    if (error) fail("STAT_LOW read returned pslverr");
+    reg_read(AddrStatHigh, high, error);
+    if (error) fail("STAT_HIGH read returned pslverr");
+    if (high[31:16] != 0) fail($sformatf("STAT_HIGH %08h has bits above 15", high));
+    value = {high[15:0], low};
+  endtask
+
+  function automatic int subs_of(int set);
+    if (set == 3) return 1;
+    if (set >= 6) return NumMems;
+    return NumClasses;
+  endfunction
+
+  // every counter against the tally, with traffic stopped
+  task automatic check_counters(string label);
+    int mismatches;
+    int reads;
+    mismatches = 0;
+    reads = 0;
+    for (int set = 0; set < NumSets; set++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int sub = 0; sub < subs_of(set); sub++) begin
+          longint unsigned got;
+          longint unsigned want;
+          int select_sub;
+          // the class field of the malformed set is ignored
+          select_sub = (set == 3) ? $urandom_range(0, 7) : sub;
+          read_counter(set, p, select_sub, got);
+          want = tally[set][p][sub] & CounterMask;
+          reads++;
+          if (got !== want) begin
+            mismatches++;
+            if (mismatches <= 8)
+              fail($sformatf(
+                   "%s: counter set %0d port %0d sub %0d read %0d, tally %0d",
+                   label,
+                   set,
+                   p,
+                   sub,
+                   got,
+                   want
+                   ));
+          end
+        end
+      end
+    end
+    if (mismatches > 8) fail($sformatf("%s: %0d counters of %0d differ", label, mismatches, reads));
+    $display("[tb_csr] %s: %0d counters read, %0d differ", label, reads, mismatches);
+  endtask
+
+  task automatic quiet_slots(int slots);
+    traffic = TrafficOff;
+    repeat (slots * BuildS) @(negedge clk);
+  endtask
+
+  // write a counter word behind the drain, in a cycle after its write-back
+  task automatic preload_one(longint unsigned value);
+    do @(negedge clk); while (dut.u_stats.pointer2_q != 5'(OneEntry % 32) || !dut.u_stats.valid2_q);
+    @(negedge clk);
+    dut.u_stats.g_class_bank[0].u_flushed.u_counters.mem[OneEntry%32] = value[CounterWidth-1:0];
+    tally[2][OnePort][OneClass] = value;
+  endtask
+
   logic [31:0] data;
   bit error;
-  logic [31:0] reserved[8];
-  logic [31:0] quantum[8];
-  logic [31:0] reset_reserved[8];
-  logic [31:0] reset_quantum[8];
 
   initial begin
+    reg_values_t values;
     void'($urandom(Seed));
     build_table();
 
@@ -329,14 +584,7 @@ module tb_csr;
     @(negedge clk);
 
     // reset values
-    for (int c = 0; c < 8; c++) begin
-      reset_reserved[c] = BuildC / 64;
-      reset_quantum[c]  = 256;
-    end
-    if (cfg.active !== expected_cfg(
-            PortMask, 32'h00FA_C688, 0, 32'h0040_0004, 512, reset_reserved, reset_quantum
-        ))
-      fail("active set after reset");
+    if (cfg.active !== expected_cfg(reset_values())) fail("active set after reset");
     foreach (regs[k]) expect_read(regs[k].addr, regs[k].reset, 0);
 
     // unmapped addresses
@@ -344,16 +592,17 @@ module tb_csr;
       logic [11:0] holes[$];
       holes = '{
           12'h00C,
-          12'h034,
-          12'h038,
           12'h03C,
           12'h088,
           12'h08C,
-          12'h0A0,
+          12'h0C8,
+          12'h0CC,
+          12'h0DC,
           12'h0FC,
           12'hFFC,
           12'h001,
-          12'h022
+          12'h022,
+          12'h0D2
       };
       if (BuildN < 32) holes.push_back(12'h100 + 12'(4 * BuildN));
       foreach (holes[k]) begin
@@ -373,60 +622,104 @@ module tb_csr;
     // write-only register reads as zero
     expect_read(12'h09C, 0, 0);
 
-    // read-write and shadow fields
+    // read-write and shadow fields, a zero quantum is refused and changes nothing
     foreach (regs[k]) begin
       if (regs[k].access == Rw || regs[k].access == Shadow) begin
         logic [31:0] pattern;
-        if (regs[k].addr == 12'h010) continue;
+        bit quantum;
+        if (regs[k].addr == AddrCtrl) continue;
+        quantum = (regs[k].addr >= AddrDrrQuantum && regs[k].addr < AddrDrrQuantum + 12'h20);
         pattern = $urandom;
         expect_write(regs[k].addr, 32'hFFFF_FFFF, 0);
         expect_read(regs[k].addr, regs[k].mask, 0);
-        expect_write(regs[k].addr, 0, 0);
-        expect_read(regs[k].addr, 0, 0);
-        expect_write(regs[k].addr, pattern, 0);
-        expect_read(regs[k].addr, pattern & regs[k].mask, 0);
+        expect_write(regs[k].addr, 0, quantum);
+        expect_read(regs[k].addr, quantum ? regs[k].mask : 0, 0);
+        if (quantum) begin
+          expect_write(regs[k].addr, 32'hFFFF_F000, 1);
+          expect_read(regs[k].addr, regs[k].mask, 0);
+        end
+        expect_write(regs[k].addr, pattern, quantum && ((pattern & regs[k].mask) == 0));
+        if (!(quantum && ((pattern & regs[k].mask) == 0)))
+          expect_read(regs[k].addr, pattern & regs[k].mask, 0);
       end
     end
     if (active_changes != 0) fail("shadow writes reached the active set without an apply");
-    expect_write(12'h01C, 0, 0);
+    expect_write(AddrIntEnable, 0, 0);
+    expect_write(AddrStatSelect, 0, 0);
 
-    // apply
+    // apply, with alpha, headroom and hysteresis beside the older fields
     begin
-      logic [31:0] out_enable, tiers, lossless, rate, age;
       longint done_cycle;
-      out_enable = $urandom & PortMask;
-      tiers = $urandom & 32'h00FF_FFFF;
-      lossless = $urandom & 32'hFF;
-      rate = $urandom & 32'hFFFF_000F;
-      age = $urandom & 32'hFFFF;
-      expect_write(12'h020, out_enable, 0);
-      expect_write(12'h024, tiers, 0);
-      expect_write(12'h028, lossless, 0);
-      expect_write(12'h02C, rate, 0);
-      expect_write(12'h030, age, 0);
+      values.out_enable = $urandom & PortMask;
+      values.tiers = $urandom & 32'h00FF_FFFF;
+      values.lossless = $urandom & 32'hFF;
+      values.rate = $urandom & 32'hFFFF_000F;
+      values.age = $urandom & 32'hFFFF;
+      values.xon = $urandom & 32'hFFF;
+      values.alpha = $urandom;
       for (int c = 0; c < 8; c++) begin
-        reserved[c] = (c == 0) ? 32'hFFF : $urandom & 32'hFFF;
-        quantum[c]  = $urandom & 32'hFFF;
-        expect_write(12'h040 + 12'(4 * c), reserved[c], 0);
-        expect_write(12'h060 + 12'(4 * c), quantum[c], 0);
+        values.reserved[c] = (c == 0) ? 32'hFFF : $urandom_range(1, 32'hFFF);
+        values.quantum[c]  = $urandom_range(1, 32'hFFF);
+        values.headroom[c] = (c == 1) ? 32'hFFF : $urandom & 32'hFFF;
       end
-      expect_write(12'h010, 1, 0);
+      write_values(values);
+      expect_write(AddrCtrl, 1, 0);
       done_cycle = cycle;
-      for (int n = 0; n < 3; n++) expect_write(12'h010, 1, 0);
+      for (int n = 0; n < 3; n++) expect_write(AddrCtrl, 1, 0);
       // four accesses of two cycles each can finish inside one slot only when S is 8 or more
       if (active_changes == 0) begin
-        expect_read(12'h010, 1, 0);
-        expect_read(12'h014, 32'h3, 0);
+        expect_read(AddrCtrl, 1, 0);
+        expect_read(AddrStatus, 32'h3, 0);
       end
       repeat (2 * BuildS) @(negedge clk);
       if (active_changes != 1)
         fail($sformatf("%0d active set changes after one apply", active_changes));
       if (active_change_cycle > done_cycle + BuildS + 1)
         fail("apply landed after the first slot start");
-      if (cfg.active !== expected_cfg(out_enable, tiers, lossless, rate, age, reserved, quantum))
-        fail("active set differs from the shadow registers");
-      expect_read(12'h010, 0, 0);
-      expect_read(12'h014, 32'h1 & 32'(group_cfg.sweep_done), 0);
+      if (cfg.active !== expected_cfg(values)) fail("active set differs from the shadow registers");
+      expect_read(AddrCtrl, 0, 0);
+      expect_read(AddrStatus, 32'h1 & 32'(group_cfg.sweep_done), 0);
+      expect_read(AddrOutActive, values.out_enable, 0);
+    end
+
+    // refused apply: a lossless class without a reserved minimum
+    begin
+      int changes_before;
+      int unreserved;
+      reg_values_t bad;
+      bad = values;
+      unreserved = $urandom_range(0, 7);
+      bad.lossless = values.lossless | (32'h1 << unreserved);
+      bad.reserved[unreserved] = 0;
+      bad.out_enable = ~values.out_enable & PortMask;
+      expect_write(AddrLossless, bad.lossless, 0);
+      expect_write(AddrReservedMin + 12'(4 * unreserved), 0, 0);
+      expect_write(12'h020, bad.out_enable, 0);
+      changes_before = active_changes;
+      expect_write(AddrCtrl, 32'h1, 1);
+      expect_read(AddrCtrl, 0, 0);
+      expect_write(AddrCtrl, 32'h3, 1);
+      expect_read(AddrCtrl, 0, 0);
+      expect_read(AddrStatus, 32'h1 & 32'(group_cfg.sweep_done), 0);
+      repeat (3 * BuildS) @(negedge clk);
+      if (active_changes != changes_before || cfg.active !== expected_cfg(values))
+        fail("refused apply changed the active set");
+
+      // a lossy class may have no reserved minimum
+      expect_write(AddrLossless, bad.lossless & ~(32'h1 << unreserved), 0);
+      bad.lossless = bad.lossless & ~(32'h1 << unreserved);
+      expect_write(AddrCtrl, 32'h1, 0);
+      repeat (2 * BuildS) @(negedge clk);
+      if (active_changes != changes_before + 1 || cfg.active !== expected_cfg(bad))
+        fail("apply of a lossy class without a reserved minimum");
+      values = bad;
+      values.reserved[unreserved] = 1;
+      expect_write(AddrReservedMin + 12'(4 * unreserved), 1, 0);
+      expect_write(12'h020, PortMask, 0);
+      values.out_enable = PortMask;
+      expect_write(AddrCtrl, 32'h1, 0);
+      repeat (2 * BuildS) @(negedge clk);
+      if (cfg.active !== expected_cfg(values)) fail("apply after the refusal");
     end
 
     // group table waits for the sweep, then writes and reads
@@ -460,17 +753,25 @@ module tb_csr;
       end
       if (group_writes != 21)
         fail($sformatf("%0d group writes for 21 register writes", group_writes));
-      expect_read(12'h014, 32'h1, 0);
+      expect_read(AddrStatus, 32'h1, 0);
     end
 
-    // buffer occupancy
+    // buffer occupancy and flush state
     begin
       logic [31:0] used[NumPorts];
+      port_mask_t flushing;
       for (int i = 0; i < NumPorts; i++) begin
         used[i] = $urandom_range(0, BuildC);
         stats.buf_used[i] = len_t'(used[i]);
       end
       for (int i = 0; i < NumPorts; i++) expect_read(12'h100 + 12'(4 * i), used[i], 0);
+      flushing = port_mask_t'({$urandom, $urandom}) | port_mask_t'(1);
+      flush.flushing = flushing;
+      expect_read(AddrFlushBusy, 32'(flushing), 0);
+      expect_read(AddrStatus, 32'h5, 0);
+      flush.flushing = '0;
+      expect_read(AddrFlushBusy, 0, 0);
+      expect_read(AddrStatus, 32'h1, 0);
     end
 
     // error injection, one pulse per write
@@ -494,26 +795,23 @@ module tb_csr;
       end
     end
 
-    // corrected errors are counted per input, uncorrectable ones fence and record
+    // corrected errors are counted per word, uncorrectable ones fence and record
     begin
-      int corrected;
       int first_input;
-      corrected = 0;
-      expect_write(12'h01C, 32'h3, 0);
+      expect_write(AddrIntEnable, 32'h3, 0);
       for (int n = 0; n < 10; n++) begin
-        port_mask_t bits;
-        bits = port_mask_t'({$urandom, $urandom});
         @(negedge clk);
-        set_sbe(bits);
+        for (int i = 0; i < NumPorts; i++)
+        for (int m = 0; m < NumMems; m++) err.sbe_count[i][m] = sbe_count_t'($urandom);
         @(negedge clk);
         set_sbe('0);
-        corrected += $countones(bits);
       end
-      expect_read(12'h098, corrected, 0);
-      expect_read(12'h018, (corrected != 0) ? 32'h2 : 32'h0, 0);
-      if (irq !== (corrected != 0)) fail("irq does not follow a corrected error");
-      expect_write(12'h018, 32'h2, 0);
-      expect_read(12'h018, 0, 0);
+      repeat (4) @(negedge clk);
+      expect_read(AddrEccCorrected, 32'(corrected_tally), 0);
+      expect_read(AddrIntStatus, (corrected_tally != 0) ? 32'h2 : 32'h0, 0);
+      if (irq !== (corrected_tally != 0)) fail("irq does not follow a corrected error");
+      expect_write(AddrIntStatus, 32'h2, 0);
+      expect_read(AddrIntStatus, 0, 0);
       if (irq !== 1'b0) fail("irq after clear");
 
       // two inputs fail in one cycle with a corrected error beside them
@@ -530,12 +828,13 @@ module tb_csr;
       @(negedge clk);
       err.dbe = '0;
       set_sbe('0);
+      repeat (4) @(negedge clk);
       expect_read(12'h090, 32'(1 << first_input) | 32'h1, 0);
       reg_read(12'h094, data, error);
       if (data != (32'h8000_0000 | (2 << 28) | (first_input << 20) | 5) && data != (32'h8000_0000 | (1 << 28) | 9))
         fail($sformatf("ECC_FIRST %08h", data));
-      expect_read(12'h098, corrected + 1, 0);
-      expect_read(12'h018, 32'h3, 0);
+      expect_read(AddrEccCorrected, 32'(corrected_tally), 0);
+      expect_read(AddrIntStatus, 32'h3, 0);
 
       // a later error keeps the first record
       @(negedge clk);
@@ -550,40 +849,294 @@ module tb_csr;
         if (again != data) fail("ECC_FIRST overwritten");
       end
       expect_read(12'h090, 32'(1 << first_input) | 32'h1 | (32'h1 << (BuildN - 1)), 0);
+      expect_write(AddrIntStatus, 32'h3, 0);
+      expect_write(AddrIntEnable, 32'h0, 0);
+    end
 
-      // an event beside a clear keeps its bit, whichever access cycle takes the write
-      expect_write(12'h018, 32'h3, 0);
-      expect_read(12'h018, 0, 0);
+    // every interrupt source alone, then beside a clear in either access cycle
+    for (int bit_index = 0; bit_index < IntBits; bit_index++) begin
+      expect_read(AddrIntStatus, 0, 0);
+      pulse_source(bit_index);
+      repeat (2) @(negedge clk);
+      if (irq !== 1'b0) fail($sformatf("irq from disabled source %0d", bit_index));
+      expect_read(AddrIntStatus, 32'h1 << bit_index, 0);
+      expect_write(AddrIntEnable, 32'h1F & ~(32'h1 << bit_index), 0);
+      @(negedge clk);
+      if (irq !== 1'b0) fail($sformatf("irq with source %0d masked", bit_index));
+      expect_write(AddrIntEnable, 32'h1 << bit_index, 0);
+      @(negedge clk);
+      if (irq !== 1'b1) fail($sformatf("no irq from source %0d", bit_index));
+      expect_write(AddrIntStatus, 32'h1F & ~(32'h1 << bit_index), 0);
+      expect_read(AddrIntStatus, 32'h1 << bit_index, 0);
+      expect_write(AddrIntStatus, 32'h1 << bit_index, 0);
+      @(negedge clk);
+      if (irq !== 1'b0) fail($sformatf("irq after clearing source %0d", bit_index));
+      expect_read(AddrIntStatus, 0, 0);
       for (int late = 0; late < 2; late++) begin
         psel   = 1'b1;
         pwrite = 1'b1;
-        paddr  = 12'h018;
-        pwdata = 32'h3;
+        paddr  = AddrIntStatus;
+        pwdata = 32'h1F;
         @(negedge clk);
         penable = 1'b1;
-        if (late == 0) err.dbe[1] = 1'b1;
+        if (late == 0) set_source(bit_index, 1'b1);
         @(negedge clk);
-        err.dbe = '0;
-        if (late == 1) err.dbe[1] = 1'b1;
+        set_source(bit_index, 1'b0);
+        if (late == 1) set_source(bit_index, 1'b1);
         @(negedge clk);
-        err.dbe = '0;
+        set_source(bit_index, 1'b0);
         psel = 1'b0;
         penable = 1'b0;
-        expect_read(12'h018, 32'h1, 0);
-        if (irq !== 1'b1) fail("irq lost with a clear beside an event");
-        expect_write(12'h018, 32'h1, 0);
+        @(negedge clk);
+        if (irq !== 1'b1) fail($sformatf("irq lost, source %0d beside a clear", bit_index));
+        expect_read(AddrIntStatus, 32'h1 << bit_index, 0);
+        expect_write(AddrIntStatus, 32'h1 << bit_index, 0);
       end
-      expect_write(12'h01C, 32'h0, 0);
+      expect_write(AddrIntEnable, 0, 0);
+    end
+
+    // every counter set under random traffic
+    quiet_slots(StatAgeSlots);
+    check_counters("after directed events");
+    traffic = TrafficRandom;
+    repeat (300 * BuildS) @(negedge clk);
+    quiet_slots(StatAgeSlots);
+    check_counters("random traffic");
+
+    // every source in every cycle
+    traffic = TrafficFull;
+    repeat (200 * BuildS) @(negedge clk);
+    quiet_slots(StatAgeSlots);
+    check_counters("full load");
+    if (corrected_tally < 64'hFFFF_FFFF) expect_read(AddrEccCorrected, 32'(corrected_tally), 0);
+
+    // reads under full load return every event at least 16 slots old
+    traffic = TrafficFull;
+    for (int n = 0; n < 24; n++) begin
+      int set;
+      int port;
+      int sub;
+      longint unsigned floor;
+      longint unsigned got;
+      set   = $urandom_range(0, 7);
+      port  = $urandom_range(0, NumPorts - 1);
+      sub   = $urandom_range(0, subs_of(set) - 1);
+      floor = tally[set][port][sub];
+      repeat (StatAgeSlots * BuildS) @(negedge clk);
+      read_counter(set, port, sub, got);
+      if (got < (floor & CounterMask) || got > (tally[set][port][sub] & CounterMask))
+        fail($sformatf(
+             "set %0d port %0d sub %0d read %0d under load, floor %0d, tally %0d",
+             set,
+             port,
+             sub,
+             got,
+             floor,
+             tally[set][port][sub]
+             ));
+    end
+    quiet_slots(StatAgeSlots);
+
+    // selections without a counter read as zero
+    begin
+      int bad_selects[$];
+      bad_selects = '{
+          select_value(8, 0, 0),
+          select_value(15, 1, 1),
+          select_value(6, 0, 3),
+          select_value(7, 1, 7)
+      };
+      if (BuildN < 32) begin
+        bad_selects.push_back(select_value(0, BuildN, 0));
+        bad_selects.push_back(select_value(3, 31, 0));
+      end
+      foreach (bad_selects[k]) begin
+        expect_write(AddrStatSelect, bad_selects[k], 0);
+        expect_read(AddrStatLow, 0, 0);
+        expect_read(AddrStatHigh, 0, 0);
+      end
+    end
+
+    // a read across a carry of the low word is one value
+    begin
+      int carried;
+      carried = 0;
+      preload_one(64'h0000_0000_FFFF_FDA8);
+      traffic = TrafficOneFlush;
+      for (int n = 0; n < 40; n++) begin
+        longint unsigned floor;
+        longint unsigned got;
+        floor = tally[2][OnePort][OneClass];
+        read_counter(2, OnePort, OneClass, got);
+        if (got < floor || got > tally[2][OnePort][OneClass])
+          fail($sformatf(
+               "read %012h across the carry, floor %012h, tally %012h",
+               got,
+               floor,
+               tally[2][OnePort][OneClass]
+               ));
+        if (got[32]) carried++;
+      end
+      if (carried == 0 || carried == 40)
+        fail($sformatf("carry not straddled, %0d of 40 reads above it", carried));
+      quiet_slots(StatAgeSlots);
+      check_counters("after the carry");
+    end
+
+    // the high word is latched by STAT_LOW, and a counter wraps at 2^48
+    begin
+      longint unsigned got;
+      logic [31:0] low;
+      preload_one(CounterMask - 64'd1000);
+      quiet_slots(2);
+      expect_write(AddrStatSelect, select_value(2, OnePort, OneClass), 0);
+      reg_read(AddrStatLow, low, error);
+      expect_write(AddrStatSelect, select_value(0, 0, 0), 0);
+      expect_read(AddrStatHigh, 32'hFFFF, 0);
+      traffic = TrafficOneFlush;
+      repeat (600) @(negedge clk);
+      quiet_slots(StatAgeSlots);
+      expect_read(AddrStatHigh, 32'hFFFF, 0);
+      read_counter(2, OnePort, OneClass, got);
+      if (got != (tally[2][OnePort][OneClass] & CounterMask) || got > 64'd2000)
+        fail($sformatf("counter after the wrap %0d, tally %0d", got, tally[2][OnePort][OneClass]));
+      tally[2][OnePort][OneClass] &= CounterMask;
+      check_counters("after the wrap");
+    end
+
+    // clear sweep with traffic stopped, then with traffic running
+    begin
+      int polls;
+      expect_write(AddrCtrl, 32'h2, 0);
+      reg_read(AddrCtrl, data, error);
+      if (data !== 32'h2) fail($sformatf("CTRL %08h right after STAT_CLEAR", data));
+      reg_read(AddrStatus, data, error);
+      if (data[3] !== 1'b1) fail("STATUS[3] low right after STAT_CLEAR");
+      polls = 0;
+      do begin
+        reg_read(AddrStatus, data, error);
+        polls++;
+      end while (data[3] && polls < 100);
+      if (data[3]) fail("clear still running after 100 polls");
+      expect_read(AddrCtrl, 0, 0);
+      zero_tally();
+      check_counters("after a clear");
+
+      // events of the clear itself may or may not be counted
+      traffic = TrafficRandom;
+      repeat (20 * BuildS) @(negedge clk);
+      begin
+        longint unsigned at_write[NumSets][NumPorts][NumClasses];
+        longint unsigned at_done [NumSets][NumPorts][NumClasses];
+        at_write = tally;
+        expect_write(AddrCtrl, 32'h2, 0);
+        polls = 0;
+        do begin
+          reg_read(AddrStatus, data, error);
+          polls++;
+        end while (data[3] && polls < 100);
+        if (data[3]) fail("clear under traffic still running after 100 polls");
+        at_done = tally;
+        repeat (10 * BuildS) @(negedge clk);
+        quiet_slots(StatAgeSlots);
+        for (int set = 0; set < NumSets; set++) begin
+          for (int n = 0; n < 4; n++) begin
+            int p;
+            int sub;
+            longint unsigned got;
+            longint unsigned least;
+            longint unsigned most;
+            p = $urandom_range(0, NumPorts - 1);
+            sub = $urandom_range(0, subs_of(set) - 1);
+            least = tally[set][p][sub] - at_done[set][p][sub];
+            most = tally[set][p][sub] - at_write[set][p][sub];
+            read_counter(set, p, sub, got);
+            if (got < least || got > most)
+              fail($sformatf(
+                   "set %0d port %0d sub %0d after a clear under traffic: %0d, not in %0d to %0d",
+                   set,
+                   p,
+                   sub,
+                   got,
+                   least,
+                   most
+                   ));
+          end
+        end
+      end
+    end
+
+    // back-to-back accesses, each read sees the write before it
+    for (int n = 0; n < 16; n++) begin
+      logic [31:0] value;
+      value = $urandom & 32'h0007_1F0F;
+      expect_write(AddrStatSelect, value, 0);
+      expect_read(AddrStatSelect, value, 0);
+      expect_write(AddrIntEnable, value & 32'h1F, 0);
+      expect_read(AddrIntEnable, value & 32'h1F, 0);
+    end
+    expect_write(AddrIntEnable, 0, 0);
+
+    // reset in mid-traffic with irq high, then an access in the first cycle after it
+    begin
+      logic [31:0] got;
+      int waits;
+      expect_write(AddrIntEnable, 32'h1F, 0);
+      traffic = TrafficRandom;
+      repeat (10 * BuildS) @(negedge clk);
+      if (irq !== 1'b1) fail("irq low before the reset test");
+      rst_n = 1'b0;
+      @(negedge clk);
+      for (int n = 0; n < 6; n++) begin
+        if (irq !== 1'b0 || pready !== 1'b0) fail("irq or pready high in reset");
+        @(negedge clk);
+      end
+      traffic = TrafficOff;
+      @(negedge clk);
+      rst_n = 1'b1;
+      apb(0, 12'h000, 0, got, error, waits);
+      if (got !== 32'h4D56_5130 || error || waits != 1)
+        fail("ID read in the first cycle after reset");
+      // the group-table stand-in sweeps again, and BUF_USED follows the testbench's inputs
+      foreach (regs[k]) begin
+        if (regs[k].addr != AddrStatus && regs[k].addr < 12'h100)
+          expect_read(regs[k].addr, regs[k].reset, 0);
+      end
+      check_counters("after a reset");
+      traffic = TrafficRandom;
+      repeat (50 * BuildS) @(negedge clk);
+      quiet_slots(StatAgeSlots);
+      check_counters("traffic after a reset");
     end
 
     repeat (5) @(negedge clk);
+    $display("[tb_csr] longest STAT_LOW read: %0d wait cycles", stat_waits_max);
     if (errors == 0) $display("PASS: tb_csr");
     else $display("FAIL: tb_csr, %0d errors", errors);
     done = 1'b1;
   end
 
+  // interrupt sources by INT_STATUS bit
+  task automatic set_source(int bit_index, bit value);
+    unique case (bit_index)
+      IntUncorrectable: err.dbe[0] = value;
+      IntCorrected: err.sbe_count[0][NumMems-1] = sbe_count_t'(value);
+      IntMalformed: stats.malformed[NumPorts-1] = value;
+      IntLosslessDrop: stats.lossless_drop[0] = value;
+      IntFlushDone: flush.done[NumPorts-1] = value;
+      default: ;
+    endcase
+  endtask
+
+  task automatic pulse_source(int bit_index);
+    @(negedge clk);
+    set_source(bit_index, 1'b1);
+    @(negedge clk);
+    set_source(bit_index, 1'b0);
+  endtask
+
   initial begin
-    #2000000;
+    #20000000;
     $display("FAIL: tb_csr timed out");
     $finish;
   end
