@@ -395,8 +395,11 @@ Registers
 
 All registers are 32 bits. Unlisted addresses return ``pslverr`` and read as
 zero. A write to a read-only register returns ``pslverr`` and changes
-nothing. Every access completes with ``pready`` in the cycle after
-``penable`` rises, except the group-table accesses noted below.
+nothing, and so does a refused write (a zero ``DRR_QUANTUM``, or an apply
+refused under Flow control). Every access completes with ``pready`` in the
+cycle after ``penable`` rises, except the group-table accesses and
+``STAT_LOW`` reads noted below. Bits outside the listed fields read as zero
+and are ignored on writes.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
@@ -431,8 +434,9 @@ both copies to the reset values.
      - ``CTRL``
      - RW
      - 0
-     - [0] APPLY, write 1 to copy the shadows at the next slot start,
-       [1] STAT_CLEAR, write 1 to clear every statistics counter
+     - [0] APPLY, write 1 to copy the shadows at the next slot start, reads
+       1 while the copy is pending, [1] STAT_CLEAR, write 1 to clear every
+       statistics counter, reads 1 until the clear is done
    * - 0x014
      - ``STATUS``
      - RO
@@ -449,7 +453,7 @@ both copies to the reset values.
      - ``INT_ENABLE``
      - RW
      - 0
-     - enable per ``INT_STATUS`` bit
+     - [4:0] enable per ``INT_STATUS`` bit
    * - 0x020
      - ``OUT_ENABLE``
      - shadow
@@ -513,21 +517,6 @@ both copies to the reset values.
      - C/64
      - [11:0] headroom cells of class c, per input, used while the class is
        lossless
-   * - 0x0B0
-     - ``STAT_SELECT``
-     - RW
-     - 0
-     - [3:0] counter set, [12:8] port, [18:16] class or memory
-   * - 0x0B4
-     - ``STAT_LOW``
-     - RO
-     - 0
-     - bits 31:0 of the selected counter, latches bits 47:32
-   * - 0x0B8
-     - ``STAT_HIGH``
-     - RO
-     - 0
-     - [15:0] bits 47:32 latched by the last ``STAT_LOW`` read
    * - 0x0C0
      - ``OUT_ACTIVE``
      - RO
@@ -538,6 +527,21 @@ both copies to the reset values.
      - RO
      - 0
      - [N-1:0] output being flushed
+   * - 0x0D0
+     - ``STAT_SELECT``
+     - RW
+     - 0
+     - [3:0] counter set, [12:8] port, [18:16] class or memory
+   * - 0x0D4
+     - ``STAT_LOW``
+     - RO
+     - 0
+     - bits 31:0 of the selected counter, latches bits 47:32
+   * - 0x0D8
+     - ``STAT_HIGH``
+     - RO
+     - 0
+     - [15:0] bits 47:32 latched by the last ``STAT_LOW`` read
    * - 0x090
      - ``FENCED``
      - RO
@@ -553,7 +557,8 @@ both copies to the reset values.
      - ``ECC_CORRECTED``
      - RO
      - 0
-     - corrected single-bit errors, saturating
+     - corrected single-bit errors, saturating at 0xFFFF_FFFF, counted at
+       most 4 cycles after the error is found
    * - 0x09C
      - ``ERR_INJECT``
      - WO
@@ -668,8 +673,10 @@ the selected counter and latches bits 47:32 into ``STAT_HIGH``, so the two
 reads form one value. A read of ``STAT_LOW`` holds ``pready`` low for at most
 64 cycles and returns every event that happened at least 16 slots before it.
 Writing 1 to ``CTRL.STAT_CLEAR`` sets every counter to zero. It reads 1 until
-the clear is done, and events during the clear may or may not be counted.
-Counters are not cleared by a read.
+the clear is done, at most 72 cycles after the write, and events during the
+clear may or may not be counted. Counters are not cleared by a read. Reset
+sets every counter to zero without showing a clear in ``CTRL`` or
+``STATUS``.
 
 .. list-table::
    :header-rows: 1

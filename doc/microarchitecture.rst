@@ -236,4 +236,134 @@ Register block
 
 ``mv_csr`` decodes APB, holds the shadow and active configuration, the
 interrupt state and the error records, drives group-table writes and reads,
-and raises ``err.inject_valid`` for one cycle per ``ERR_INJECT`` write.
+and raises ``err.inject_valid`` for one cycle per ``ERR_INJECT`` write. A
+register access is decoded in the access cycle and answered from
+``StDone`` in the next one. ``GROUP_DATA`` accesses and ``STAT_LOW`` reads
+pass through a wait state (``StGroupWait``, ``StGroupRead``,
+``StStatRead``) first.
+
+The refusals are decided in the access cycle from the write data and the
+shadow registers. A write with ``DRR_QUANTUM`` field 0, or a ``CTRL`` write
+with ``APPLY`` set while a class is marked in the shadow ``LOSSLESS`` with a
+shadow ``RESERVED_MIN`` of 0, returns ``pslverr`` and writes nothing, so a
+``STAT_CLEAR`` in the same refused write is not started either.
+
+``INT_STATUS`` takes its five events straight from the interfaces:
+``err.dbe``, any nonzero ``err.sbe_count``, ``stats.malformed``,
+``stats.lossless_drop`` and ``flush.done``, each OR-reduced over the ports.
+The next status is ``(status & ~clear) | event``, so an event beats a W1C
+clear in the same cycle. ``irq`` is a flop loaded with the next status ANDed
+with the next enable, so it equals ``|(INT_STATUS & INT_ENABLE)`` in every
+cycle and reaches the pin without a gate on ``rst_n``. It is therefore low
+from the first clock edge at which ``rst_n`` is low, and holds its earlier
+value until that edge.
+
+``ECC_CORRECTED`` adds the ``err.sbe_count`` values of each input in one
+register stage and the per-input sums in a second, and the saturating 32-bit
+add takes a third. A corrected word is in the register three cycles after
+it is reported.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+``mv_stats`` holds the eight counter sets of the specification in banks of
+``mv_stats_bank``. A bank is a 1R1W memory (``mv_ram_1r1w``) of up to 32
+counters of 48 bits and one accumulator per counter in flops. Every event
+input is registered once, decoded to an increment per counter, and added to
+that counter's accumulator in the next cycle, so every source can report in
+every cycle without a stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sets
+     - counter index
+     - bank and entry
+     - increment per cycle
+   * - 0, 1, 4, 5 (accepted, dropped, served, discarded)
+     - port x 8 + class
+     - index / 32, index mod 32
+     - 0 or 1
+   * - 2 (flushed)
+     - port x 8 + class
+     - index / 32, index mod 32
+     - ``flush_count``, up to 2^LenWidth - 1
+   * - 3 (malformed)
+     - port
+     - one bank of N entries
+     - 0 or 1
+   * - 6 (corrected)
+     - port
+     - bank = memory, entry = port
+     - ``sbe_count``, up to 2^SbeCountWidth - 1
+   * - 7 (uncorrectable)
+     - port
+     - bank = memory, entry = port
+     - 0 or 1
+
+The accepted and dropped sets share ``stats.in_class``, and a flushed
+report adds ``flush_count`` copies of class ``flush_class``. N x 8 is a
+multiple of 32 in every build, so the class-indexed sets fill whole banks.
+
+A drain sequencer shared by every bank visits entry p in cycle p of a
+32-cycle round. The visit reads the counter word and empties the
+accumulator into a register in stage 0 (an increment arriving in that cycle
+stays in the accumulator), adds the two in stage 1 and writes the sum back
+in stage 2. Each entry is visited exactly once per round, so the write-back
+of entry p lands 30 cycles before its next read and no bypass is needed.
+An accumulator therefore holds at most 32 cycles of increments, which sets
+its width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - large
+     - small
+   * - drain round
+     - 32 cycles (8 slots)
+     - 32 cycles (4 slots)
+   * - banks (class sets, malformed, memory sets)
+     - 40 + 1 + 6 = 47
+     - 10 + 1 + 6 = 17
+   * - counters
+     - 1,504
+     - 376
+   * - counter memory
+     - 72,192 bits, 1,536 bits per bank
+     - 18,048 bits
+   * - one-bit sources: largest content, width
+     - 32, 6 bits (limit 63)
+     - 32, 6 bits (limit 63)
+   * - flushed: largest content, width
+     - 32 x 4,095 = 131,040, 17 bits (limit 131,071)
+     - 32 x 2,047 = 65,504, 16 bits (limit 65,535)
+   * - corrected: largest content, width
+     - 32 x 63 = 2,016, 11 bits (limit 2,047)
+     - 32 x 15 = 480, 9 bits (limit 511)
+   * - accumulator flops
+     - 12,320
+     - 2,968
+
+The largest contents assume an event of the largest size in every cycle,
+which is more than any source can produce (arrival-side events come at most
+once per slot), so no accumulator can overflow in either build. Banks stay
+below the 4,096-bit limit for flop arrays. A read never touches a counter
+memory, so reads never take a drain cycle.
+
+A ``STAT_LOW`` read registers the bank and entry of the selection and waits
+for the drain to write that entry back. It takes the sum from stage 2 of
+the selected bank, which holds every event reported up to 4 cycles before
+that write, and returns the low word while ``STAT_HIGH`` latches the high
+word from the same sum. The wait is at most one round, and ``pready`` rises
+at most 35 cycles after the access phase starts (``test-egress`` measures 35
+in the large build). A selection without a counter answers zero in the next
+cycle.
+
+``CTRL.STAT_CLEAR`` sets a pending flag, and the next round from entry 0 is
+a sweep that writes zero instead of the sum and discards the accumulator
+contents. Increments that arrive after an entry's visit in the sweep are
+counted. The clear reads as running from the write until the last
+write-back of the sweep, at most 68 cycles. The first round after reset is
+a sweep too, since no memory content is assumed, and it is not shown as a
+clear.

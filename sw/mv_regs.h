@@ -43,6 +43,8 @@
 #define MV_LOSSLESS_ADDR        0x028u
 #define MV_RATE_CFG_ADDR        0x02Cu
 #define MV_AGE_LIMIT_ADDR       0x030u
+#define MV_XON_HYST_ADDR        0x034u
+#define MV_ALPHA_ADDR           0x038u
 #define MV_RESERVED_MIN_ADDR(c) (0x040u + 4u * (c))
 #define MV_DRR_QUANTUM_ADDR(c)  (0x060u + 4u * (c))
 #define MV_GROUP_INDEX_ADDR     0x080u
@@ -51,6 +53,12 @@
 #define MV_ECC_FIRST_ADDR       0x094u
 #define MV_ECC_CORRECTED_ADDR   0x098u
 #define MV_ERR_INJECT_ADDR      0x09Cu
+#define MV_HEADROOM_ADDR(c)     (0x0A0u + 4u * (c))
+#define MV_OUT_ACTIVE_ADDR      0x0C0u
+#define MV_FLUSH_BUSY_ADDR      0x0C4u
+#define MV_STAT_SELECT_ADDR     0x0D0u
+#define MV_STAT_LOW_ADDR        0x0D4u
+#define MV_STAT_HIGH_ADDR       0x0D8u
 #define MV_BUF_USED_ADDR(i)     (0x100u + 4u * (i))
 
 /* ID */
@@ -81,6 +89,8 @@
 /* CTRL */
 #define MV_CTRL_APPLY_SHIFT     0u
 #define MV_CTRL_APPLY_MASK      0x00000001u
+#define MV_CTRL_STAT_CLEAR_SHIFT 1u
+#define MV_CTRL_STAT_CLEAR_MASK 0x00000002u
 #define MV_CTRL_RESET           0x00000000u
 
 /* STATUS */
@@ -88,6 +98,10 @@
 #define MV_STATUS_SWEEP_DONE_MASK      0x00000001u
 #define MV_STATUS_APPLY_PENDING_SHIFT  1u
 #define MV_STATUS_APPLY_PENDING_MASK   0x00000002u
+#define MV_STATUS_FLUSH_SHIFT          2u
+#define MV_STATUS_FLUSH_MASK           0x00000004u
+#define MV_STATUS_STAT_CLEAR_SHIFT     3u
+#define MV_STATUS_STAT_CLEAR_MASK      0x00000008u
 #define MV_STATUS_RESET                0x00000000u
 
 /* INT_STATUS and INT_ENABLE */
@@ -95,6 +109,13 @@
 #define MV_INT_UNCORRECTABLE_MASK   0x00000001u
 #define MV_INT_CORRECTED_SHIFT      1u
 #define MV_INT_CORRECTED_MASK       0x00000002u
+#define MV_INT_MALFORMED_SHIFT      2u
+#define MV_INT_MALFORMED_MASK       0x00000004u
+#define MV_INT_LOSSLESS_DROP_SHIFT  3u
+#define MV_INT_LOSSLESS_DROP_MASK   0x00000008u
+#define MV_INT_FLUSH_DONE_SHIFT     4u
+#define MV_INT_FLUSH_DONE_MASK      0x00000010u
+#define MV_INT_MASK                 0x0000001Fu
 #define MV_INT_STATUS_RESET         0x00000000u
 #define MV_INT_ENABLE_RESET         0x00000000u
 
@@ -122,11 +143,20 @@
 #define MV_AGE_LIMIT_MASK       0x0000FFFFu
 #define MV_AGE_LIMIT_RESET      512u
 
+/* XON_HYST */
+#define MV_XON_HYST_MASK        0x00000FFFu
+#define MV_XON_HYST_RESET       8u
+
+/* ALPHA, dynamic-threshold factor 2^(ALPHA[c] - 6) */
+#define MV_ALPHA_SHIFT(c)       (4u * (c))
+#define MV_ALPHA_MASK(c)        (0xFu << MV_ALPHA_SHIFT(c))
+#define MV_ALPHA_RESET          0x66666666u
+
 /* RESERVED_MIN[c] */
 #define MV_RESERVED_MIN_MASK    0x00000FFFu
 #define MV_RESERVED_MIN_RESET   (MV_CELLS_PER_INPUT / 64u)
 
-/* DRR_QUANTUM[c] */
+/* DRR_QUANTUM[c], a write of 0 is refused */
 #define MV_DRR_QUANTUM_MASK     0x00000FFFu
 #define MV_DRR_QUANTUM_RESET    256u
 
@@ -162,7 +192,45 @@
 #define MV_ERR_INJECT_INPUT_MASK   0x001F0000u
 #define MV_ERR_INJECT_RESET        0x00000000u
 
-/* memory numbers in ECC_FIRST and ERR_INJECT */
+/* HEADROOM[c] */
+#define MV_HEADROOM_MASK        0x00000FFFu
+#define MV_HEADROOM_RESET       (MV_CELLS_PER_INPUT / 64u)
+
+/* OUT_ACTIVE and FLUSH_BUSY */
+#define MV_OUT_ACTIVE_MASK      MV_PORT_MASK
+#define MV_OUT_ACTIVE_RESET     MV_PORT_MASK
+#define MV_FLUSH_BUSY_MASK      MV_PORT_MASK
+#define MV_FLUSH_BUSY_RESET     0x00000000u
+
+/* STAT_SELECT */
+#define MV_STAT_SELECT_SET_SHIFT   0u
+#define MV_STAT_SELECT_SET_MASK    0x0000000Fu
+#define MV_STAT_SELECT_PORT_SHIFT  8u
+#define MV_STAT_SELECT_PORT_MASK   0x00001F00u
+#define MV_STAT_SELECT_SUB_SHIFT   16u
+#define MV_STAT_SELECT_SUB_MASK    0x00070000u
+#define MV_STAT_SELECT_RESET       0x00000000u
+#define MV_STAT_SELECT(set, port, sub) \
+  (((set) << MV_STAT_SELECT_SET_SHIFT) | ((port) << MV_STAT_SELECT_PORT_SHIFT) | \
+   ((sub) << MV_STAT_SELECT_SUB_SHIFT))
+
+/* STAT_LOW and STAT_HIGH, a STAT_LOW read latches bits 47:32 into STAT_HIGH */
+#define MV_STAT_LOW_RESET       0x00000000u
+#define MV_STAT_HIGH_MASK       0x0000FFFFu
+#define MV_STAT_HIGH_RESET      0x00000000u
+
+/* counter sets */
+#define MV_STAT_ACCEPTED        0u
+#define MV_STAT_DROPPED         1u
+#define MV_STAT_FLUSHED         2u
+#define MV_STAT_MALFORMED       3u
+#define MV_STAT_SERVED          4u
+#define MV_STAT_DISCARDED       5u
+#define MV_STAT_CORRECTED       6u
+#define MV_STAT_UNCORRECTABLE   7u
+#define MV_STAT_COUNTER_BITS    48u
+
+/* memory numbers in ECC_FIRST, ERR_INJECT and counter sets 6 and 7 */
 #define MV_MEM_FREE_LIST        0u
 #define MV_MEM_REF_COUNT        1u
 #define MV_MEM_NEXT_PTR         2u
