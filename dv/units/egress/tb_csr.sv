@@ -1066,6 +1066,16 @@ module tb_csr;
       end
     end
 
+    // ECC_CORRECTED saturates, from a count written behind the register
+    quiet_slots(1);
+    dut.ecc_corrected_q = 32'hFFFF_FF00;
+    corrected_tally = 64'hFFFF_FF00;
+    traffic = TrafficRandom;
+    repeat (20 * BuildS) @(negedge clk);
+    quiet_slots(1);
+    if (corrected_tally != 64'hFFFF_FFFF) fail("corrected-word traffic too light to saturate");
+    expect_read(AddrEccCorrected, 32'hFFFF_FFFF, 0);
+
     // back-to-back accesses, each read sees the write before it
     for (int n = 0; n < 16; n++) begin
       logic [31:0] value;
