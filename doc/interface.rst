@@ -511,6 +511,28 @@ both copies to the reset values.
      - RW
      - 
      - [N-1:0] port bitmap of group ``GROUP_INDEX``
+   * - 0x090
+     - ``FENCED``
+     - RO
+     - 0
+     - [N-1:0] input fenced after an uncorrectable error
+   * - 0x094
+     - ``ECC_FIRST``
+     - RO
+     - 0
+     - first uncorrectable error: [31] valid, [29:28] memory, [24:20]
+       input, [15:0] address
+   * - 0x098
+     - ``ECC_CORRECTED``
+     - RO
+     - 0
+     - corrected single-bit errors, saturating at 0xFFFF_FFFF, counted at
+       most 4 cycles after the error is found
+   * - 0x09C
+     - ``ERR_INJECT``
+     - WO
+     - 0
+     - [0] flip two bits instead of one, [9:8] memory, [20:16] input
    * - 0x0A0 + 4c
      - ``HEADROOM[c]``
      - shadow
@@ -542,28 +564,6 @@ both copies to the reset values.
      - RO
      - 0
      - [15:0] bits 47:32 latched by the last ``STAT_LOW`` read
-   * - 0x090
-     - ``FENCED``
-     - RO
-     - 0
-     - [N-1:0] input fenced after an uncorrectable error
-   * - 0x094
-     - ``ECC_FIRST``
-     - RO
-     - 0
-     - first uncorrectable error: [31] valid, [29:28] memory, [24:20]
-       input, [15:0] address
-   * - 0x098
-     - ``ECC_CORRECTED``
-     - RO
-     - 0
-     - corrected single-bit errors, saturating at 0xFFFF_FFFF, counted at
-       most 4 cycles after the error is found
-   * - 0x09C
-     - ``ERR_INJECT``
-     - WO
-     - 0
-     - [0] flip two bits instead of one, [9:8] memory, [20:16] input
    * - 0x100 + 4i
      - ``BUF_USED[i]``
      - RO
