@@ -54,24 +54,37 @@ reports them.
 
 A visit brings the queue from its stored slot to the effective slot e,
 which is the current slot count in phases at or after ``PhEnqueue`` and the
-count minus one in phase 0. With n = e - stamp slots,
+count minus one in phase 0. With n = e - stamp slots since the last visit,
+f the slot of the first of the p pending arrivals and m = e - f + 1 the
+span of those arrivals,
 
 .. math::
 
-   D = (1 - 2^{-k})^n, \qquad T = (1 - D) / n \;(T = 0 \text{ for } n = 0)
+   D = (1 - 2^{-k})^n, \qquad
+   T = \begin{cases}
+       2^{-k}\,(1 - 2^{-k})^{m-1} & p = 1 \\
+       \left(1 - (1 - 2^{-k})^m\right) / m & p \ge 2
+       \end{cases}
 
    r \leftarrow r\,D + p\,T, \qquad b \leftarrow b\,D + q\,T\,2^{k}
 
 and the stamp becomes e. For k = 0, D is 0 for every n of 1 or more. The
-result equals the recurrences exactly when the p arrivals and q drops were
-spread evenly over the n slots. The rate is a 16-bit fraction of one cell
-per slot, rounded to nearest and saturating at 0xFFFF. The backlog has 16
-integer and 8 fraction bits and saturates.
+result equals the recurrences exactly for a single arrival, and for several
+arrivals when they were spread evenly over their span. Spreading them over
+the whole interval instead would place an arrival that was visited
+promptly in the middle of a long interval, and the next refresh would then
+decay the rate below the model. The slot f is kept per queue as the low six
+bits of the slot count, which is unambiguous because a queue with a pending
+arrival is visited within the event lag. The rate is a 16-bit fraction of
+one cell per slot, rounded to nearest and saturating at 0xFFFF. The backlog
+has 16 integer and 8 fraction bits and saturates.
 
-D is computed as 2^(-n x), with x = -log2(1 - 2^-k) from a 16-entry table
-with 28 fraction bits, and 2^-f from a 64-entry table with linear
-interpolation. 1/n comes from a 128-entry table. n never exceeds E + 3, which
-the checker asserts.
+Each power of 1 - 2^-k is computed as 2^(-j x) with exponent j (n, m or
+m - 1) and x = -log2(1 - 2^-k) from a 16-entry table with 28 fraction
+bits. The fraction of j x is looked up in a 64-entry table of 2^(-i/64)
+with linear interpolation. 1/m comes from a
+128-entry table. n never exceeds E + 3 and m never exceeds n, which the
+checker asserts.
 
 Age override
 ------------
@@ -156,5 +169,6 @@ arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
 units of 2^-16) of the model rate at some slot of the last event-lag
 window, the backlog lies within 1% of the model backlog in the same window,
 and L lies within 3 units of 2^-10 of the exact logarithm of those values.
-Bursts that are uneven within a visit interval are averaged over that
-interval.
+A queue whose arrivals are further apart than the event lag is seen between
+them only by the refresh, so for it the window is the last E + 3 slots.
+Several arrivals that are uneven within their span are averaged over it.

@@ -16,7 +16,9 @@ module mv_weight_checker
     input logic [CountWidth-1:0] drop_count[Entries],
     input logic [Entries-1:0] in_flight,
     input logic visit_read,
-    input slot_count_t interval_full
+    input slot_count_t interval_full,
+    input logic [CountWidth-1:0] arrivals,
+    input slot_count_t span_full
 );
 
   localparam int ScanSlots = (Entries + SlotCycles - 2) / (SlotCycles - 1) + 1;
@@ -38,6 +40,11 @@ module mv_weight_checker
   assert property (@(posedge clk) disable iff (!rst_n || clearing)
       visit_read |-> interval_full <= slot_count_t'(Entries + 3))
   else $error("visit interval %0d beyond the refresh period", interval_full);
+
+  // arrivals fall inside the interval they are folded over
+  assert property (@(posedge clk) disable iff (!rst_n || clearing)
+      visit_read && (arrivals != '0) |-> (span_full != '0) && (span_full <= interval_full))
+  else $error("arrival span %0d outside the visit interval %0d", span_full, interval_full);
 
   // every dirty queue is visited within the scan bound
   slot_count_t dirty_since_q[Entries];
@@ -78,5 +85,7 @@ bind mv_weight_lane mv_weight_checker #(
     .drop_count   (drop_count_q),
     .in_flight    (in_flight),
     .visit_read   (stage_valid_q[0]),
-    .interval_full(interval_full)
+    .interval_full(interval_full),
+    .arrivals     (arrivals_1_q),
+    .span_full    (span_full)
 );

@@ -6,6 +6,8 @@ module mv_weight_decay
 ) (
     input logic clk,
     input logic [IntervalWidth-1:0] interval,
+    input logic [IntervalWidth-1:0] span,
+    input logic single,
     input logic [RateShiftWidth-1:0] rate_shift,
     output logic [DecayWidth-1:0] decay,
     output logic [DecayWidth-1:0] share
@@ -20,70 +22,88 @@ module mv_weight_decay
   localparam int RemainderWidth = 12;
   localparam int StepWidth = 18;
   localparam int ProductWidth = 2 * DecayWidth;
-
   localparam int DroppedWidth = ShiftFrac - ExpIndexWidth - RemainderWidth;
 
-  // exponent n * -log2(1 - 2^-k)
-  logic [ExponentWidth-1:DroppedWidth] exponent;
-  logic [ExponentWidth-1:DroppedWidth] exponent_q;
-  logic [IntervalWidth-1:0] interval_q;
-  logic all_gone_q;
+  // power 0 decays the state over the interval, and power 1 weighs the
+  // arrivals, exactly for a single arrival at the start of its span and
+  // spread evenly over the span otherwise
+  localparam int Powers = 2;
 
   logic [ShiftWidth-1:0] shift_constant;
+  logic [IntervalWidth-1:0] length[Powers];
+  logic [DecayWidth-1:0] power_q[Powers];
+  logic [IntervalWidth-1:0] span_q;
+  logic single_q[2];
+  logic [RateShiftWidth-1:0] rate_shift_q[2];
 
   assign shift_constant = shift_table(rate_shift);
-  assign exponent = (ExponentWidth - DroppedWidth)'(
-      (ExponentWidth'(interval) * ExponentWidth'(shift_constant)) >> DroppedWidth);
+  assign length[0] = interval;
+  assign length[1] = (single && (span != '0)) ? span - IntervalWidth'(1) : span;
 
   always_ff @(posedge clk) begin
-    exponent_q <= exponent;
-    interval_q <= interval;
-    all_gone_q <= (rate_shift == '0) && (interval != '0);
+    span_q <= span;
+    single_q[0] <= single;
+    single_q[1] <= single_q[0];
+    rate_shift_q[0] <= rate_shift;
+    rate_shift_q[1] <= rate_shift_q[0];
   end
 
-  // 2^-exponent from the table with linear interpolation
-  logic [WholeWidth-1:0] whole;
-  logic [ExpIndexWidth-1:0] exp_index;
-  logic [RemainderWidth-1:0] remainder;
-  logic [DecayWidth-1:0] base;
-  logic [DecayWidth-1:0] next;
-  logic [StepWidth-1:0] step;
-  logic [StepWidth+RemainderWidth-1:0] step_part;
-  logic [DecayWidth-1:0] mantissa;
-  logic [DecayWidth-1:0] decay_next;
-  logic [DecayWidth-1:0] decay_q;
-  logic [DecayWidth-1:0] recip_q;
+  for (genvar power = 0; power < Powers; power++) begin : g_power
+    // exponent n * -log2(1 - 2^-k)
+    logic [ExponentWidth-1:DroppedWidth] exponent;
+    logic [ExponentWidth-1:DroppedWidth] exponent_q;
+    logic all_gone_q;
 
-  assign whole = exponent_q[ExponentWidth-1:ShiftFrac];
-  assign exp_index = exponent_q[ShiftFrac-1-:ExpIndexWidth];
-  assign remainder = exponent_q[ShiftFrac-ExpIndexWidth-1-:RemainderWidth];
-  assign base = exp_table({1'b0, exp_index});
-  assign next = exp_table({1'b0, exp_index} + 7'd1);
-  assign step = StepWidth'(base - next);
-  assign step_part = (StepWidth + RemainderWidth)'(step) * (StepWidth + RemainderWidth)'(remainder);
-  assign mantissa = base - DecayWidth'(step_part >> RemainderWidth);
+    assign exponent = (ExponentWidth - DroppedWidth)'(
+        (ExponentWidth'(length[power]) * ExponentWidth'(shift_constant)) >> DroppedWidth);
 
-  always_comb begin
-    if (all_gone_q || (whole >= WholeWidth'(DecayWidth))) begin
-      decay_next = '0;
-    end else begin
-      decay_next = mantissa >> whole;
+    always_ff @(posedge clk) begin
+      exponent_q <= exponent;
+      all_gone_q <= (rate_shift == '0) && (length[power] != '0);
     end
+
+    // 2^-exponent from the table with linear interpolation
+    logic [WholeWidth-1:0] whole;
+    logic [ExpIndexWidth-1:0] exp_index;
+    logic [RemainderWidth-1:0] remainder;
+    logic [DecayWidth-1:0] base;
+    logic [DecayWidth-1:0] next;
+    logic [StepWidth-1:0] step;
+    logic [StepWidth+RemainderWidth-1:0] step_part;
+    logic [DecayWidth-1:0] mantissa;
+    logic [DecayWidth-1:0] power_next;
+
+    assign whole = exponent_q[ExponentWidth-1:ShiftFrac];
+    assign exp_index = exponent_q[ShiftFrac-1-:ExpIndexWidth];
+    assign remainder = exponent_q[ShiftFrac-ExpIndexWidth-1-:RemainderWidth];
+    assign base = exp_table({1'b0, exp_index});
+    assign next = exp_table({1'b0, exp_index} + 7'd1);
+    assign step = StepWidth'(base - next);
+    assign step_part = (StepWidth + RemainderWidth)'(step) * (StepWidth + RemainderWidth)'(remainder);
+    assign mantissa = base - DecayWidth'(step_part >> RemainderWidth);
+
+    always_comb begin
+      if (all_gone_q || (whole >= WholeWidth'(DecayWidth))) begin
+        power_next = '0;
+      end else begin
+        power_next = mantissa >> whole;
+      end
+    end
+
+    always_ff @(posedge clk) power_q[power] <= power_next;
   end
 
-  always_ff @(posedge clk) begin
-    decay_q <= decay_next;
-    recip_q <= recip_table(interval_q);
-  end
-
-  // share of the slots (1 - D) / n
+  // share D^(m-1) 2^-k of one arrival, or (1 - D^m) / m of each of several
+  logic [  DecayWidth-1:0] recip_q;
   logic [ProductWidth-1:0] share_product;
 
-  assign share_product = ((ProductWidth'(1) << DecayFrac) - ProductWidth'(decay_q)) * ProductWidth'(recip_q);
+  always_ff @(posedge clk) recip_q <= recip_table(span_q);
+
+  assign share_product = ((ProductWidth'(1) << DecayFrac) - ProductWidth'(power_q[1])) * ProductWidth'(recip_q);
 
   always_ff @(posedge clk) begin
-    decay <= decay_q;
-    share <= DecayWidth'(share_product >> DecayFrac);
+    decay <= power_q[0];
+    share <= single_q[1] ? power_q[1] >> rate_shift_q[1] : DecayWidth'(share_product >> DecayFrac);
   end
 
   // 2^-(index/64), 24 fraction bits

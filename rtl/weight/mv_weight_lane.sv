@@ -283,15 +283,42 @@ module mv_weight_lane
   assign aged = (!head_1_q && (read_data.aged || (read_data.late && !head_wait[AgeWidth-1])))
       || (head_wait > age_limit);
 
+  // slot of the first pending arrival, so a visit dates a single arrival
+  // exactly and spreads several over the slots since the first
+  stamp_t arrival_stamp_q[Entries];
+  stamp_t arrival_age_1_q;
+  slot_count_t span_full;
+  interval_t span;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (arrival_hit[entry] && (arrival_count_q[entry] == '0)) begin
+        arrival_stamp_q[entry] <= slot_count[StampWidth-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arrival_age_1_q <= (arrival_count_q[visit_entry] == '0) ? '0
+        : slot_count[StampWidth-1:0] - arrival_stamp_q[visit_entry];
+  end
+
+  assign span_full = effective_1_q - (now_1_q - slot_count_t'(arrival_age_1_q)) + slot_count_t'(1);
+  assign span = (span_full > slot_count_t'({IntervalWidth{1'b1}})) ? '1 : interval_t'(span_full);
+
   count_t arrivals_2_q;
   count_t drops_2_q;
   interval_t interval_2_q;
+  interval_t span_2_q;
+  logic single_2_q;
   entry_t entry_2_q;
 
   always_ff @(posedge clk) begin
     arrivals_2_q <= arrivals_1_q;
     drops_2_q <= drops_1_q;
     interval_2_q <= interval;
+    span_2_q <= span;
+    single_2_q <= (arrivals_1_q == count_t'(1));
     entry_2_q <= '{
         rate: read_data.rate,
         stamp: effective_1_q,
@@ -302,7 +329,7 @@ module mv_weight_lane
     };
   end
 
-  // decay over the interval, three cycles
+  // decay over the interval and share of the arrival span, three cycles
   logic [RateShiftWidth-1:0] rate_shift_q[3];
   decay_t decay;
   decay_t share;
@@ -313,6 +340,8 @@ module mv_weight_lane
   ) u_decay (
       .clk       (clk),
       .interval  (interval_2_q),
+      .span      (span_2_q),
+      .single    (single_2_q),
       .rate_shift(rate_shift),
       .decay     (decay),
       .share     (share)

@@ -493,8 +493,6 @@ task automatic test_decay();
         real key_high;
         real observed;
 
-        // sparse queues only load the lane, because their visit averaging is outside the steady-rate tolerance
-        if (j % 2 == 1) continue;
         rate_low = 2.0;
         rate_high = 0.0;
         for (int age = 0; age < DecayWindow; age++) begin
