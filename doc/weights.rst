@@ -172,3 +172,34 @@ and L lies within 3 units of 2^-10 of the exact logarithm of those values.
 A queue whose arrivals are further apart than the event lag is seen between
 them only by the refresh, so for it the window is the last E + 3 slots.
 Several arrivals that are uneven within their span are averaged over it.
+
+Between visits a key holds the rate of the last visit while the model rate
+decays, so the rate behind a key is, on average over time, above the model
+rate. The excess grows with the gap between visits relative to the time
+constant 2^k. The table gives the ratio of the time averages measured by
+``make test-weight`` in the large build (one lane of 8 outputs, one class
+per output in use) with 6,000 slots per case. In every case the rates
+written by the visits sum to within 0.05% of the model rates at their
+stamps. The spread between
+periodic queues of different arrival phase is below 0.1%, so the hold does
+not depend on the phase of the arrivals against the refresh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Bernoulli 0.04 per slot
+     - one arrival in 25 slots
+     - one arrival in 31 slots
+   * - 4
+     - 1.96 (queues 1.90 to 2.08)
+     - 1.82
+     - 2.02
+   * - 6
+     - 1.24 (queues 1.22 to 1.26)
+     - 1.17
+     - 1.21
+   * - 8
+     - 1.06 (queues 1.06 to 1.07)
+     - 1.04
+     - 1.05

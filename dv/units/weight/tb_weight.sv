@@ -143,6 +143,7 @@ module tb_weight;
     test_broadcast();
     test_floor();
     test_decay();
+    test_bias();
     test_age();
 
     $display("%0d checks, %0d errors", checks, errors);

@@ -520,3 +520,179 @@ task automatic test_decay();
   cfg.active.rate_shift = saved_shift;
   $display("decay: %0d slots checked", checked);
 endtask
+
+// estimator bias against the per-slot model, bernoulli and periodic arrivals
+localparam int BiasClass = 6;
+localparam int BiasLength = (LenWidth > 10) ? 1000 : (1 << LenWidth) - 1;
+localparam int BiasHistory = 128;
+localparam int BiasGroups = 3;
+
+real bias_model[BiasHistory][NumPorts];
+real bias_visit_rtl[NumPorts];
+real bias_visit_model[NumPorts];
+int bias_visits[NumPorts];
+logic bias_measuring = 1'b0;
+slot_count_t bias_start;
+
+function automatic int bias_group(input int output_index);
+  return (output_index % 4 < 2) ? 0 : output_index % 4 - 1;
+endfunction
+
+function automatic logic bias_arrival(input int output_index, input int slot_index);
+  case (bias_group(output_index))
+    0: return $urandom_range(9999, 0) < 400;
+    1: return (slot_index + 7 * output_index) % 25 == 0;
+    default: return (slot_index + 5 * output_index) % 31 == 0;
+  endcase
+endfunction
+
+// every state write of a bias queue, against the model at its stamp
+for (genvar lane = 0; lane < (NumPorts + 7) / 8; lane++) begin : g_bias_monitor
+  always @(posedge clk) begin
+    if (bias_measuring && u_weight.g_lane[lane].u_lane.write_enable
+        && !u_weight.g_lane[lane].u_lane.clearing_q
+        && (int'(u_weight.g_lane[lane].u_lane.write_entry) % NumClasses == BiasClass)) begin
+      int output_index;
+      slot_count_t stamp;
+      output_index = lane * 8 + int'(u_weight.g_lane[lane].u_lane.write_entry) / NumClasses;
+      stamp = u_weight.g_lane[lane].u_lane.write_data.stamp;
+      if (slot_count_t'(stamp - bias_start) < slot_count_t'(16'h8000)) begin
+        bias_visit_rtl[output_index] += real'(u_weight.g_lane[lane].u_lane.write_data.rate) / 65536.0;
+        bias_visit_model[output_index] += bias_model[int'(stamp) % BiasHistory][output_index];
+        bias_visits[output_index]++;
+      end
+    end
+  end
+end
+
+task automatic bias_run(input logic [3:0] shift, input int measure_slots);
+  real rate[NumPorts];
+  real key_sum[NumPorts];
+  real model_sum[NumPorts];
+  real visit_rtl[BiasGroups];
+  real visit_model[BiasGroups];
+  real lowest[BiasGroups];
+  real highest[BiasGroups];
+  real average[BiasGroups];
+  int queues[BiasGroups];
+  int warmup_slots;
+  string names[BiasGroups];
+
+  names = '{"bernoulli 0.04", "one in 25", "one in 31"};
+  cfg.active.rate_shift = shift;
+  warmup_slots = 12 * (1 << shift) + 100;
+  for (int j = 0; j < NumPorts; j++) begin
+    rate[j] = 0.0;
+    key_sum[j] = 0.0;
+    model_sum[j] = 0.0;
+    bias_visit_rtl[j] = 0.0;
+    bias_visit_model[j] = 0.0;
+    bias_visits[j] = 0;
+  end
+
+  next_slot();
+  for (int slot_index = 0; slot_index < warmup_slots + measure_slots; slot_index++) begin
+    port_mask_t bitmap;
+    logic measuring;
+    measuring = slot_index >= warmup_slots;
+    bitmap = '0;
+    for (int j = 0; j < NumPorts; j++) bitmap[j] = bias_arrival(j, slot_index);
+
+    // arrivals and the model of the same slot
+    to_phase(PhEnqueue);
+    if (measuring && !bias_measuring) bias_start = slot.slot_count;
+    bias_measuring = measuring;
+    arrival.valid = (bitmap != '0);
+    arrival.dropped = 1'b0;
+    arrival.cls = class_t'(BiasClass);
+    arrival.bitmap = bitmap;
+    for (int j = 0; j < NumPorts; j++) begin
+      rate[j] = rate[j] + ((bitmap[j] ? 1.0 : 0.0) - rate[j]) / real'(1 << shift);
+      bias_model[int'(slot.slot_count) % BiasHistory][j] = rate[j];
+    end
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+    to_phase(PhDequeue);
+
+    // rate behind the key against the model window
+    if (measuring) begin
+      for (int j = 0; j < NumPorts; j++) begin
+        real rate_low;
+        real rate_high;
+        real observed;
+        real key_low;
+        real key_high;
+        rate_low = 2.0;
+        rate_high = 0.0;
+        for (int age = 0; age < DecayWindow; age++) begin
+          real past;
+          past = bias_model[(int'(slot.slot_count) - age + BiasHistory) % BiasHistory][j];
+          if (past < rate_low) rate_low = past;
+          if (past > rate_high) rate_high = past;
+        end
+        observed = key_log(weight.class_key[j][BiasClass]);
+        key_low = model_log(real'(BiasLength), rate_high * 1.01 + 2.0 / 65536.0) - 3.0 / 1024.0;
+        key_high = model_log(real'(BiasLength), rate_low * 0.99 - 2.0 / 65536.0) + 3.0 / 1024.0;
+        check(observed >= key_low && observed <= key_high, $sformatf(
+              "bias k=%0d slot %0d queue (%0d,%0d) key %f outside [%f, %f]",
+              shift,
+              slot_index,
+              j,
+              BiasClass,
+              observed,
+              key_low,
+              key_high
+              ));
+        key_sum[j] += real'(BiasLength) / $pow(2.0, observed);
+        model_sum[j] += rate[j];
+      end
+    end
+  end
+  bias_measuring = 1'b0;
+  repeat (3) next_slot();
+
+  // ratios of sums, per group
+  for (int group = 0; group < BiasGroups; group++) begin
+    visit_rtl[group] = 0.0;
+    visit_model[group] = 0.0;
+    lowest[group] = 1.0e9;
+    highest[group] = 0.0;
+    average[group] = 0.0;
+    queues[group] = 0;
+  end
+  for (int j = 0; j < NumPorts; j++) begin
+    int group;
+    real ratio;
+    group = bias_group(j);
+    check(bias_visits[j] > measure_slots / 70, $sformatf("queue %0d visited %0d times", j, bias_visits[j]));
+    check(model_sum[j] > 0.0, $sformatf("queue %0d had no arrivals", j));
+    visit_rtl[group] += bias_visit_rtl[j];
+    visit_model[group] += bias_visit_model[j];
+    ratio = key_sum[j] / model_sum[j];
+    if (ratio < lowest[group]) lowest[group] = ratio;
+    if (ratio > highest[group]) highest[group] = ratio;
+    average[group] += ratio;
+    queues[group]++;
+  end
+  for (int group = 0; group < BiasGroups; group++) begin
+    $display("bias k=%0d %s: state %.4f of the model at its stamp, key %.4f of the model over time (queues %.4f to %.4f)",
+             shift, names[group], visit_rtl[group] / visit_model[group], average[group] / queues[group],
+             lowest[group], highest[group]);
+  end
+endtask
+
+task automatic test_bias();
+  logic [3:0] saved_shift;
+  logic [RateWidth-1:0] saved_floor;
+  saved_shift = cfg.active.rate_shift;
+  saved_floor = cfg.active.rate_floor;
+  cfg.active.rate_floor = 16'h0001;
+  for (int j = 0; j < NumPorts; j++) weight.class_len[j][BiasClass] = len_t'(BiasLength);
+  bias_run(4'd4, 6000);
+  bias_run(4'd6, 6000);
+  bias_run(4'd8, 6000);
+  for (int j = 0; j < NumPorts; j++) weight.class_len[j][BiasClass] = '0;
+  cfg.active.rate_shift = saved_shift;
+  cfg.active.rate_floor = saved_floor;
+  $display("bias: done");
+endtask
