@@ -15,13 +15,13 @@ EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
 
 EQY_SCRIPT = """[gold]
-read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gold}/rtl/sources.f --top {top}
+read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gold}/rtl/sources.f --top {top}{boxes}
 prep -top {top}
 memory_map
 opt_clean
 
 [gate]
-read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gate}/rtl/sources.f --top {top}
+read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gate}/rtl/sources.f --top {top}{boxes}
 prep -top {top}
 memory_map
 opt_clean
@@ -33,20 +33,27 @@ depth 5
 
 
 def load_equivalent():
+    # an optional third column names modules the mutant leaves alone, which
+    # both sides then keep as the same black boxes
     tops = {}
     if EQUIVALENT.exists():
         for line in EQUIVALENT.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
-                mutant, top = line.split("\t")[:2]
-                tops[mutant] = top
+                fields = line.split("\t")
+                boxes = fields[2].split() if len(fields) > 2 else []
+                tops[fields[0]] = (fields[1], boxes)
     return tops
 
 
-def prove_equivalent(copy, top, timeout):
+def prove_equivalent(copy, row, top, boxes, timeout):
     # the formal build of the unit alone, original against mutant
+    mutated = (copy / row["file"]).read_text()
+    if any(f"module {box}" in mutated for box in boxes):
+        return False
     work = copy.parent / "eqy"
     work.mkdir()
-    (work / "check.eqy").write_text(EQY_SCRIPT.format(gold=ROOT, gate=copy, top=top))
+    options = "".join(f" --blackboxed-module {box}" for box in boxes)
+    (work / "check.eqy").write_text(EQY_SCRIPT.format(gold=ROOT, gate=copy, top=top, boxes=options))
     try:
         result = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -120,8 +127,8 @@ def run_one(row, timeout):
             print(f"{row['id']} timed out in {row['test']}", flush=True)
             return "timeout"
         if result.returncode == 0:
-            top = load_equivalent().get(row["id"])
-            if top and prove_equivalent(copy, top, timeout):
+            top, boxes = load_equivalent().get(row["id"], (None, []))
+            if top and prove_equivalent(copy, row, top, boxes, timeout):
                 print(f"{row['id']} survived {row['test']}, proved equivalent by eqy on {top}", flush=True)
                 return "equivalent"
             print(f"{row['id']} survived {row['test']}", flush=True)
