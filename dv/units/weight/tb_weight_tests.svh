@@ -696,3 +696,70 @@ task automatic test_bias();
   cfg.active.rate_floor = saved_floor;
   $display("bias: done");
 endtask
+
+// age override lag over every refresh alignment, with and without a visit just before the limit
+task automatic test_age_sweep();
+  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int Limit = 200;
+  int since[Queues];
+  int seen[Queues];
+  logic found[Queues];
+  int worst;
+  int worst_visited;
+  int slot_index;
+
+  cfg.active.age_limit = 16'(Limit);
+  for (int q = 0; q < Queues; q++) begin
+    weight.class_len[q/NumClasses][q%NumClasses] = len_t'(1);
+    seen[q] = -1;
+    found[q] = 1'b0;
+  end
+
+  // head changes two slots apart, so queue q meets the refresh at every
+  // alignment, and an arrival in the slot before the limit on odd queues
+  next_slot();
+  for (slot_index = 0; slot_index < 2 * Queues + Limit + AgeLagSlots + 4; slot_index++) begin
+    int arriving;
+    arriving = -1;
+    for (int q = 1; q < Queues; q += 2) begin
+      if (slot_index == 2 * q + Limit) arriving = q;
+    end
+    if (arriving >= 0) begin
+      to_phase(PhEnqueue);
+      arrival.valid = 1'b1;
+      arrival.dropped = 1'b0;
+      arrival.cls = class_t'(arriving % NumClasses);
+      arrival.bitmap = port_mask_t'(1) << (arriving / NumClasses);
+      @(posedge clk);
+      #1 arrival.valid = 1'b0;
+    end
+    to_phase(PhDequeue);
+    if (slot_index % 2 == 0 && slot_index < 2 * Queues) begin
+      weight.head_change[slot_index/2/NumClasses][slot_index/2%NumClasses] = 1'b1;
+      since[slot_index/2] = slot_index;
+    end
+    @(posedge clk);
+    #1 weight.head_change = '0;
+
+    // first slot with the override, counted from the slot in which the wait passes the limit
+    for (int q = 0; q < Queues; q++) begin
+      if (slot_index >= 2 * q + LagSlots && !found[q] && aged(q / NumClasses, q % NumClasses)) begin
+        found[q] = 1'b1;
+        seen[q] = slot_index - (since[q] + Limit + 1);
+        check(seen[q] >= 0, $sformatf("queue %0d aged %0d slots early", q, -seen[q]));
+      end
+    end
+  end
+
+  worst = 0;
+  worst_visited = 0;
+  for (int q = 0; q < Queues; q++) begin
+    check(found[q] && seen[q] >= 0 && seen[q] <= AgeLagSlots, $sformatf(
+          "queue %0d aged %0d slots after the limit, bound %0d", q, seen[q], AgeLagSlots));
+    if (q % 2 == 0 && seen[q] > worst) worst = seen[q];
+    if (q % 2 == 1 && seen[q] > worst_visited) worst_visited = seen[q];
+    weight.class_len[q/NumClasses][q%NumClasses] = '0;
+  end
+  $display("age sweep: override at most %0d slots after the limit, %0d with a visit just before it (bound %0d)",
+           worst, worst_visited, AgeLagSlots);
+endtask
