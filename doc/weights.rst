@@ -162,7 +162,17 @@ first event, and its key reflects every event at most
 slots old (ceil(E/(S-1)) + 3). The age lag, E + 3, bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate
-fanout-N multicast with a head change on every queue in every slot.
+fanout-N multicast with a head change on every queue in every slot. The
+refresh of a queue is skipped while a visit of the same queue is in flight,
+so a visit just before w passes the limit can put the override one refresh
+period after it. ``make test-weight`` measures the lag at every alignment
+of the head change against the refresh, with and without such a visit, and
+finds at most 66 slots in the large build and 31 in the formal build.
+
+The head wait starts in the slot in which the head change reaches the lane.
+The queue manager registers the change, so a head left by a dequeue in
+``PhDequeue`` is stamped in the next slot in the large build (S = 4) and in
+the same slot in the small build.
 
 A model should compare against the recurrences above as follows. For
 arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
