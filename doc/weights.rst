@@ -167,7 +167,7 @@ refresh of a queue is skipped while a visit of the same queue is in flight,
 so a visit just before w passes the limit can put the override one refresh
 period after it. ``make test-weight`` measures the lag at every alignment
 of the head change against the refresh, with and without such a visit, and
-finds at most 66 slots in the large build and 31 in the formal build.
+finds at most 67 slots in the large build and 33 in the formal build.
 
 The head wait starts in the slot in which the head change reaches the lane.
 The queue manager registers the change, so a head left by a dequeue in

@@ -697,16 +697,13 @@ task automatic test_bias();
   $display("bias: done");
 endtask
 
-// age override lag over every refresh alignment, with and without a visit just before the limit
-task automatic test_age_sweep();
+// age override lag over every refresh alignment, with or without a visit just before the limit
+task automatic age_sweep(input logic visit_before, output int worst);
   localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
   localparam int Limit = 200;
   int since[Queues];
   int seen[Queues];
   logic found[Queues];
-  int worst;
-  int worst_visited;
-  int slot_index;
 
   cfg.active.age_limit = 16'(Limit);
   for (int q = 0; q < Queues; q++) begin
@@ -715,16 +712,13 @@ task automatic test_age_sweep();
     found[q] = 1'b0;
   end
 
-  // head changes two slots apart, so queue q meets the refresh at every
-  // alignment, and an arrival in the slot before the limit on odd queues
+  // head changes two slots apart, so queue q meets the refresh at every alignment
   next_slot();
-  for (slot_index = 0; slot_index < 2 * Queues + Limit + AgeLagSlots + 4; slot_index++) begin
-    int arriving;
-    arriving = -1;
-    for (int q = 1; q < Queues; q += 2) begin
-      if (slot_index == 2 * q + Limit) arriving = q;
-    end
-    if (arriving >= 0) begin
+  for (int slot_index = 0; slot_index < 2 * Queues + Limit + AgeLagSlots + 4; slot_index++) begin
+    if (visit_before && slot_index >= Limit && (slot_index - Limit) % 2 == 0
+        && (slot_index - Limit) / 2 < Queues) begin
+      int arriving;
+      arriving = (slot_index - Limit) / 2;
       to_phase(PhEnqueue);
       arrival.valid = 1'b1;
       arrival.dropped = 1'b0;
@@ -752,14 +746,19 @@ task automatic test_age_sweep();
   end
 
   worst = 0;
-  worst_visited = 0;
   for (int q = 0; q < Queues; q++) begin
     check(found[q] && seen[q] >= 0 && seen[q] <= AgeLagSlots, $sformatf(
           "queue %0d aged %0d slots after the limit, bound %0d", q, seen[q], AgeLagSlots));
-    if (q % 2 == 0 && seen[q] > worst) worst = seen[q];
-    if (q % 2 == 1 && seen[q] > worst_visited) worst_visited = seen[q];
+    if (seen[q] > worst) worst = seen[q];
     weight.class_len[q/NumClasses][q%NumClasses] = '0;
   end
+endtask
+
+task automatic test_age_sweep();
+  int worst;
+  int worst_visited;
+  age_sweep(1'b0, worst);
+  age_sweep(1'b1, worst_visited);
   $display("age sweep: override at most %0d slots after the limit, %0d with a visit just before it (bound %0d)",
            worst, worst_visited, AgeLagSlots);
 endtask
