@@ -3,7 +3,7 @@ TOPDV_RTL_ROOT ?= .
 TOPDV_JOBS ?= 2
 TOPDV_TB := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp dv/model/*.h)
 TOPDV_RTL := $(wildcard $(TOPDV_RTL_ROOT)/rtl/*.f $(TOPDV_RTL_ROOT)/rtl/*/*.sv $(TOPDV_RTL_ROOT)/rtl/lint.vlt)
-TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/traffic.cpp \
+TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/scenarios_fair.cpp dv/tb/traffic.cpp \
   dv/model/model.cpp dv/model/cell.cpp)
 
 # the generated model is tens of megabytes of C++, so compile time is kept low at some cost in speed

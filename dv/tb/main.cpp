@@ -47,6 +47,9 @@ int main(int argc, char** argv) {
       {"disable_mid_rx", scenario_disable_mid_rx},
       {"multicast_same_slot", scenario_multicast_same_slot},
       {"buffer_full", scenario_buffer_full},
+      {"share_weighted", scenario_share_weighted},
+      {"starvation", scenario_starvation},
+      {"latency", scenario_latency},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

@@ -17,6 +17,7 @@ void TrafficSpec::read(Options& options) {
   off_probability = options.number("off_probability", off_probability);
   pattern = options.text("pattern", pattern);
   hot_output = options.integer("hot_output", hot_output);
+  arrivals = options.text("arrivals", arrivals);
 }
 
 uint64_t random_bitmap(Random& random, int fanout) {
@@ -32,9 +33,21 @@ uint64_t random_bitmap(Random& random, int fanout) {
   return bitmap;
 }
 
-Traffic::Traffic(Env& env, const TrafficSpec& traffic_spec) : spec(traffic_spec), env_(env), on_(kPorts, false) {
+Traffic::Traffic(Env& env, const TrafficSpec& traffic_spec)
+    : spec(traffic_spec), env_(env), on_(kPorts, false), credit_(kPorts, 0.0), offered_by_input_(kPorts, 0) {
   double on_share = spec.on_probability / (spec.on_probability + spec.off_probability);
   for (int input = 0; input < kPorts; ++input) on_[input] = env_.random().chance(on_share);
+
+  // periodic sources start at evenly spread phases so that they do not all arrive in one slot
+  int active = 0;
+  for (int input = 0; input < kPorts; ++input) active += (spec.inputs >> input) & 1;
+  int rank = 0;
+  for (int input = 0; input < kPorts; ++input)
+    if ((spec.inputs >> input) & 1) credit_[input] = static_cast<double>(rank++) / std::max(active, 1);
+}
+
+double Traffic::input_load(int input) const {
+  return input < static_cast<int>(spec.input_load.size()) ? spec.input_load[input] : spec.load;
 }
 
 void Traffic::configure_groups() {
@@ -65,20 +78,29 @@ Header Traffic::next_header(int input) {
   return header;
 }
 
-void Traffic::slot() {
+bool Traffic::arrival(int input) {
   Random& random = env_.random();
+  if (spec.on_off) {
+    bool arrived = on_[input] && random.chance(spec.peak);
+    if (on_[input]) on_[input] = !random.chance(spec.off_probability);
+    else on_[input] = random.chance(spec.on_probability);
+    return arrived;
+  }
+  if (spec.arrivals == "periodic") {
+    credit_[input] += input_load(input);
+    if (credit_[input] < 1.0) return false;
+    credit_[input] -= 1.0;
+    return true;
+  }
+  return random.chance(input_load(input));
+}
+
+void Traffic::slot() {
   for (int input = 0; input < kPorts; ++input) {
     if (!(spec.inputs & (1ull << input))) continue;
-    bool arrival;
-    if (spec.on_off) {
-      arrival = on_[input] && random.chance(spec.peak);
-      if (on_[input]) on_[input] = !random.chance(spec.off_probability);
-      else on_[input] = random.chance(spec.on_probability);
-    } else {
-      arrival = random.chance(spec.load);
-    }
-    if (!arrival) continue;
+    if (!arrival(input)) continue;
     env_.send(input, next_header(input));
+    ++offered_by_input_[input];
     ++offered_;
   }
 }

@@ -24,6 +24,8 @@ struct TrafficSpec {
   std::string pattern = "uniform";
   int hot_output = 0;
   uint64_t inputs = kPortMask;
+  std::string arrivals = "bernoulli";
+  std::vector<double> input_load;
 
   void read(Options& options);
 };
@@ -35,15 +37,20 @@ class Traffic {
   void configure_groups();
   void slot();
   uint64_t offered() const { return offered_; }
+  uint64_t offered_from(int input) const { return offered_by_input_[input]; }
+  double input_load(int input) const;
   const std::vector<uint64_t>& bitmaps() const { return bitmaps_; }
   TrafficSpec spec;
 
  private:
   Header next_header(int input);
+  bool arrival(int input);
 
   Env& env_;
   std::vector<uint64_t> bitmaps_;
   std::vector<bool> on_;
+  std::vector<double> credit_;
+  std::vector<uint64_t> offered_by_input_;
   uint64_t offered_ = 0;
 };
 
