@@ -179,11 +179,123 @@ Tests
    * - ``target_uniform95_small``
      - Bernoulli unicast at 95% load over 50,000 slots
      - no drop, every VOQ under 64 cells at the end
-   * - ``target_share31_large``
-     - 31 inputs into one output at equal rates, 2,000 slots at 8% per
-       input to build a backlog, then 10,000 measured slots at 4%
-     - every input stays backlogged (at least E + L + 2 queued cells), each
-       input's share within 5% of 1/31
+   * - ``target_share31_large``, ``share31_periodic_large``,
+       ``share7_small``, ``share7_periodic_small``
+     - every other input into output 0 at equal rates, Bernoulli or
+       periodic arrivals (see Fair sharing)
+     - every input provably backlogged, each input's share within 5% of
+       1/(N-1)
+   * - ``target_share124_large``, ``share124_small``
+     - three interleaved input groups offering 0.25, 0.5 and 1.0 cells per
+       slot into output 0 with their queues at the class limit
+     - each input's share within 10% of its offered rate over the sum of
+       offered rates
+   * - ``starvation_{output,class}_{small,large}``
+     - a tier-0 probe cell under a saturating tier-7 class, at its own
+       input or inside a loaded VOQ (see Starvation guard)
+     - the probe leaves no later than ``AGE_LIMIT`` + 80 slots after it
+       reached the head of its queue
+   * - ``age_idle_queue_small``
+     - the same probe arriving at a queue that has stood empty for longer
+       than ``AGE_LIMIT`` slots
+     - the probe does not leave before it has waited ``AGE_LIMIT`` slots
+   * - ``target_mcast_latency_small``
+     - 25% multicast with fanouts 2 to 8 at 80% mean output load
+     - 99th-percentile latency of the top class under 40 slots
+
+Fair sharing
+------------
+
+The ``share`` scenario sends class 0 unicast cells from every input except
+input 0 to output 0 (the hot output, option ``hot_output``). A warmup of
+``warmup`` slots at ``warmup_load`` cells per slot per input builds a
+backlog, and then ``slots`` measured slots run at ``load``. Arrivals are
+Bernoulli by default. With ``arrivals=periodic`` each input sends exactly one
+cell every 1/``load`` slots, with the inputs' phases spread evenly over the
+period, so that every input offers the same rate. ``rate_k`` programs the
+rate time constant of ``RATE_CFG`` and by default the reset value is kept.
+A cell counts for its input when its first beat leaves output 0 inside the
+window, and each input's share of those cells must lie within
+``tolerance`` (5%) of 1/(N-1).
+
+Backlog is shown from the records after the drain. A cell that left on
+output 0 was admitted, so the admitted cells an input has received minus the
+cells of that input started on output 0 counts every cell that is queued,
+waiting to be queued (one per input) or dequeued and not yet transmitted (at
+most E + L). That count less E + L + 2 is a lower bound on the cells queued
+at the input, and the test fails when it falls below one in any slot of the
+window. The test also fails when output 0 carries fewer cells than 98% of
+the window's slots. ``RESULT`` lines list, per input, the share, its error,
+the cells offered in the window and the least provable queue.
+
+The ``share_weighted`` scenario assigns the inputs in turn to groups with
+the offered rates of ``rates`` (by default 0.25, 0.5 and 1.0 cells per
+slot, the rates of design review case R2). The warmup lasts until
+``BUF_USED`` of every input, read in turn over APB, has come within two
+cells of the class limit (reserved minimum plus shared pool), or for at
+most ``warmup`` slots. The expected share of an input is its offered rate
+over the sum of the offered rates, counting every offered cell whether
+admitted or dropped, and each input must be within ``tolerance`` (10%) of
+it. The same backlog and carried-load checks apply, and the ``RESULT`` lines
+add the share, the offered and the dropped cells of each group.
+
+Starvation guard
+----------------
+
+The ``starvation`` scenario programs ``CLASS_TIER`` with the probe class 2
+at tier 0, the load class 5 at tier 7 and every other class at tier 3,
+writes ``AGE_LIMIT`` (300 slots in the cases) and applies both. Inputs 1 to
+min(N-1, 15) then send class 5 cells to output 0 at 1.3 cells per slot in
+total, and after 200 slots input 0 sends one class 2 probe cell to output 0.
+The probe is queued, and so reaches the head of its otherwise empty class
+queue, in the slot after its last beat. A new probe is sent 20 slots after
+the previous one leaves, three times in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - probe input
+     - departure seen at
+   * - ``output``
+     - carries only the probe
+     - ``BUF_USED[0]``, read every slot, reading zero
+   * - ``class``
+     - also sends class 5 cells to output 0 at 0.5 cells per slot, so the
+       probe shares its VOQ with a saturating higher tier
+     - the first beat of the probe on ``tx_tdata[0]``
+
+Each round fails when the probe leaves later than ``AGE_LIMIT`` + ``bound``
+slots after it reached the head (``bound`` is 80, from the interface
+specification), when output 0 carried a cell in fewer than 95% of the slots
+the probe waited, or when the probe leaves before it has waited
+``AGE_LIMIT`` slots. The last means that the higher tier did not hold the
+output, so the guard was not exercised. In ``class`` mode the departure is
+seen at the transmit port, so the measured wait includes the crossbar and
+egress latency. The egress buffer of output 0 holds no backlog there,
+because output 0 receives at most one cell per slot and transmits one per
+slot.
+
+The first probe of a test arrives at a class queue that has been empty
+since reset, which is longer than ``AGE_LIMIT`` in the large build and with
+200 slots of settling in the small build. Its early departure is reported
+as a note unless ``idle_rule=1`` is given, as in ``age_idle_queue_small``,
+which holds the probe to the same rule as every other cell: it has not
+waited, so it must not win over the higher tier.
+
+Multicast latency
+-----------------
+
+The ``latency`` scenario writes 64 groups of fanout 2 to 8 drawn on the
+test seed and sends Bernoulli traffic of every class, 25% of it multicast
+through those groups and the rest unicast to uniform outputs. The rate per
+input is set from the groups' mean fanout so that the mean output load is
+0.8 cells per slot. After 1,000 slots of warmup, 20,000 slots are measured.
+The latency of a cell runs from its first beat in to the first beat of its
+last copy out. The 99th percentile over the class of the highest tier
+(class 7 at the reset ``CLASS_TIER``) must be under 40 slots, at least 1,000
+such cells must be measured and every one of them must reach all of its
+outputs. A ``RESULT`` line gives the percentile of every class.
 
 Cover points
 ------------
@@ -314,10 +426,3 @@ feature or the measurement they need is not built yet.
        level
      - the input is fenced, its arrivals are dropped, and no other input's
        cells are affected
-   * - 31 inputs at rates 1:2:4 into one output on the large build
-     - shares within 10% of proportional
-   * - 25% multicast with fanouts 2 to 8 at 80% output load on the small
-       build
-     - 99th-percentile latency of the top class under 40 slots
-   * - a tier-0 head cell under a saturating higher tier
-     - the cell leaves within ``AGE_LIMIT`` plus the scheduling latency
