@@ -37,7 +37,7 @@ Review of the plan
      - high
      - The length term adds a decaying per-queue drop backlog, and the rate
        counts offered arrivals, admitted or dropped.
-     - The 1:2:4 share run of the large build is not written yet.
+     - ``target_share124_large`` and ``share124_small``.
    * - R3
      - A lone fanout-2 cell could not be extended to its second output
        because the next engine's snapshot had reserved the only cell of
@@ -54,8 +54,9 @@ Review of the plan
      - medium
      - The age override is key bit 18, above the tier, in the arbiter key
        and in the class choice.
-     - ``test-weight`` checks the age bit. The top-level starvation case is
-       not written yet.
+     - ``test-weight`` checks the age bit. At the top level
+       ``starvation_output_{small,large}`` and
+       ``starvation_class_{small,large}``.
    * - R5
      - XOFF asserted at a moving dynamic limit. In-flight lossless cells
        lowered the limit and used up the headroom, so lossless cells were
@@ -166,7 +167,7 @@ Second set of cases
      - high
      - The arbiter key carries five more fraction bits of the logarithm
        below the 14-bit weight (19-bit key).
-     - The 1:2:4 share run of the large build is not written yet.
+     - ``target_share124_large`` and ``share124_small``.
    * - S4
      - A lossless class with hysteresis larger than its limit keeps XOFF
        asserted after draining to zero throughout a lossy flood.
