@@ -363,13 +363,22 @@ about two minutes and the tests about two and a half minutes.
      - no drop, every VOQ under 64 cells at the end
      - offered load 0.9504, no drop, longest VOQ 15 cells, largest
        ``BUF_USED`` 39
+   * - small build, 25% multicast with fanouts 2 to 8 at 80% output load
+     - ``target_mcast_latency_small``
+     - 99th-percentile latency of the top class under 40 slots
+     - 15.4 slots for class 7 over 8,130 cells (mean 8.2, largest 22.4),
+       measured output load 0.800, no drop
    * - large build, 31 backlogged inputs at equal rates into one output
        over 10,000 slots
      - ``target_share31_large``
      - each input's share within 5% of 1/31
-     - not run by ``make test``, see below
+     - not met, see the large-build results
+   * - large build, three input groups at rates 1:2:4 into one output
+     - ``target_share124_large``
+     - each input's share within 10% of proportional
+     - not met, see the large-build results
 
-The directed figures of the same run are listed below.
+The directed and diagnostic figures of the same run are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -383,14 +392,48 @@ The directed figures of the same run are listed below.
      - first cell after reset accepted 1,024 cycles after ``rst_n`` rose
    * - ``multicast_same_slot_small``
      - both copies of six fanout-2 cells started in the same cycle
+   * - ``share7_small``
+     - fails: shares 0.1326 to 0.1484 against 1/7 (0.1429), worst error
+       7.2%, at least 201 cells provably queued at every input
+   * - ``share7_periodic_small``
+     - shares 0.1409 to 0.1442, worst error 1.4%
+   * - ``share124_small``
+     - fails: group shares 0.759, 0.222 and 0.019 against 0.200, 0.267 and
+       0.533, worst input error 293%. The 0.25 group is served at its full
+       offered rate and never reaches its class limit.
+   * - ``starvation_output_small``
+     - probes left their input 357 and 360 slots after reaching the head
+       (bound 380). The first probe, at a queue empty for 333 slots, left
+       after 5 slots.
+   * - ``starvation_class_small``
+     - probes started on output 0 after 323, 361 and 359 slots (bound 380)
+   * - ``age_idle_queue_small``
+     - fails: the probe at a queue empty for 333 slots left after 5 slots,
+       ahead of the saturating tier-7 class
 
-The large build (``make test-top-large``, about 14 minutes to compile on six
-cores) passes every test from random initial state except
-``target_share31_large``. Output 0 carried 9,999 cells in the 10,000
-measured slots, and the inputs' shares ranged from 0.0224 to 0.0423 against
-1/31 (0.0323), a worst error of 31%. Queues of the inputs served most ran
-below the backlog floor of E + L + 2 cells inside the window, so the
-stimulus did not hold every input backlogged either.
+``share7_small`` and ``share124_small`` were also run by hand with a longer
+rate time constant (``rate_k``). With k = 8 the equal shares of
+``share7_small`` came within 4.4%. With k = 12 the groups of
+``share124_small`` got 0.554, 0.295 and 0.151, still far from
+proportional.
+
+Large-build results
+~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make test-top-large``'s binary, one case at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+   * - ``target_share31_large``
+     - fails: output 0 carried 10,000 cells in the 10,000 measured slots,
+       every input had at least 80 cells provably queued throughout, and
+       the shares ranged from 0.0227 to 0.0405 against 1/31 (0.0323), a
+       worst error of 29.6%
+
+The large build passes every other test from random initial state.
 
 Planned tests
 -------------

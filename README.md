@@ -87,11 +87,11 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 |---|---|---|
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 15 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
-| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0224 to 0.0423, worst error 31% | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not measured yet | |
+| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0227 to 0.0405, worst error 29.6%, every input backlogged | `make test-top-large` (`target_share31_large`) |
+| large build, 1:2:4 rates within 10% of proportional | not met, see Known issues | `make test-top-large` (`target_share124_large`) |
 | scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
-| small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | not measured yet | |
+| small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2, largest 22.4) | `make test-top` (`target_mcast_latency_small`) |
 
 The mutant run (`make mutants`) kills 22 of the 30 deliberate faults with the
 unit tests. Five survivors are proved equivalent to the design by eqy on the
@@ -105,16 +105,25 @@ weight lane) is still open, see Known issues.
   of C++ and takes about 14 minutes to compile on six cores, so its
   top-level tests run only in `make test-top-large`.
 - The large-build share target (31 inputs into one output at equal rates)
-  is not met. The shares ranged from 0.0224 to 0.0423 against 1/31
-  (0.0323), a worst error of 31%, and the run did not keep every input
-  backlogged, so it is not a clean measurement either
-  (`target_share31_large`, listed in `dv/known_issues.txt`).
-- The large-build top-level tests other than the share target pass from
+  is not met. With every input shown backlogged, the shares ranged from
+  0.0227 to 0.0405 against 1/31 (0.0323), a worst error of 29.6%
+  (`target_share31_large`). The small-build twin misses too with Bernoulli
+  arrivals (worst error 7.2%, `share7_small`) but passes with periodic
+  arrivals at the same rate (1.4%, `share7_periodic_small`).
+- The 1:2:4 share target is not met. In the small build the groups
+  offering 0.25, 0.5 and 1.0 cells per slot got 0.759, 0.222 and 0.019 of
+  the output against 0.200, 0.267 and 0.533 (`share124_small`), so the
+  lightest group is served at its full rate while the heaviest starves.
+- A tier-0 cell arriving at a class queue that has stood empty for longer
+  than `AGE_LIMIT` slots wins its output at once, ahead of a saturating
+  higher tier (`age_idle_queue_small`). Cells that have reached the head of
+  a recently used queue are held back as specified and are sent within
+  `AGE_LIMIT` + 80 slots (`starvation_*` tests).
+- The large-build top-level tests other than the share targets pass from
   random initial state in `make test-top-large`: unicast, multicast,
   malformed cells, registers, reset in mid-traffic, group rewrite, disable
   in mid-reception and the lone fanout-2 cell.
-- The 1:2:4 share target, the lossless-versus-lossy target and the
-  multicast latency target are not measured yet.
+- The lossless-versus-lossy target is not measured yet.
 - Not built yet: dynamic thresholds, lossless headroom and XOFF (`xoff` is
   held low), output flush (a disabled output keeps its queued cells until it
   is enabled again), and the statistics counters. Their rules are in
