@@ -173,7 +173,7 @@ void run_share(Env& env, ShareRun& run) {
     if (tag < env.model().record_count()) ++run.served[env.model().record(tag).input];
   };
 
-  // a queue counts as full once BUF_USED is within one slot of arrivals of the class limit
+  // a queue counts as full once BUF_USED is within two cells of the class limit
   int limit = class_limit(env, 0);
   BufferPoll poll(env, run.inputs);
   run.reached.assign(kPorts, false);
