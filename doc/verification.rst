@@ -432,8 +432,12 @@ Measured by ``make test-top-large``'s binary, one case at a time.
        every input had at least 80 cells provably queued throughout, and
        the shares ranged from 0.0227 to 0.0405 against 1/31 (0.0323), a
        worst error of 29.6%
-
-The large build passes every other test from random initial state.
+   * - ``starvation_output_large``
+     - probes left their input 363 and 359 slots after reaching the head
+       (bound 380). The first probe, at a queue empty for 1,233 slots, left
+       after 8 slots.
+   * - ``starvation_class_large``
+     - probes started on output 0 after 331, 357 and 365 slots (bound 380)
 
 Planned tests
 -------------
