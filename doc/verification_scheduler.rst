@@ -155,6 +155,16 @@ the slot's commit. Credits are returned only for cells that were sent.
      - random traffic, output 2 disabled from slot 40 to 119, output 5 from
        slot 80
      - a disabled output never appears in a match or commit
+   * - ``share``
+     - every input but 0 backlogged into output 0 at equal periodic rates,
+       keys formed from the queue lengths
+     - shares, below
+   * - ``share_tie``
+     - as ``share`` with one key for every non-empty VOQ
+     - shares, below
+   * - ``share_lag``
+     - as ``share`` with keys as old as the weight generator's full event lag
+     - shares, below (known issue)
    * - ``target``
      - 10,000 random N by N key matrices on the large build
      - matched weight, below
@@ -169,6 +179,36 @@ are used and ``ext_cand`` is zero. The weight of a matching is the sum of the
 keys of its pairs. ``matching_ratio.py`` computes the maximum-weight matching
 of each matrix with ``scipy.optimize.linear_sum_assignment`` and reports the
 mean of the ratio of recorded to maximum weight. The test fails below 0.85.
+
+Shares
+------
+
+The share tests check the fairness target on the scheduler alone, with keys
+that follow the weight rules exactly, so that a miss at the top level can be
+placed either in the scheduler or in the weights. Every input except input 0
+offers 1.24/(N-1) cells per slot to output 0, one arrival each time a running
+sum of the rate passes a whole cell, from a random phase. Each queue starts
+with 80 to 111 cells, and credits are returned as soon as they are used. The
+key of VOQ (i, 0) is ``floor(1024 log2(length / rate))``, the length being
+the emulated length in ``PhMatch`` of the slot that lies the key lag
+earlier. The key lag is the weight generator's event lag, ceil(Q/(S-1)) + 3
+slots for Q busy queues in a lane. In ``share`` and ``share_tie`` Q is 1, as
+in the fairness target, which gives 4 slots. In ``share_lag`` Q is 64, which
+gives 25 slots on the large build and 13 on the small one. ``share_tie``
+gives every non-empty VOQ the same key, so only the pointers decide.
+``--key-lag`` overrides the lag.
+
+After 2,000 warm-up slots the run is measured in four windows of 10,000
+slots, and each window is checked on its own. A test fails when output 0
+sends nothing in a slot of a window, when input 0 appears as the source, when
+a queue falls to L cells or fewer, or when any input's share of a window
+differs from 1/(N-1) by more than 5% of 1/(N-1).
+
+``share_lag`` is a known issue. On the large build, keys 25 slots old let
+the input with the largest key win every engine until its own service shows
+in its key, about L + 25 grants in a row, and the resulting swings of queue
+length move a share of 322 cells by up to 24 cells. ``make test-sched`` runs
+it and prints its result without counting it.
 
 Running
 -------
@@ -208,3 +248,23 @@ passes on both builds with the model agreeing in every slot.
      - 0.8415
    * - mean matching size
      - 30.70 of 32
+
+The worst share error of the four windows, as a fraction of 1/(N-1), at
+seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
+``Vsched --test <test> --seed <seed>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - small build
+     - large build
+   * - ``share``
+     - 0.25%, 0.38%, 0.31%
+     - 1.68%, 1.73%, 2.30%
+   * - ``share_tie``
+     - 0.04%, 0.04%, 0.04%
+     - 0.44%, 0.44%, 0.44%
+   * - ``share_lag``
+     - 0.88%, 0.95%, 1.08%
+     - 4.52%, 7.57% (fails), 5.45% (fails)

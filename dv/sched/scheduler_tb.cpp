@@ -1,7 +1,9 @@
 #include <cstdio>
 #include <cstdlib>
 #include <algorithm>
+#include <cmath>
 #include <cstring>
+#include <deque>
 #include <fstream>
 #include <functional>
 #include <iostream>
@@ -21,6 +23,7 @@ namespace {
 constexpr int kLastKeySample = 3 + 5 * 2;
 constexpr int kResetCycles = 4;
 constexpr size_t kReportedFailures = 5;
+constexpr int kLaneQueues = 64;
 
 bool bit(uint32_t mask, int index) { return (mask >> index) & 1u; }
 
@@ -91,6 +94,7 @@ struct Options {
   std::string matrix_file;
   bool model_only = false;
   int snapshot_phase = 3;
+  int key_lag = -1;
 };
 
 struct Knobs {
@@ -136,6 +140,7 @@ class Bench {
   bool test_fence();
   bool test_disable();
   bool test_target();
+  bool test_share(bool equal_keys, int busy_queues);
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -744,6 +749,103 @@ bool Bench::test_target() {
   return ok && failures_.empty();
 }
 
+// every other input backlogged into output 0 at equal periodic rates, the
+// keys as old as the weight generator's event lag with busy_queues per lane
+bool Bench::test_share(bool equal_keys, int busy_queues) {
+  queue_mode_ = true;
+  const int hot = 0;
+  const int inputs = n_ - 1;
+  const uint64_t warmup = 2000;
+  const uint64_t window = 10000;
+  const uint64_t windows = options_.slots > 0 ? (static_cast<uint64_t>(options_.slots) + window - 1) / window : 4;
+  const int lag = options_.key_lag >= 0 ? options_.key_lag : (busy_queues + s_ - 2) / (s_ - 1) + 3;
+  const double offered = 1.24;
+  const double rate = offered / inputs;
+  const double tolerance = 0.05;
+
+  // keys as the weight generator forms them, from lengths lag slots old
+  auto length_key = [&](int64_t cells) -> uint32_t {
+    if (cells <= 0) return 0;
+    double level = 1024.0 * std::log2(static_cast<double>(cells) / rate);
+    return static_cast<uint32_t>(std::min(level, 32767.0));
+  };
+
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<double> arrival_phase(n_, 0.0);
+  for (int i = 0; i < n_; ++i) {
+    arrival_phase[i] = unit(rng_);
+    if (i != hot) set_queue(i, hot, 80 + static_cast<int64_t>(rng_() % 32));
+  }
+  std::deque<std::vector<int64_t>> history;
+  std::vector<uint64_t> served(n_ * windows, 0);
+  std::vector<uint64_t> busy(windows, 0);
+  int64_t shortest = queue_[1 * n_ + hot];
+
+  bool ok = cycles(
+      warmup + windows * window,
+      [&](int phase, uint64_t) {
+        if (phase == params_.phase_match) {
+          history.push_back(queue_);
+          if (history.size() > static_cast<size_t>(lag) + 1) history.pop_front();
+        }
+        if (phase == 1)
+          for (int i = 0; i < n_; ++i) {
+            if (i == hot) continue;
+            arrival_phase[i] += rate;
+            if (arrival_phase[i] >= 1.0) {
+              arrival_phase[i] -= 1.0;
+              ++queue_[i * n_ + hot];
+            }
+          }
+        for (int i = 0; i < n_; ++i) {
+          int64_t cells = history.front()[i * n_ + hot];
+          key(i, hot) = equal_keys ? (cells > 0 ? 20000u : 0u) : length_key(cells);
+        }
+        return_credits(1.0, ~0u);
+      },
+      [&](int phase, uint64_t slot) {
+        if (slot < warmup) return;
+        if (phase == params_.phase_match)
+          for (int i = 0; i < n_; ++i)
+            if (i != hot) shortest = std::min(shortest, queue_[i * n_ + hot]);
+        if (phase != params_.phase_commit || !bit(seen_commit_.src_valid, hot)) return;
+        uint64_t index = (slot - warmup) / window;
+        ++busy[index];
+        ++served[index * n_ + seen_commit_.src[hot]];
+      });
+  if (!ok) return false;
+
+  // each window on its own
+  double worst = 0;
+  for (uint64_t index = 0; index < windows; ++index) {
+    double window_worst = 0;
+    std::ostringstream os;
+    for (int i = 0; i < n_; ++i) {
+      if (i == hot) continue;
+      uint64_t cells = served[index * n_ + i];
+      double share = busy[index] ? static_cast<double>(cells) / static_cast<double>(busy[index]) : 0.0;
+      window_worst = std::max(window_worst, std::fabs(share * inputs - 1.0));
+      os << " " << cells;
+    }
+    worst = std::max(worst, window_worst);
+    std::cout << options_.test << ": window " << index << " cells per input" << os.str() << ", worst share error "
+              << 100 * window_worst << "%\n";
+    if (served[index * n_ + hot] != 0) fail("output 0 served from its own input, which holds no cells for it");
+    if (busy[index] < window)
+      fail("output 0 idle in " + std::to_string(window - busy[index]) + " backlogged slots of window " +
+           std::to_string(index));
+  }
+  std::cout << options_.test << ": " << windows << " windows of " << window << " slots, key lag " << lag
+            << " slots, shortest queue " << shortest << ", worst share error " << 100 * worst << "%\n";
+  if (shortest <= l_) fail("an input fell to " + std::to_string(shortest) + " cells, so it was not backlogged");
+  if (worst > tolerance) {
+    std::ostringstream text;
+    text << "an input's share is " << 100 * worst << "% away from 1/" << inputs;
+    fail(text.str());
+  }
+  return failures_.empty();
+}
+
 int Bench::run() {
   if (!start()) return 1;
   const std::string& test = options_.test;
@@ -788,6 +890,12 @@ int Bench::run() {
     ok = test_fence();
   } else if (test == "disable") {
     ok = test_disable();
+  } else if (test == "share") {
+    ok = test_share(false, 1);
+  } else if (test == "share_tie") {
+    ok = test_share(true, 1);
+  } else if (test == "share_lag") {
+    ok = test_share(false, kLaneQueues);
   } else if (test == "target") {
     if (options_.matrix_file.empty()) {
       fail("target needs --matrix-file");
@@ -820,6 +928,7 @@ int main(int argc, char** argv) {
     else if (arg == "--report") options.report = value();
     else if (arg == "--snapshot-phase") options.snapshot_phase = std::stoi(value());
     else if (arg == "--model-only") options.model_only = true;
+    else if (arg == "--key-lag") options.key_lag = std::stoi(value());
     else if (arg.rfind("+", 0) == 0) continue;
     else {
       std::cerr << "unknown option " << arg << "\n";
