@@ -194,7 +194,10 @@ Every value is taken as it stands at the start of the cycle that samples
 it, so a ``credit_return`` pulse or a counter change in cycle X is first
 seen in cycle X+1. A grant or accept stage reads ``gp`` and ``ap`` the same
 way. Engines never issue to one pipeline in the same
-cycle, because 5 is prime to S.
+cycle, because 5 is prime to S. In the large build the iteration-0 grant of
+the next engine falls in the update cycle of the engine before it, so it
+sees the grant pointers before that update, and an input that wins a tie can
+win it again in the next engine.
 
 Commit in slot s+L:
 
