@@ -19,4 +19,10 @@ export VERILOG_FILES = \
 export VERILOG_DEFINES = -DMV_BUILD_LARGE
 export SDC_FILE = $(MV_ROOT)/syn/sched/constraints.sdc
 
+# flat mapping of the 64 key arbiters did not finish, so each module is
+# mapped on its own and identical instances share one module
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(MV_ROOT)/syn/fold.tcl
+export MV_FOLD_MODULES = mv_sched_max_arb mv_sched_arb_bank mv_sched_engine
+
 include $(MV_ROOT)/syn/asap7.mk
