@@ -2,7 +2,7 @@ SYNTH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BUILD_DIR ?= build
 CROSSING_DIR = $(BUILD_DIR)/crossing
 
-.PHONY: synth synth-arb synth-tile synth-xbar synth-egress synth-crossing
+.PHONY: synth synth-arb synth-tile synth-xbar synth-egress synth-crossing synth-ram-check
 
 # the whole scheduler of the large build, mapped module by module
 synth:
@@ -37,3 +37,14 @@ synth-crossing:
 	  MV_BUDGET_PORTS="$(SCHED_TO_TILE) $(TILE_TO_SCHED)" \
 	  $(SYNTH_DIR)run_sta.sh $(BUILD_DIR)/sched sched crossing $(CROSSING_DIR)/from_tile.sdc
 	$(SYNTH_DIR)run_sta.sh $(BUILD_DIR)/tile tile crossing $(CROSSING_DIR)/from_sched.sdc
+
+# the ram views against a reference memory, on the macro simulation models
+RAM_CHECK_DIR = $(BUILD_DIR)/ramcheck
+RAM_CHECK_SOURCES = $(addprefix $(SYNTH_DIR)ram/,mv_ram_sp.sv mv_ram_1r1w.sv \
+	sim/fakeram7_2048x39.sv sim/fakeregfile_128x64.sv sim/fakeregfile_64x64.sv \
+	mv_ram_view_check.sv mv_ram_view_tb.sv)
+
+synth-ram-check:
+	$(VERILATOR) --binary -j 2 -Wall --top-module mv_ram_view_tb \
+	  -Mdir $(RAM_CHECK_DIR) $(RAM_CHECK_SOURCES)
+	$(RAM_CHECK_DIR)/Vmv_ram_view_tb

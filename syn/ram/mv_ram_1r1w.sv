@@ -27,7 +27,10 @@ module mv_ram_1r1w #(
     logic [5:0] write_row;
     logic [5:0] read_row;
     logic [Columns*MacroWidth-1:0] write_word;
+    // the padding bits of the last column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [Columns*MacroWidth-1:0] read_word;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_row = 6'(wr_addr);
     assign read_row = 6'(rd_addr);

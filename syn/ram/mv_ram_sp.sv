@@ -27,7 +27,10 @@ module mv_ram_sp #(
     end
   end else if (Depth == MacroDepth) begin : g_fakeram
     logic [Columns*MacroWidth-1:0] write_word;
+    // the padding bits of the last column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [Columns*MacroWidth-1:0] read_word;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_word = (Columns * MacroWidth)'(wdata);
     assign rdata = read_word[Width-1:0];
