@@ -14,4 +14,8 @@ export VERILOG_FILES = \
 export VERILOG_DEFINES = -DMV_BUILD_LARGE
 export SDC_FILE = $(MV_ROOT)/syn/xbar/constraints.sdc
 
+# the first-stage beat registers are indexed by bundle, so yosys takes them
+# for a 65,536-bit memory, but they are pipeline flops by design
+export SYNTH_MEMORY_MAX_BITS = 65536
+
 include $(MV_ROOT)/syn/asap7.mk
