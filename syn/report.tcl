@@ -1,7 +1,12 @@
-# path groups, what is left in the clock group starts and ends inside
-group_path -name in_to_reg -from [all_inputs]
-group_path -name reg_to_out -to [all_outputs]
-group_path -name in_to_out -from [all_inputs] -to [all_outputs]
+# launch and capture points, macros included
+set clock_port [get_ports clk]
+set macro_clocks [get_pins -hierarchical -quiet {*/clk */rclk */wclk}]
+set macro_inputs [get_pins -hierarchical -quiet {*/ce_in */we_in */addr_in* */wd_in* \
+  */wen_in */waddr_in* */wdata_in* */wmask_in* */ren_in */raddr_in*}]
+set launch [concat [all_registers -clock_pins] $macro_clocks]
+set capture [concat [all_registers -data_pins] $macro_inputs]
+set inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set outputs [all_outputs]
 
 # cells on the data path, counted by their output pins
 proc mv_depth { pins } {
@@ -19,13 +24,17 @@ proc mv_ps { time } {
   return [expr { $time * 1e12 }]
 }
 
-proc mv_summary { group count } {
-  puts "worst paths of $group: slack, logic depth, start, end"
-  foreach path_end [find_timing_paths -path_delay max -path_group $group \
+proc mv_summary { name from to count } {
+  global clock_port
+  puts "worst paths of $name: slack, logic depth, start, end"
+  foreach path_end [find_timing_paths -path_delay max -from $from -to $to \
       -group_path_count $count -endpoint_path_count 1 -sort_by_slack] {
-    # pins run from the endpoint back to the startpoint, a launching flop is
-    # not counted in the depth
+    # pins run from the endpoint back to the clock port or input, a
+    # launching flop or macro is not counted in the depth
     set pins [[$path_end path] pins]
+    if { [get_full_name [lindex $pins end]] == [get_full_name $clock_port] } {
+      set pins [lrange $pins 0 end-1]
+    }
     set start [lindex $pins end]
     set depth [mv_depth $pins]
     if { ![get_property $start is_port] } {
@@ -36,12 +45,24 @@ proc mv_summary { group count } {
   }
 }
 
-foreach group {core_clock in_to_reg reg_to_out in_to_out} {
-  mv_summary $group 10
+set groups [list \
+  internal $launch $capture \
+  in_to_reg $inputs $capture \
+  reg_to_out $launch $outputs \
+  in_to_out $inputs $outputs]
+
+# a crossing run leaves out the internal paths, which take longest
+if { [info exists ::env(MV_PORT_PATHS_ONLY)] } {
+  set groups [lrange $groups 3 end]
 }
 
-foreach group {core_clock in_to_reg reg_to_out} {
-  report_checks -path_delay max -path_group $group -fields {fanout cap slew} -digits 1
+foreach {name from to} $groups {
+  mv_summary $name $from $to 10
+}
+
+foreach {name from to} $groups {
+  puts "worst path of $name"
+  report_checks -path_delay max -from $from -to $to -fields {fanout cap slew} -digits 1
 }
 
 report_worst_slack -max -digits 1

@@ -36,6 +36,6 @@ libs=$(cd "$FLOW_HOME" && realpath $(flow_var WC_NLDM_LIB_FILES) $(flow_var ADDI
 } > "$work/${design}_$name.tcl"
 
 sta -no_splash -exit "$work/${design}_$name.tcl" > "$reports/${design}_$name.txt"
-grep -A12 "^worst paths of core_clock" "$reports/${design}_$name.txt"
+grep -A11 "^worst paths of" "$reports/${design}_$name.txt"
 grep -E "^(worst slack|tns)" "$reports/${design}_$name.txt"
 grep -E "Chip area|cells$" "$reports/synth_stat.txt" | head -3

@@ -30,13 +30,14 @@ TILE_TO_SCHED = voq_len voq_key ext_cand fenced
 
 synth-crossing:
 	mkdir -p $(CROSSING_DIR)
-	MV_BUDGET_FILE=$(abspath $(CROSSING_DIR))/from_tile.sdc \
+	MV_PORT_PATHS_ONLY=1 MV_BUDGET_FILE=$(abspath $(CROSSING_DIR))/from_tile.sdc \
 	  MV_BUDGET_PORTS="$(TILE_TO_SCHED) $(SCHED_TO_TILE)" \
 	  $(SYNTH_DIR)run_sta.sh $(BUILD_DIR)/tile tile budget
-	MV_BUDGET_FILE=$(abspath $(CROSSING_DIR))/from_sched.sdc \
+	MV_PORT_PATHS_ONLY=1 MV_BUDGET_FILE=$(abspath $(CROSSING_DIR))/from_sched.sdc \
 	  MV_BUDGET_PORTS="$(SCHED_TO_TILE) $(TILE_TO_SCHED)" \
 	  $(SYNTH_DIR)run_sta.sh $(BUILD_DIR)/sched sched crossing $(CROSSING_DIR)/from_tile.sdc
-	$(SYNTH_DIR)run_sta.sh $(BUILD_DIR)/tile tile crossing $(CROSSING_DIR)/from_sched.sdc
+	MV_PORT_PATHS_ONLY=1 \
+	  $(SYNTH_DIR)run_sta.sh $(BUILD_DIR)/tile tile crossing $(CROSSING_DIR)/from_sched.sdc
 
 # the ram views against a reference memory, on the macro simulation models
 RAM_CHECK_DIR = $(BUILD_DIR)/ramcheck
