@@ -1,10 +1,4 @@
-# launch and capture points, macros included
 set clock_port [get_ports clk]
-set macro_clocks [get_pins -hierarchical -quiet {*/clk */rclk */wclk}]
-set macro_inputs [get_pins -hierarchical -quiet {*/ce_in */we_in */addr_in* */wd_in* \
-  */wen_in */waddr_in* */wdata_in* */wmask_in* */ren_in */raddr_in*}]
-set launch [concat [all_registers -clock_pins] $macro_clocks]
-set capture [concat [all_registers -data_pins] $macro_inputs]
 set inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 set outputs [all_outputs]
 
@@ -24,10 +18,37 @@ proc mv_ps { time } {
   return [expr { $time * 1e12 }]
 }
 
-proc mv_summary { name from to count } {
+# path classes are separated by false paths on the ports, which keeps the
+# exception lists short
+proc mv_select { name } {
+  global inputs outputs
+  unset_path_exceptions -from $inputs
+  unset_path_exceptions -to $outputs
+  switch $name {
+    internal {
+      set_false_path -from $inputs
+      set_false_path -to $outputs
+    }
+    in_to_reg {
+      set_false_path -to $outputs
+      return [list -from $inputs]
+    }
+    reg_to_out {
+      set_false_path -from $inputs
+      return [list -to $outputs]
+    }
+    in_to_out {
+      return [list -from $inputs -to $outputs]
+    }
+  }
+  return {}
+}
+
+proc mv_summary { name count } {
   global clock_port
+  set through [mv_select $name]
   puts "worst paths of $name: slack, logic depth, start, end"
-  foreach path_end [find_timing_paths -path_delay max -from $from -to $to \
+  foreach path_end [find_timing_paths -path_delay max {*}$through \
       -group_path_count $count -endpoint_path_count 1 -sort_by_slack] {
     # pins run from the endpoint back to the clock port or input, a
     # launching flop or macro is not counted in the depth
@@ -43,26 +64,39 @@ proc mv_summary { name from to count } {
     puts [format "  %8.1f %4d  %s -> %s" [mv_ps [$path_end slack]] $depth \
       [get_full_name $start] [get_full_name [lindex $pins 0]]]
   }
-}
-
-set groups [list \
-  internal $launch $capture \
-  in_to_reg $inputs $capture \
-  reg_to_out $launch $outputs \
-  in_to_out $inputs $outputs]
-
-# a crossing run leaves out the internal paths, which take longest
-if { [info exists ::env(MV_PORT_PATHS_ONLY)] } {
-  set groups [lrange $groups 3 end]
-}
-
-foreach {name from to} $groups {
-  mv_summary $name $from $to 10
-}
-
-foreach {name from to} $groups {
   puts "worst path of $name"
-  report_checks -path_delay max -from $from -to $to -fields {fanout cap slew} -digits 1
+  report_checks -path_delay max {*}$through -fields {fanout cap slew} -digits 1
+}
+
+set groups {internal in_to_reg reg_to_out in_to_out}
+
+# a crossing run leaves out the internal paths
+if { [info exists ::env(MV_PORT_PATHS_ONLY)] } {
+  set groups [lrange $groups 1 end]
+}
+
+foreach name $groups {
+  mv_summary $name 10
+}
+mv_select all
+
+# failing endpoints by unit, named by the first two levels of the endpoint
+puts "failing endpoints by unit: count, worst slack, unit"
+set units [dict create]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 20000 \
+    -endpoint_path_count 1 -slack_max 0] {
+  set parts [split [get_full_name [$path_end pin]] "/."]
+  set unit [join [lrange $parts 0 [expr { min(1, [llength $parts] - 2) }]] "."]
+  set slack [mv_ps [$path_end slack]]
+  if { [dict exists $units $unit] } {
+    lassign [dict get $units $unit] count worst
+    dict set units $unit [list [incr count] [expr { min($worst, $slack) }]]
+  } else {
+    dict set units $unit [list 1 $slack]
+  }
+}
+dict for {unit entry} $units {
+  puts [format "  %6d %8.1f  %s" {*}$entry $unit]
 }
 
 report_worst_slack -max -digits 1
