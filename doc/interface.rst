@@ -318,8 +318,9 @@ lossless cell that is dropped also sets ``INT_STATUS[3]``.
 
 The decision for a cell uses the counts left by every earlier cell of the
 same input, because the first beats of two cells are at least S cycles apart.
-A configuration applied at a slot start is used by every decision from that
-slot on. Changing ``HEADROOM``, ``ALPHA`` or ``LOSSLESS`` moves no cell
+A decision in the slot of an apply uses either the old or the new
+configuration, each whole, and every decision from the next slot start uses
+the new one. Changing ``HEADROOM``, ``ALPHA`` or ``LOSSLESS`` moves no cell
 between charges, so ``head[c]`` only falls as cells are freed.
 
 Destinations
@@ -381,7 +382,10 @@ to an output whose buffer is full.
 An output transmits whole cells of S beats with ``tx_tkeep`` all ones and
 ``tx_tlast`` on beat S-1. Once ``tx_tvalid`` is high it stays high, with data
 unchanged, until ``tx_tready`` is sampled high. A port with ``tx_tready``
-held high carries one beat per cycle, so cells leave back to back.
+held high carries one beat per cycle, so cells leave back to back while the
+``DRR_QUANTUM`` of every class of the tier being served is at least the
+payload length of its cells. Smaller quanta can leave gaps of up to 15 cycles
+between cells.
 
 When several classes hold cells, the highest tier with a waiting cell is
 served first. Classes of equal tier share the output by deficit round robin:
@@ -611,9 +615,11 @@ headroom. ``xoff[i][c]`` falls when ``use[c]`` is at or below
 
 ``max(RESERVED_MIN[c] + floor(F x 2^ALPHA[c] / 64) - XON_HYST, floor(RESERVED_MIN[c] / 2))``
 
-and stays low until the limit is reached again. The second term keeps a
+and stays low until the limit is reached again. When both conditions hold
+at once, the limit wins and ``xoff`` stays high. The second term keeps a
 drained class from staying paused when the free pool is empty. ``xoff``
-follows the counts within one slot, and is low for every lossy class.
+follows an admission within one slot and a free within two slots, and is low
+for every lossy class.
 
 A line card must stop starting cells of a paused class within the reaction
 time that its headroom covers. Cells that arrive while ``xoff`` is high are
@@ -656,7 +662,8 @@ at which every input that is not fenced holds no copy for the output and the
 egress buffer holds no cell other than the one being sent. ``FLUSH_BUSY[j]``
 then falls and ``INT_STATUS[4]`` is set. A fenced input does not hold up the
 flush. Its copies for the output are counted as flushed when the flush
-starts, its buffers are not freed, and its queues stay out of service.
+starts, or when the fence rises if that is later in the flush, its buffers
+are not freed, and its queues stay out of service.
 
 An apply that sets ``OUT_ENABLE[j]`` while the flush of output j runs is held
 pending, and the output returns to service at the slot start at which the
