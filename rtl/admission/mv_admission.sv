@@ -382,7 +382,8 @@ module mv_admission
 
   assign stats.buf_used[Index] = used_q;
   assign stats.lossless_drop[Index] = lossless_drop_q;
-  assign xoff = xoff_q;
+  // xoff is low throughout a reset, also before the first reset edge
+  assign xoff = rst_n ? xoff_q : '0;
 
   // corrected errors per memory
   assign err.sbe_count[Index][MemFreeList] = sbe_count_t'(pop_single_error);

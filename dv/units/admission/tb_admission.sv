@@ -649,6 +649,7 @@ module tb_admission;
 
   always @(posedge clk) begin
     if (rst_n) observe();
+    else if (xoff != '0) fail("xoff high in reset");
   end
 
   task automatic wait_cycles(int count);
