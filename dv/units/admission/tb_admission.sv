@@ -1225,6 +1225,63 @@ module tb_admission;
     if (cells.size() != 0 || stats.buf_used[Index] != '0) fail("flush: cells left in the buffer");
   endtask
 
+  // corrected count words read by a service and a flush decrement in one
+  // cycle are both reported, and a word read twice is reported once
+  task automatic flush_count_errors();
+    int ptrs[3];
+    int sbe_before;
+    bit ok;
+
+    $display("flush decrements of corrected count words");
+    apply_reset(4);
+    set_fill_limits();
+    quiet(4);
+    for (int index = 0; index < 3; index++) begin
+      allocate(index, ok, ptrs[index]);
+      if (!ok) fail("flush errors: allocation refused");
+    end
+    waiting.delete();
+
+    for (int index = 0; index < 3; index++) begin
+      while (slot.phase != phase_t'(PhEnqueue)) tick();
+      inject(Index, MemRefCount, 1'b0);
+      tick();
+      while (slot.phase != phase_t'(PhEnqueue)) tick();
+      init_count(ptrs[index], 3);
+      quiet(Settle);
+    end
+
+    // two corrupted words, one decrement each in one cycle
+    sbe_before = sbe_seen;
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[0], 1);
+    flush_copy(ptrs[1]);
+    quiet(Settle);
+    if (sbe_seen != sbe_before + 2)
+      fail($sformatf("%0d corrections for two corrupted words", sbe_seen - sbe_before));
+
+    // one corrupted word hit by both, corrected once
+    sbe_before = sbe_seen;
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(ptrs[2], 1);
+    flush_copy(ptrs[2]);
+    quiet(Settle);
+    if (sbe_seen != sbe_before + 1)
+      fail($sformatf("%0d corrections for one corrupted word", sbe_seen - sbe_before));
+
+    // the corrected words are clean again
+    sbe_before = sbe_seen;
+    for (int index = 0; index < 3; index++) begin
+      while (slot.phase != phase_t'(PhDequeue)) tick();
+      decrement(ptrs[index], cells[ptrs[index]].remaining);
+      tick();
+    end
+    quiet(SlotCycles + ReturnWindow + FreeWindow);
+    if (sbe_seen != sbe_before) fail("correction reported for a rewritten count word");
+    if (dbe_seen != 0 || fence_seen) fail("flush errors: uncorrectable error without cause");
+    if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the flush errors");
+  endtask
+
   // every admission rule at its edges
   task automatic limit_cases();
     int quarter;
@@ -1239,6 +1296,7 @@ module tb_admission;
     flood_case();
     mode_change_case();
     flush_cases();
+    flush_count_errors();
   endtask
 
   // single and double errors in the free list
@@ -1474,6 +1532,7 @@ module tb_admission;
     // tests before the last one
     limit_cases();
     apply_reset(5);
+    sbe_seen = 0;
     for (int round = 0; round < 5; round++) begin
       if (round == 4) begin
         if (sbe_seen != 0 || dbe_seen != 0 || fence_seen)
