@@ -89,9 +89,12 @@ bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
 reported as a dropped arrival with its masked bitmap.
 
 ``mv_refcnt_if`` (to admission). ``dec`` comes from the queue manager in
-``PhDequeue`` with the popcount of the commit bitmap. A count that reaches
-zero and every release return the pointer to the free list no earlier than
-S cycles later, after the cell read of the same slot has finished.
+``PhDequeue`` with the popcount of the commit bitmap. ``flush`` comes from
+the queue manager's flush walk and removes one copy. It is raised at most
+once per slot, in any phase, and may meet a ``dec`` or an ``init`` of the
+same or another cell in one cycle. A count that reaches zero and every
+release return the pointer to the free list no earlier than S cycles later,
+after the cell read of the same slot has finished.
 
 ``mv_weight_if`` (queue manager and weight generator). The queue manager
 exports the exact length of every class queue and a one-cycle pulse per
@@ -119,14 +122,111 @@ Admission and buffer manager
 The free list hands out fresh pointers from a counter until every pointer has
 been used once and then pops a FIFO of recycled pointers held in a 1R1W RAM
 with SECDED. The reference counts are a 1R1W RAM of 6-bit counts with
-SECDED, written once at enqueue and read-modify-written at dequeue. A class
-counter per class tracks buffer use for admission and ``BUF_USED``. The class
-of every cell is kept in a small RAM written at allocation and read when the
-cell is freed.
+SECDED, written once at enqueue and read-modify-written for every decrement.
+The class of every cell is kept in a small RAM written at allocation and read
+when the cell is freed.
+
+Class counts
+~~~~~~~~~~~~
+
+Each class has two counters, ``net_q[c]`` for the cells charged to the
+reserved minimum and the shared pool and ``head_q[c]`` for the cells charged
+to the headroom, so ``use[c]`` of the specification is their sum. An
+admitted cell raises one of them, as the decision chose. A freed cell, and
+an admitted cell whose answer is withdrawn by the fence, lowers ``head_q[c]``
+while it is above zero and ``net_q[c]`` otherwise. Two falls of one class in
+one cycle are split the same way. No configuration change touches these
+counters, so no count can drift. ``BUF_USED`` is the total of admitted
+cells not yet freed.
+
+Limit pipeline
+~~~~~~~~~~~~~~
+
+The limits are computed from the counters in three registered stages, so a
+decision uses the counts and the configuration of one cycle for every rule.
+Requests are at least S cycles apart and S is at least 4, so every decision
+sees the counts left by the previous allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - a
+     - per class: ``net < RESERVED_MIN``, ``head < HEADROOM``, the shared use
+       ``max(0, net - RESERVED_MIN)``, the xon margin ``use + XON_HYST -
+       RESERVED_MIN - 1`` and ``use <= floor(RESERVED_MIN / 2)``. The sum of
+       the reserved minimums and of the headroom of the lossless classes.
+   * - b
+     - the shared sum ``S``, the pool ``P`` and, per class, the shared use and
+       the xon margin scaled by alpha
+   * - c
+     - per class, the shared rule and the xon point against the free pool,
+       the decision registers and ``xoff``
+
+No divider or multiplier is used. For integers v and F, ``64 x v < F x
+2^ALPHA`` holds exactly when ``(64 x v) >> ALPHA < F``, so stage b shifts
+``{v, 6'b0}`` right by ``ALPHA[c]``. The xon condition ``use <=
+RESERVED_MIN + floor(F x 2^ALPHA / 64) - XON_HYST`` is ``64 x m - 1 < F x
+2^ALPHA`` for the margin m above zero, so stage b shifts ``{m - 1, 6'h3F}``
+the same way. Stage c then compares each scaled value v with the free pool
+as ``v + S < P``, which also covers ``F = 0`` without forming F.
+
+The decision in the request cycle is a class select of three registered
+bits. A cell is admitted when the input is not fenced, the free list has a
+pointer, and the reserved bit, the shared bit, or the headroom bit of a
+lossless class is set. It is charged to the headroom when neither the
+reserved nor the shared bit is set.
+
+Flow control
+~~~~~~~~~~~~
+
+``xoff[c]`` is set in stage c when class c is lossless and its reserved and
+shared bits are both clear, and cleared when the xon condition holds and
+the limit is not reached. When both hold in one cycle, the limit wins,
+because the next cell would be charged to the headroom. The xoff register
+changes three cycles after the counts, so four cycles after the decision
+that moved them. A refused request of a lossless class, whatever the reason,
+gives a one-cycle ``stats.lossless_drop`` pulse with the refused answer.
+
+A configuration applied at a slot start reaches the decision registers
+three cycles later. A decision in the first three cycles of that slot uses
+the previous set in full.
+
+Reference counts and the flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The count pipeline has four stages: RAM read, SECDED decode, merge with the
+writes still in flight, and encode and write. It takes one operation per
+cycle. ``init`` and ``dec`` never meet, because they have their own phases.
+A ``flush`` that meets either of them waits in a one-entry hold and enters
+the pipeline in the next cycle without an ``init`` or ``dec``, which comes
+within one cycle since the two phases are not adjacent. A service decrement
+and a flush decrement of one cell therefore both apply in turn, the second
+one reads the first one's result through the merge, and only the operation
+that reaches zero frees the cell. Every decrement reads and decodes its
+word. A correction is reported unless the word was replaced by a write
+still in flight, so at most one correction per cycle comes from the counts.
+
+Frees from the count pipeline and releases enter a four-entry queue, which
+takes two pointers per cycle and sends one per cycle to the class RAM
+lookup. The lookup lowers the class count, and the pointer reaches the free
+list S cycles later, after the cell read of the freeing slot has finished.
+A slot brings at most three frees (one release, one service and one flush).
+
+Errors and the fence
+~~~~~~~~~~~~~~~~~~~~
 
 A double-bit error in any of the tile's three protected memories raises the
 fence: allocation answers are refused, no pointer is pushed to the free list
 again, and ``sched.fenced[i]`` removes the input from scheduling.
+``err.sbe_count[i]`` carries the corrections of the cycle per memory, the
+next-pointer count coming from the queue manager.
+
+The checker ``mv_admission_checker`` keeps the free set, every pointer after
+reset, clears a pointer when it is popped and sets it when it is pushed. It
+asserts that a popped pointer is free, that no pointer is pushed while it is
+free (a double free), and that no pointer is freed twice before its push.
 
 Queue manager
 -------------
@@ -236,7 +336,10 @@ Every value is taken as it stands at the start of the cycle that samples
 it, so a ``credit_return`` pulse or a counter change in cycle X is first
 seen in cycle X+1. A grant or accept stage reads ``gp`` and ``ap`` the same
 way. Engines never issue to one pipeline in the same
-cycle, because 5 is prime to S.
+cycle, because 5 is prime to S. In the large build the iteration-0 grant of
+the next engine falls in the update cycle of the engine before it, so it
+sees the grant pointers before that update, and an input that wins a tie can
+win it again in the next engine.
 
 Commit in slot s+L:
 
@@ -331,4 +434,134 @@ Register block
 
 ``mv_csr`` decodes APB, holds the shadow and active configuration, the
 interrupt state and the error records, drives group-table writes and reads,
-and raises ``err.inject_valid`` for one cycle per ``ERR_INJECT`` write.
+and raises ``err.inject_valid`` for one cycle per ``ERR_INJECT`` write. A
+register access is decoded in the access cycle and answered from
+``StDone`` in the next one. ``GROUP_DATA`` accesses and ``STAT_LOW`` reads
+pass through a wait state (``StGroupWait``, ``StGroupRead``,
+``StStatRead``) first.
+
+The refusals are decided in the access cycle from the write data and the
+shadow registers. A write with ``DRR_QUANTUM`` field 0, or a ``CTRL`` write
+with ``APPLY`` set while a class is marked in the shadow ``LOSSLESS`` with a
+shadow ``RESERVED_MIN`` of 0, returns ``pslverr`` and writes nothing, so a
+``STAT_CLEAR`` in the same refused write is not started either.
+
+``INT_STATUS`` takes its five events straight from the interfaces:
+``err.dbe``, any nonzero ``err.sbe_count``, ``stats.malformed``,
+``stats.lossless_drop`` and ``flush.done``, each OR-reduced over the ports.
+The next status is ``(status & ~clear) | event``, so an event beats a W1C
+clear in the same cycle. ``irq`` is a flop loaded with the next status ANDed
+with the next enable, so it equals ``|(INT_STATUS & INT_ENABLE)`` in every
+cycle and reaches the pin without a gate on ``rst_n``. It is therefore low
+from the first clock edge at which ``rst_n`` is low, and holds its earlier
+value until that edge.
+
+``ECC_CORRECTED`` adds the ``err.sbe_count`` values of each input in one
+register stage and the per-input sums in a second, and the saturating 32-bit
+add takes a third. A corrected word is in the register three cycles after
+it is reported.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+``mv_stats`` holds the eight counter sets of the specification in banks of
+``mv_stats_bank``. A bank is a 1R1W memory (``mv_ram_1r1w``) of up to 32
+counters of 48 bits and one accumulator per counter in flops. Every event
+input is registered once, decoded to an increment per counter, and added to
+that counter's accumulator in the next cycle, so every source can report in
+every cycle without a stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sets
+     - counter index
+     - bank and entry
+     - increment per cycle
+   * - 0, 1, 4, 5 (accepted, dropped, served, discarded)
+     - port x 8 + class
+     - index / 32, index mod 32
+     - 0 or 1
+   * - 2 (flushed)
+     - port x 8 + class
+     - index / 32, index mod 32
+     - ``flush_count``, up to 2^LenWidth - 1
+   * - 3 (malformed)
+     - port
+     - one bank of N entries
+     - 0 or 1
+   * - 6 (corrected)
+     - port
+     - bank = memory, entry = port
+     - ``sbe_count``, up to 2^SbeCountWidth - 1
+   * - 7 (uncorrectable)
+     - port
+     - bank = memory, entry = port
+     - 0 or 1
+
+The accepted and dropped sets share ``stats.in_class``, and a flushed
+report adds ``flush_count`` copies of class ``flush_class``. N x 8 is a
+multiple of 32 in every build, so the class-indexed sets fill whole banks.
+
+A drain sequencer shared by every bank visits entry p in cycle p of a
+32-cycle round. The visit reads the counter word and empties the
+accumulator into a register in stage 0 (an increment arriving in that cycle
+stays in the accumulator), adds the two in stage 1 and writes the sum back
+in stage 2. Each entry is visited exactly once per round, so the write-back
+of entry p lands 30 cycles before its next read and no bypass is needed.
+An accumulator therefore holds at most 32 cycles of increments, which sets
+its width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - large
+     - small
+   * - drain round
+     - 32 cycles (8 slots)
+     - 32 cycles (4 slots)
+   * - banks (class sets, malformed, memory sets)
+     - 40 + 1 + 6 = 47
+     - 10 + 1 + 6 = 17
+   * - counters
+     - 1,504
+     - 376
+   * - counter memory
+     - 72,192 bits, 1,536 bits per bank
+     - 18,048 bits
+   * - one-bit sources: largest content, width
+     - 32, 6 bits (limit 63)
+     - 32, 6 bits (limit 63)
+   * - flushed: largest content, width
+     - 32 x 4,095 = 131,040, 17 bits (limit 131,071)
+     - 32 x 2,047 = 65,504, 16 bits (limit 65,535)
+   * - corrected: largest content, width
+     - 32 x 63 = 2,016, 11 bits (limit 2,047)
+     - 32 x 15 = 480, 9 bits (limit 511)
+   * - accumulator flops
+     - 12,320
+     - 2,968
+
+The largest contents assume an event of the largest size in every cycle,
+which is more than any source can produce (arrival-side events come at most
+once per slot), so no accumulator can overflow in either build. Banks stay
+below the 4,096-bit limit for flop arrays. A read never touches a counter
+memory, so reads never take a drain cycle.
+
+A ``STAT_LOW`` read registers the bank and entry of the selection and waits
+for the drain to write that entry back. It takes the sum from stage 2 of
+the selected bank, which holds every event reported up to 4 cycles before
+that write, and returns the low word while ``STAT_HIGH`` latches the high
+word from the same sum. The wait is at most one round, and ``pready`` rises
+at most 35 cycles after the access phase starts (``test-egress`` measures 35
+in the large build). A selection without a counter answers zero in the next
+cycle.
+
+``CTRL.STAT_CLEAR`` sets a pending flag, and the next round from entry 0 is
+a sweep that writes zero instead of the sum and discards the accumulator
+contents. Increments that arrive after an entry's visit in the sweep are
+counted. The clear reads as running from the write until the last
+write-back of the sweep, at most 68 cycles. The first round after reset is
+a sweep too, since no memory content is assumed, and it is not shown as a
+clear.

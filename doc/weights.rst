@@ -54,24 +54,37 @@ reports them.
 
 A visit brings the queue from its stored slot to the effective slot e,
 which is the current slot count in phases at or after ``PhEnqueue`` and the
-count minus one in phase 0. With n = e - stamp slots,
+count minus one in phase 0. With n = e - stamp slots since the last visit,
+f the slot of the first of the p pending arrivals and m = e - f + 1 the
+span of those arrivals,
 
 .. math::
 
-   D = (1 - 2^{-k})^n, \qquad T = (1 - D) / n \;(T = 0 \text{ for } n = 0)
+   D = (1 - 2^{-k})^n, \qquad
+   T = \begin{cases}
+       2^{-k}\,(1 - 2^{-k})^{m-1} & p = 1 \\
+       \left(1 - (1 - 2^{-k})^m\right) / m & p \ge 2
+       \end{cases}
 
    r \leftarrow r\,D + p\,T, \qquad b \leftarrow b\,D + q\,T\,2^{k}
 
 and the stamp becomes e. For k = 0, D is 0 for every n of 1 or more. The
-result equals the recurrences exactly when the p arrivals and q drops were
-spread evenly over the n slots. The rate is a 16-bit fraction of one cell
-per slot, rounded to nearest and saturating at 0xFFFF. The backlog has 16
-integer and 8 fraction bits and saturates.
+result equals the recurrences exactly for a single arrival, and for several
+arrivals when they were spread evenly over their span. Spreading them over
+the whole interval instead would place an arrival that was visited
+promptly in the middle of a long interval, and the next refresh would then
+decay the rate below the model. The slot f is kept per queue as the low six
+bits of the slot count, which is unambiguous because a queue with a pending
+arrival is visited within the event lag. The rate is a 16-bit fraction of
+one cell per slot, rounded to nearest and saturating at 0xFFFF. The backlog
+has 16 integer and 8 fraction bits and saturates.
 
-D is computed as 2^(-n x), with x = -log2(1 - 2^-k) from a 16-entry table
-with 28 fraction bits, and 2^-f from a 64-entry table with linear
-interpolation. 1/n comes from a 128-entry table. n never exceeds E + 3, which
-the checker asserts.
+Each power of 1 - 2^-k is computed as 2^(-j x) with exponent j (n, m or
+m - 1) and x = -log2(1 - 2^-k) from a 16-entry table with 28 fraction
+bits. The fraction of j x is looked up in a 64-entry table of 2^(-i/64)
+with linear interpolation. 1/m comes from a
+128-entry table. n never exceeds E + 3 and m never exceeds n, which the
+checker asserts.
 
 Age override
 ------------
@@ -149,12 +162,54 @@ first event, and its key reflects every event at most
 slots old (ceil(E/(S-1)) + 3). The age lag, E + 3, bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate
-fanout-N multicast with a head change on every queue in every slot.
+fanout-N multicast with a head change on every queue in every slot. The
+refresh of a queue is skipped while a visit of the same queue is in flight,
+so a visit just before w passes the limit can put the override one refresh
+period after it. ``make test-weight`` measures the lag at every alignment
+of the head change against the refresh, with and without such a visit, and
+finds at most 67 slots in the large build and 33 in the formal build.
+
+The head wait starts in the slot in which the head change reaches the lane.
+The queue manager registers the change, so a head left by a dequeue in
+``PhDequeue`` is stamped in the next slot in the large build (S = 4) and in
+the same slot in the small build.
 
 A model should compare against the recurrences above as follows. For
 arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
 units of 2^-16) of the model rate at some slot of the last event-lag
 window, the backlog lies within 1% of the model backlog in the same window,
 and L lies within 3 units of 2^-10 of the exact logarithm of those values.
-Bursts that are uneven within a visit interval are averaged over that
-interval.
+A queue whose arrivals are further apart than the event lag is seen between
+them only by the refresh, so for it the window is the last E + 3 slots.
+Several arrivals that are uneven within their span are averaged over it.
+
+Between visits a key holds the rate of the last visit while the model rate
+decays, so the rate behind a key is, on average over time, above the model
+rate. The excess grows with the gap between visits relative to the time
+constant 2^k. The table gives the ratio of the time averages measured by
+``make test-weight`` in the large build (one lane of 8 outputs, one class
+per output in use) with 6,000 slots per case. In every case the rates
+written by the visits sum to within 0.05% of the model rates at their
+stamps. The spread between
+periodic queues of different arrival phase is below 0.1%, so the hold does
+not depend on the phase of the arrivals against the refresh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Bernoulli 0.04 per slot
+     - one arrival in 25 slots
+     - one arrival in 31 slots
+   * - 4
+     - 1.96 (queues 1.90 to 2.08)
+     - 1.82
+     - 2.02
+   * - 6
+     - 1.24 (queues 1.22 to 1.26)
+     - 1.17
+     - 1.21
+   * - 8
+     - 1.06 (queues 1.06 to 1.07)
+     - 1.04
+     - 1.05
