@@ -142,6 +142,15 @@ module mv_csr_checker
   ))
   else $error("csr: corrected count went down");
 
+  // outputs low from the first edge in reset
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !irq)
+  else $error("csr: irq high after a reset edge");
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("csr: pready high in reset");
+
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == ((int_status_q & int_enable_q) != '0))
   else $error("csr: irq does not follow status and enable");
