@@ -146,7 +146,9 @@ module tb_weight;
     test_broadcast();
     test_floor();
     test_decay();
+    test_bias();
     test_age();
+    test_age_sweep();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");
