@@ -744,7 +744,8 @@ Reset
 
 There is one clock domain with one synchronous reset, so a reset is always a
 reset of the whole block. While ``rst_n`` is low, ``rx_tready``,
-``tx_tvalid``, ``xoff``, ``pready`` and ``irq`` are low. Every cell held in
+``tx_tvalid``, ``xoff`` and ``pready`` are low. ``irq`` comes from a flop,
+so it is low from the first rising edge of ``clk`` at which ``rst_n`` is low. Every cell held in
 the block is lost, and a transmit in progress stops without its last beat.
 
 After ``rst_n`` rises every buffer is free, every queue is empty and every

@@ -47,13 +47,26 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|req|enable|state|fence|pend|credit
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|function|endfunction|end\b|begin\b|else\s*$|assert|cover|property|bind|\)|\(|`)")
 
 
-def candidate_lines():
+def added_lines(path, since):
+    # line numbers that the working tree adds or changes against an older revision
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT, capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidate_lines(since=None):
     rows = []
     for unit, (folder, test) in UNITS.items():
         for path in sorted((ROOT / folder).glob("*.sv")):
             if path.name.endswith("_checker.sv"):
                 continue
+            fresh = added_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if fresh is not None and number not in fresh:
+                    continue
                 if SKIP.match(text) or not text.strip():
                     continue
                 if "$error" in text or "$fatal" in text or ": g_" in text:
@@ -93,11 +106,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="mafra-voq-mutants")
+    parser.add_argument("--since", help="draw only lines added or changed since this revision")
     arguments = parser.parse_args()
 
     existing = [line for line in TABLE.read_text().splitlines() if not line.startswith(("#", "id\t"))] if TABLE.exists() else []
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
-    candidates = [row for row in candidate_lines() if (row[2], str(row[3])) not in taken]
+    candidates = [row for row in candidate_lines(arguments.since) if (row[2], str(row[3])) not in taken]
     order = shuffled(candidates, arguments.seed)
     control = [row for row in order if row[1] == "control"]
     data = [row for row in order if row[1] == "data"]
