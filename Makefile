@@ -31,8 +31,7 @@ include formal/formal.mk
 test: $(TEST_TARGETS)
 
 # deliberate one-line faults, each applied to a copy of the repository
-# the weight unit's share waits for the equivalence check of its one survivor
-MUTANT_UNITS ?= ingress admission replicator voq sched xbar egress csr
+MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr
 MUTANT_JOBS ?= 3
 mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
