@@ -94,10 +94,14 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 | small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | not measured yet | |
 
 The mutant run (`make mutants`) kills 22 of the 30 deliberate faults with the
-unit tests. Five survivors are proved equivalent to the design by eqy on the
+unit tests. Six survivors are proved equivalent to the design by eqy on the
 formal build of their unit, and two are waived with a reason in
-`dv/mutants/waivers.tsv`. The last survivor (M21, a loop bound in the
-weight lane) is still open, see Known issues.
+`dv/mutants/waivers.tsv`. M21 (the event loop of the weight lane run one
+step past its last output) only writes past the end of the event vectors.
+Its check keeps the decay unit, the logarithms and the state memory of the
+weight generator, which the mutant does not touch, as black boxes on both
+sides, because their multipliers and memory keep the full check running for
+hours.
 
 ## Known issues
 
@@ -133,15 +137,11 @@ weight lane) is still open, see Known issues.
   before mapping) and stopped without a result. Only one arbiter has been
   timed (`make synth-arb`), so the engine count and the scheduler's other
   paths are unconfirmed by synthesis.
-- Mutant M21 (the output loop of the weight lane run one step past its
-  last output) survives `test-weight`. Its eqy check on `mv_weight_lane`
-  did not finish in this session, so the weight unit's five mutants are
-  left out of the default `make mutants` run until it does
-  (`make mutants MUTANT_UNITS=weight` runs them).
-- Rate estimates of queues with sparse periodic arrivals (one every 8 to
-  12 slots) have come out 1 to 2% below the per-slot model, past the 1%
-  tolerance of `doc/weights.rst`. The decay check of `test-weight`
-  therefore leaves those queues out until the cause is found.
+- Between visits a key holds the rate of the queue's last visit, so the
+  time-averaged rate behind the key of a queue with sparse arrivals is above
+  the per-slot model, by a factor of about 2 at the reset time constant
+  (k = 4) for one arrival in 25 to 31 slots and 1.04 to 1.06 at k = 8
+  (`doc/weights.rst`, measured by `make test-weight`).
 - Several single-bit next-pointer errors found in one cycle are reported as
   one, so `ECC_CORRECTED` can undercount.
 - The scheduler drives `match_out` and `commit_bitmap` to the tiles
