@@ -363,10 +363,12 @@ head, when that output's egress buffer has room. These outputs are given out
 in a rotating input priority that advances by one input each slot.
 
 The age override is the starvation guard. A head cell whose wait at the head
-of its queue passes ``AGE_LIMIT`` is sent no later than ``AGE_LIMIT`` + 80
-slots after it reached the head of its queue, while its output is enabled,
-its transmit port takes every beat and no other queue of that output has an
-aged head cell. A cell reaches the head when it is queued behind an empty
+of its queue passes ``AGE_LIMIT`` leaves its input no later than
+``AGE_LIMIT`` + 80 slots after it reached the head of its queue. This holds
+while its output is enabled, the egress buffer of the output has at least L
+free cells, and no other queue of the same output or the same input has had
+an aged head cell in the last 30 slots. An aged cell of a low tier can then
+still wait in the egress buffer behind cells of higher tiers. A cell reaches the head when it is queued behind an empty
 queue, one slot after its last beat, or when the cell ahead of it leaves.
 
 A queued cell leaves its input no earlier than L slots after it was queued.
