@@ -13,6 +13,8 @@ constexpr int kErrorPrintLimit = 40;
 
 uint64_t bit(int index) { return 1ull << index; }
 
+int popcount(uint64_t value) { return __builtin_popcountll(value); }
+
 bool contains(const std::vector<uint64_t>& values, uint64_t value) {
   return std::find(values.begin(), values.end(), value) != values.end();
 }
@@ -38,6 +40,22 @@ const char* kind_name(CellKind kind) {
   return "?";
 }
 
+ActiveConfig::ActiveConfig() {
+  reserved_min.fill(kBufferCells / 64);
+  headroom.fill(kBufferCells / 64);
+  alpha.fill(6);
+}
+
+int64_t OutPeriod::back_early() const {
+  if (!reenabled) return kNever;
+  return std::max(reenable_early, done_known() ? done_early : from_early + 4 * kSlot);
+}
+
+int64_t OutPeriod::back_late() const {
+  if (!reenabled || !done_known()) return kNever;
+  return std::max(reenable_late, done_late);
+}
+
 bool offered_to_admission(CellKind kind) {
   return kind != CellKind::HeaderCheck && kind != CellKind::Reserved && kind != CellKind::DestRange &&
          kind != CellKind::Length;
@@ -47,11 +65,21 @@ Model::Model()
     : input_sequence_(kPorts, 0),
       groups_(kGroups),
       held_upper_(kPorts),
+      head_upper_(kPorts),
+      sure_(kPorts),
+      sure_copies_(kPorts, std::vector<int>(kPorts, 0)),
       last_sequence_(kPorts, std::vector<std::array<int64_t, kClasses>>(kPorts)),
       voq_(kPorts, std::vector<int>(kPorts, 0)),
       served_(kPorts, std::vector<uint64_t>(kPorts, 0)),
       output_first_start_(kPorts, -1),
-      output_cells_(kPorts, 0) {
+      output_cells_(kPorts, 0),
+      out_(kPorts),
+      fence_from_(kPorts, kNever),
+      fence_seen_(kPorts, kNever),
+      injected_single_(kPorts),
+      injected_double_(kPorts),
+      xoff_previous_(kPorts),
+      xoff_before_(kPorts) {
   reset_begin(0);
   reset_end(0);
 }
@@ -71,26 +99,39 @@ void Model::error(const char* format, ...) {
 void Model::reset_begin(int64_t cycle) {
   (void)cycle;
   for (CellRecord& cell : records_) {
+    cell.sure = false;
+    cell.sure_copies = 0;
+    cell.counted = false;
     if (cell.first_cycle < 0 || cell.lost) continue;
     if (cell.settled) continue;
     if (cell.kind != CellKind::Good && cell.last_cycle >= 0) continue;
     cell.lost = true;
   }
   for (auto& held : held_upper_) held.fill(0);
+  for (auto& held : head_upper_) held.fill(0);
+  for (auto& held : sure_) held.fill(0);
+  for (auto& row : sure_copies_) std::fill(row.begin(), row.end(), 0);
   for (auto& row : voq_) std::fill(row.begin(), row.end(), 0);
   while (!releases_.empty()) releases_.pop();
   open_.clear();
+  held_.clear();
   for (auto& writes : groups_) writes.clear();
-  for (CellRecord& cell : records_) cell.counted = false;
+  for (auto& periods : out_) periods.clear();
+  requested_enable_ = kPortMask;
+  std::fill(fence_from_.begin(), fence_from_.end(), kNever);
+  std::fill(fence_seen_.begin(), fence_seen_.end(), kNever);
+  for (auto& row : injected_single_) row.fill(0);
+  for (auto& row : injected_double_) row.fill(0);
+  for (auto& row : xoff_previous_) row.fill(XoffFlags());
+  for (auto& row : xoff_before_) row.fill(XoffFlags());
 }
 
 void Model::reset_end(int64_t first_cycle) {
   slot_origin_ = first_cycle;
+  stat_from_ = first_cycle;
   applies_.clear();
   ApplyEvent initial;
   initial.earliest = initial.latest = first_cycle;
-  initial.config.out_enable = kPortMask;
-  initial.config.reserved_min.fill(kBufferCells / 64);
   applies_.push_back(initial);
 }
 
@@ -113,6 +154,7 @@ void Model::group_write(int index, uint64_t bitmap, int64_t cycle) {
     uint64_t reach = 0;
     for (uint64_t set : cell.header_sets) reach |= set;
     cell.header_sets.push_back(bitmap);
+    drop_sure(cell);
     if (cell.kind == CellKind::Good && cell.last_cycle >= 0)
       for (int output = 0; output < kPorts; ++output)
         if ((bitmap & ~reach) & bit(output)) ++voq_[cell.input][output];
@@ -126,24 +168,125 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   event.config = shadow;
   event.config.out_enable &= kPortMask;
   applies_.push_back(event);
+
+  uint64_t enable = event.config.out_enable;
+  for (int output = 0; output < kPorts; ++output) {
+    bool was = requested_enable_ & bit(output);
+    bool now = enable & bit(output);
+    std::vector<OutPeriod>& periods = out_[output];
+    if (was && !now) {
+      if (!periods.empty() && periods.back().reenabled && periods.back().back_late() > event.earliest) {
+        // disabled again before a held enable took effect
+        periods.back().reenabled = false;
+        periods.back().reenable_early = periods.back().reenable_late = kNever;
+      } else {
+        OutPeriod period;
+        period.from_early = event.earliest;
+        period.from_late = event.latest;
+        periods.push_back(period);
+      }
+      for (uint64_t tag : held_) {
+        CellRecord& cell = records_[tag];
+        if (cell.sure && (cell.sure_copies & bit(output))) drop_sure(cell);
+      }
+    } else if (!was && now && !periods.empty()) {
+      periods.back().reenabled = true;
+      periods.back().reenable_early = event.earliest;
+      periods.back().reenable_late = event.latest;
+    }
+  }
+  requested_enable_ = enable;
 }
 
-const ActiveConfig& Model::config_at(int64_t cycle) const {
-  const ActiveConfig* config = &applies_.front().config;
-  for (const ApplyEvent& event : applies_)
-    if (event.earliest <= cycle) config = &event.config;
-  return *config;
+void Model::flush_seen_done(int output, int64_t early, int64_t late) {
+  for (OutPeriod& period : out_[output]) {
+    if (period.done_known()) continue;
+    if (late < period.from_early + 4 * kSlot)
+      error("output %d: flush reported done by cycle %lld, fewer than 4 slots after it began (cycle %lld at the earliest)",
+            output, static_cast<long long>(late), static_cast<long long>(period.from_early));
+    period.done_early = std::max(early, period.from_early);
+    period.done_late = late;
+  }
+  revisit(late);
 }
 
-std::vector<uint64_t> Model::enable_options(int64_t from, int64_t to) const {
-  std::vector<uint64_t> options;
+bool Model::flush_running(int output) const {
+  for (const OutPeriod& period : out_[output])
+    if (!period.done_known()) return true;
+  return false;
+}
+
+bool Model::definitely_out(int output, int64_t cycle) const {
+  for (const OutPeriod& period : out_[output])
+    if (period.from_late <= cycle && cycle < period.back_early()) return true;
+  return false;
+}
+
+bool Model::possibly_out(int output, int64_t cycle) const {
+  for (const OutPeriod& period : out_[output])
+    if (period.from_early <= cycle && cycle < period.back_late()) return true;
+  return false;
+}
+
+bool Model::possibly_in_window(int output, int64_t from, int64_t to) const {
+  for (const OutPeriod& period : out_[output])
+    if (period.from_late <= from && period.back_early() > to) return false;
+  return true;
+}
+
+bool Model::definitely_in_window(int output, int64_t from, int64_t to) const {
+  for (const OutPeriod& period : out_[output])
+    if (period.from_early <= to && period.back_late() > from) return false;
+  return true;
+}
+
+bool Model::flushable(int output, int64_t from) const {
+  for (const OutPeriod& period : out_[output])
+    if (period.back_late() > from) return true;
+  return false;
+}
+
+bool Model::resolved(int output, int64_t from, int64_t to) const {
+  for (const OutPeriod& period : out_[output]) {
+    if (period.from_late <= from && period.back_early() > to) return true;
+    if (period.done_known() && period.from_early >= from && period.back_early() > to) return true;
+  }
+  return false;
+}
+
+void Model::error_injected(int input, int memory, bool double_bit, int64_t cycle) {
+  if (double_bit) {
+    ++injected_double_[input][memory];
+    fence_from_[input] = std::min(fence_from_[input], cycle);
+    for (uint64_t tag : held_) {
+      CellRecord& cell = records_[tag];
+      if (cell.input == input) drop_sure(cell);
+    }
+  } else {
+    ++injected_single_[input][memory];
+  }
+}
+
+void Model::fence_seen(int input, int64_t cycle) {
+  if (fence_from_[input] >= kNever) error("input %d reads fenced though no double-bit error was injected", input);
+  fence_seen_[input] = std::min(fence_seen_[input], cycle);
+}
+
+void Model::stat_clear(int64_t cycle) {
+  stat_from_ = cycle;
+  for (auto& row : injected_single_) row.fill(0);
+  for (auto& row : injected_double_) row.fill(0);
+}
+
+std::vector<const ActiveConfig*> Model::configs_between(int64_t from, int64_t to) const {
+  std::vector<const ActiveConfig*> result;
   const ActiveConfig* settled = &applies_.front().config;
   for (const ApplyEvent& event : applies_)
     if (event.latest <= from) settled = &event.config;
-  options.push_back(settled->out_enable);
+  result.push_back(settled);
   for (const ApplyEvent& event : applies_)
-    if (event.latest > from && event.earliest <= to) add_unique(options, event.config.out_enable);
-  return options;
+    if (event.latest > from && event.earliest <= to) result.push_back(&event.config);
+  return result;
 }
 
 std::vector<uint64_t> Model::group_options(int group, int64_t cycle) const {
@@ -175,6 +318,113 @@ int64_t Model::upper_bound_used(int input) const {
   return total;
 }
 
+// sure cells are admitted and still held, except those whose copies wait in an egress buffer after their commit
+int Model::lower_bound_used(int input, int cls) const {
+  int slack = 0;
+  for (int output = 0; output < kPorts; ++output) slack += std::min(kEgressCells + 1, sure_copies_[input][output]);
+  return std::max(0, sure_[input][cls] - slack);
+}
+
+Model::Bounds Model::bounds(int input) const {
+  Bounds result;
+  for (int cls = 0; cls < kClasses; ++cls) {
+    result.use_up[cls] = held_upper_[input][cls];
+    result.head_up[cls] = head_upper_[input][cls];
+    result.use_low[cls] = lower_bound_used(input, cls);
+    result.total_up += result.use_up[cls];
+    result.total_low += result.use_low[cls];
+  }
+  return result;
+}
+
+namespace {
+
+struct PoolBounds {
+  int64_t free_low = 0;
+  int64_t free_up = 0;
+  std::array<int64_t, kClasses> shared_up{};
+  std::array<int64_t, kClasses> shared_low{};
+};
+
+template <typename BoundsType>
+PoolBounds pool_bounds(const BoundsType& bounds, const ActiveConfig& config) {
+  PoolBounds result;
+  int64_t pool = kBufferCells;
+  int64_t sum_up = 0;
+  int64_t sum_low = 0;
+  for (int cls = 0; cls < kClasses; ++cls) {
+    pool -= config.reserved_min[cls];
+    if (config.is_lossless(cls)) pool -= config.headroom[cls];
+    result.shared_up[cls] = std::max<int64_t>(0, bounds.use_up[cls] - config.reserved_min[cls]);
+    result.shared_low[cls] =
+        std::max<int64_t>(0, bounds.use_low[cls] - bounds.head_up[cls] - config.reserved_min[cls]);
+    sum_up += result.shared_up[cls];
+    sum_low += result.shared_low[cls];
+  }
+  pool = std::max<int64_t>(0, pool);
+  result.free_low = std::max<int64_t>(0, pool - sum_up);
+  result.free_up = std::max<int64_t>(0, pool - sum_low);
+  return result;
+}
+
+int64_t scaled(int64_t free, int alpha) { return free << alpha; }
+
+int64_t xon_point(const ActiveConfig& config, int cls, int64_t free) {
+  return std::max<int64_t>(config.reserved_min[cls] + (scaled(free, config.alpha[cls]) >> 6) - config.xon_hyst,
+                           config.reserved_min[cls] / 2);
+}
+
+}  // namespace
+
+Model::XoffFlags Model::xoff_flags(int input, int cls, int64_t cycle) const {
+  XoffFlags flags;
+  flags.limit_definite = flags.xon_definite = flags.lossless_all = flags.lossy_all = true;
+  Bounds counts = bounds(input);
+  for (const ActiveConfig* config : configs_between(cycle - kSlot, cycle)) {
+    bool lossless = config->is_lossless(cls);
+    flags.lossless_all &= lossless;
+    flags.lossy_all &= !lossless;
+    PoolBounds pool = pool_bounds(counts, *config);
+    int reserved = config->reserved_min[cls];
+    int alpha = config->alpha[cls];
+    flags.limit_definite &= lossless && counts.use_low[cls] - counts.head_up[cls] >= reserved &&
+                            64 * pool.shared_low[cls] >= scaled(pool.free_up, alpha);
+    flags.limit_possible |=
+        lossless && counts.use_up[cls] >= reserved && 64 * pool.shared_up[cls] >= scaled(pool.free_low, alpha);
+    flags.xon_definite &= counts.use_up[cls] <= xon_point(*config, cls, pool.free_low);
+    flags.xon_possible |= counts.use_low[cls] <= xon_point(*config, cls, pool.free_up);
+  }
+  return flags;
+}
+
+void Model::slot_check(int64_t cycle, const std::vector<uint8_t>& xoff) {
+  for (int input = 0; input < kPorts; ++input) {
+    for (int cls = 0; cls < kClasses; ++cls) {
+      XoffFlags now = xoff_flags(input, cls, cycle);
+      XoffFlags& previous = xoff_previous_[input][cls];
+      XoffFlags& before = xoff_before_[input][cls];
+      bool level = (xoff[input] >> cls) & 1;
+      if (!possibly_fenced(input) && cycle >= slot_origin_ + 2 * kSlot) {
+        ++xoff_checks_;
+        if (now.lossy_all && previous.lossy_all && level)
+          error("xoff[%d][%d] high at cycle %lld for a lossy class", input, cls, static_cast<long long>(cycle));
+        bool must_high = now.limit_definite && previous.limit_definite && before.limit_definite && !now.xon_possible &&
+                         !previous.xon_possible && !before.xon_possible;
+        bool must_low = !now.limit_possible && !previous.limit_possible && now.xon_definite && previous.xon_definite;
+        if (must_high) ++xoff_must_high_;
+        if (must_high && !level)
+          error("xoff[%d][%d] low at cycle %lld with the class over its limit for two slots (buffer cells %d to %d)",
+                input, cls, static_cast<long long>(cycle), lower_bound_used(input, cls), held_upper_[input][cls]);
+        if (must_low && level)
+          error("xoff[%d][%d] high at cycle %lld with the class at or below its XON point for a slot (at most %d cells)",
+                input, cls, static_cast<long long>(cycle), held_upper_[input][cls]);
+      }
+      before = previous;
+      previous = now;
+    }
+  }
+}
+
 void Model::first_beat(uint64_t tag, int64_t cycle) {
   CellRecord& cell = records_[tag];
   cell.first_cycle = cycle;
@@ -183,23 +433,98 @@ void Model::first_beat(uint64_t tag, int64_t cycle) {
   if (cell.header.multicast) cell.header_sets = group_options(cell.header.dest, cycle);
   else cell.header_sets.assign(1, bit(cell.header.dest));
 
-  // admission is monotone in use, so an upper bound on use that admits proves the cell admitted
-  const ActiveConfig& config = config_at(cycle);
-  const auto& held = held_upper_[cell.input];
-  int64_t used = 0;
-  int64_t reserved = 0;
-  int64_t shared_used = 0;
-  for (int cls = 0; cls < kClasses; ++cls) {
-    used += held[cls];
-    reserved += config.reserved_min[cls];
-    shared_used += std::max(0, held[cls] - config.reserved_min[cls]);
+  // every rule is monotone in use, so bounds on use that decide the rule decide the cell
+  int cls = cell.header.cls;
+  Bounds counts = bounds(cell.input);
+  bool admit_all = fence_from_[cell.input] >= kNever;
+  bool drop_all = true;
+  bool any_lossless = false;
+  for (const ActiveConfig* config : configs_between(cycle, cycle)) {
+    PoolBounds pool = pool_bounds(counts, *config);
+    bool lossless = config->is_lossless(cls);
+    any_lossless |= lossless;
+    int reserved = config->reserved_min[cls];
+    int alpha = config->alpha[cls];
+    bool below_limit = counts.use_up[cls] < reserved || 64 * pool.shared_up[cls] < scaled(pool.free_low, alpha);
+    bool headroom = lossless && counts.head_up[cls] < config->headroom[cls];
+    admit_all &= counts.total_up < kBufferCells && (below_limit || headroom);
+    if (lossless && !below_limit) cell.possibly_head = true;
+    bool over_limit = counts.use_low[cls] - counts.head_up[cls] >= reserved &&
+                      64 * pool.shared_low[cls] >= scaled(pool.free_up, alpha);
+    drop_all &= counts.total_low >= kBufferCells || (!lossless && over_limit);
   }
-  int64_t pool = std::max<int64_t>(0, kBufferCells - reserved);
-  bool below_reserved = held[cell.header.cls] < config.reserved_min[cell.header.cls];
-  cell.must_admit = used < kBufferCells && (below_reserved || shared_used < pool);
+  cell.must_admit = admit_all;
+  cell.must_drop = drop_all || fence_seen_[cell.input] <= cycle;
+  if (any_lossless && !cell.must_admit) ++possible_lossless_drops_;
 
-  ++held_upper_[cell.input][cell.header.cls];
+  ++held_upper_[cell.input][cls];
+  if (cell.possibly_head) ++head_upper_[cell.input][cls];
   cell.counted = true;
+  held_.insert(tag);
+  if (cell.must_admit) {
+    cell.sure = true;
+    ++sure_[cell.input][cls];
+  }
+}
+
+void Model::drop_sure(CellRecord& cell) {
+  if (!cell.sure) return;
+  --sure_[cell.input][cell.header.cls];
+  for (int output = 0; output < kPorts; ++output)
+    if (cell.sure_copies & bit(output)) --sure_copies_[cell.input][output];
+  cell.sure = false;
+  cell.sure_copies = 0;
+}
+
+void Model::enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) const {
+  int64_t slot = (cell.last_cycle - slot_origin_) / kSlot;
+  from = slot_origin_ + slot * kSlot;
+  to = from + 3 * kSlot - 1;
+}
+
+std::vector<Expectation> Model::expectations(const CellRecord& cell) const {
+  std::vector<Expectation> result;
+  if (cell.kind != CellKind::Good || cell.last_cycle < 0) return result;
+  int64_t from = 0;
+  int64_t to = 0;
+  enqueue_window(cell, from, to);
+  for (uint64_t set : cell.header_sets) {
+    Expectation expectation;
+    for (int output = 0; output < kPorts; ++output) {
+      if (!(set & bit(output))) continue;
+      bool possible = possibly_in_window(output, from, to);
+      bool definite = definitely_in_window(output, from, to);
+      if (possible) expectation.may |= bit(output);
+      if (definite) expectation.queued |= bit(output);
+      if (definite && !flushable(output, from)) expectation.must |= bit(output);
+    }
+    if (cell.must_drop) expectation.must = expectation.may = expectation.queued = 0;
+    if (possibly_fenced(cell.input)) expectation.must = 0;
+    result.push_back(expectation);
+  }
+  return result;
+}
+
+bool Model::satisfied(const CellRecord& cell) const {
+  for (const Expectation& expectation : expectations(cell))
+    if ((expectation.must & ~cell.departed) == 0 && (cell.departed & ~expectation.may) == 0) return true;
+  return false;
+}
+
+bool Model::freed(const CellRecord& cell) const {
+  if (possibly_fenced(cell.input)) return false;
+  int64_t from = 0;
+  int64_t to = 0;
+  enqueue_window(cell, from, to);
+  bool any = false;
+  for (const Expectation& expectation : expectations(cell)) {
+    if (cell.departed & ~expectation.may) continue;
+    any = true;
+    uint64_t waiting = expectation.may & ~cell.departed;
+    for (int output = 0; output < kPorts; ++output)
+      if ((waiting & bit(output)) && !resolved(output, from, to)) return false;
+  }
+  return any;
 }
 
 void Model::last_beat(uint64_t tag, int64_t cycle) {
@@ -207,34 +532,54 @@ void Model::last_beat(uint64_t tag, int64_t cycle) {
   cell.last_cycle = cycle;
   if (!offered_to_admission(cell.kind)) return;
   if (cell.kind != CellKind::Good) {
+    drop_sure(cell);
     releases_.push({cycle + 2 * kSlot, tag});
     return;
   }
+  std::vector<Expectation> options = expectations(cell);
+  if (cell.sure) {
+    if (options.size() == 1 && options[0].must == options[0].may && options[0].must != 0) {
+      cell.sure_copies = options[0].must;
+      for (int output = 0; output < kPorts; ++output)
+        if (cell.sure_copies & bit(output)) ++sure_copies_[cell.input][output];
+    } else {
+      drop_sure(cell);
+    }
+  }
   uint64_t reach = 0;
-  for (uint64_t set : cell.header_sets) reach |= set;
+  for (const Expectation& expectation : options) reach |= expectation.may;
   for (int output = 0; output < kPorts; ++output)
     if (reach & bit(output)) ++voq_[cell.input][output];
   releases_.push({cycle + 3 * kSlot, tag});
-  if (cell.must_admit) open_.insert(tag);
+  if (cell.must_admit && !satisfied(cell)) open_.insert(tag);
 }
-
-std::vector<uint64_t> Model::candidates(const CellRecord& cell) const {
-  std::vector<uint64_t> result;
-  if (cell.kind != CellKind::Good || cell.last_cycle < 0) return result;
-  int64_t slot = (cell.last_cycle - slot_origin_) / kSlot;
-  int64_t from = slot_origin_ + slot * kSlot;
-  int64_t to = from + 3 * kSlot - 1;
-  for (uint64_t set : cell.header_sets)
-    for (uint64_t enable : enable_options(from, to)) add_unique(result, set & enable);
-  return result;
-}
-
-bool Model::complete(const CellRecord& cell) const { return contains(candidates(cell), cell.departed); }
 
 void Model::release(CellRecord& cell) {
+  drop_sure(cell);
+  held_.erase(cell.tag);
   if (!cell.counted) return;
   cell.counted = false;
   --held_upper_[cell.input][cell.header.cls];
+  if (cell.possibly_head) --head_upper_[cell.input][cell.header.cls];
+}
+
+void Model::revisit(int64_t cycle) {
+  (void)cycle;
+  std::vector<uint64_t> done;
+  for (uint64_t tag : held_) {
+    const CellRecord& cell = records_[tag];
+    if (cell.kind == CellKind::Good && cell.last_cycle >= 0 && !cell.lost && freed(cell)) done.push_back(tag);
+  }
+  for (uint64_t tag : done) {
+    CellRecord& cell = records_[tag];
+    cell.settled = true;
+    release(cell);
+    open_.erase(tag);
+  }
+  std::vector<uint64_t> answered;
+  for (uint64_t tag : open_)
+    if (satisfied(records_[tag])) answered.push_back(tag);
+  for (uint64_t tag : answered) open_.erase(tag);
 }
 
 void Model::tick(int64_t cycle) {
@@ -246,10 +591,7 @@ void Model::tick(int64_t cycle) {
       release(cell);
       continue;
     }
-    std::vector<uint64_t> options = candidates(cell);
-    bool any_nonempty = false;
-    for (uint64_t set : options) any_nonempty |= set != 0;
-    if (!any_nonempty) {
+    if (freed(cell)) {
       cell.settled = true;
       release(cell);
       open_.erase(cell.tag);
@@ -257,7 +599,8 @@ void Model::tick(int64_t cycle) {
   }
 }
 
-void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle) {
+void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int64_t present_cycle,
+                      int64_t end_cycle) {
   uint64_t tag = payload_tag(bytes);
   if (tag >= records_.size()) {
     error("output %d cycle %lld: cell with no known tag left (bytes 16..23 do not name an offered cell)", output,
@@ -294,14 +637,29 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle) {
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input);
     return;
   }
+  if (cell.must_drop) {
+    error("output %d cycle %lld: cell %llu from input %d class %d was transmitted, but the admission rules drop it",
+          output, static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input,
+          cell.header.cls);
+    return;
+  }
   uint64_t reach = 0;
-  for (uint64_t set : candidates(cell)) reach |= set;
+  for (const Expectation& expectation : expectations(cell)) reach |= expectation.may;
   if (!(reach & bit(output))) {
     error("output %d cycle %lld: cell %llu from input %d is not destined to this output (allowed 0x%llx)", output,
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input,
           static_cast<unsigned long long>(reach));
     return;
   }
+  for (const OutPeriod& period : out_[output])
+    if (present_cycle > period.from_late && present_cycle < period.back_early())
+      error("output %d: cell %llu from input %d first presented at cycle %lld, after the output left service at cycle "
+            "%lld at the latest",
+            output, static_cast<unsigned long long>(tag), cell.input, static_cast<long long>(present_cycle),
+            static_cast<long long>(period.from_late));
+  if (possibly_fenced(cell.input) && cell.first_cycle > fence_seen_[cell.input])
+    error("output %d cycle %lld: cell %llu arrived at input %d after it was fenced and was transmitted", output,
+          static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input);
 
   int64_t& last = last_sequence_[cell.input][output][cell.header.cls];
   if (static_cast<int64_t>(cell.sequence) < last)
@@ -321,16 +679,115 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle) {
     error("output %d cycle %lld: more than one cell per slot transmitted", output, static_cast<long long>(start_cycle));
 
   cell.departed |= bit(output);
-  cell.departures.push_back({output, start_cycle});
+  cell.departures.push_back({output, start_cycle, end_cycle});
   ++served_[cell.input][output];
   if (voq_[cell.input][output] > 0) --voq_[cell.input][output];
-  if (complete(cell)) {
+  if (cell.sure && (cell.sure_copies & bit(output))) {
+    cell.sure_copies &= ~bit(output);
+    --sure_copies_[cell.input][output];
+    if (cell.sure_copies == 0) drop_sure(cell);
+  }
+  if (satisfied(cell)) open_.erase(tag);
+  else open_.insert(tag);
+  if (freed(cell)) {
     cell.settled = true;
     release(cell);
-    open_.erase(tag);
-  } else {
-    open_.insert(tag);
   }
+}
+
+uint64_t Model::served_since(int output, int cls, int64_t cycle) const {
+  uint64_t count = 0;
+  for (const CellRecord& cell : records_) {
+    if (cell.lost || cell.header.cls != cls || !(cell.departed & bit(output))) continue;
+    for (const Departure& departure : cell.departures)
+      if (departure.output == output && departure.cycle >= stat_from_ && departure.end <= cycle) ++count;
+  }
+  return count;
+}
+
+CounterExpectation Model::counters() const {
+  CounterExpectation result;
+  result.accepted.resize(kPorts);
+  result.dropped.resize(kPorts);
+  result.flushed.resize(kPorts);
+  result.malformed.assign(kPorts, 0);
+  result.served.resize(kPorts);
+  result.discarded.resize(kPorts);
+  result.offered.resize(kPorts);
+  result.late_malformed.resize(kPorts);
+  for (auto& row : result.offered) row.fill(0);
+  for (auto& row : result.late_malformed) row.fill(0);
+  result.corrected = injected_single_;
+  result.uncorrectable = injected_double_;
+  for (auto& row : result.served) row.fill(0);
+
+  for (const CellRecord& cell : records_) {
+    if (cell.lost || cell.first_cycle < stat_from_) continue;
+    int input = cell.input;
+    int cls = cell.header.cls;
+    for (const Departure& departure : cell.departures)
+      if (cell.kind == CellKind::Good) ++result.served[departure.output][cls];
+    if (cell.kind != CellKind::Good) {
+      if (cell.last_cycle < 0) continue;
+      ++result.malformed[input];
+      // a cell found malformed after its first beat was offered to admission too
+      if (offered_to_admission(cell.kind)) {
+        ++result.dropped[input][cls].high;
+        ++result.late_malformed[input][cls];
+      }
+      continue;
+    }
+    if (cell.last_cycle < 0) continue;
+    ++result.offered[input][cls];
+
+    std::vector<Expectation> options = expectations(cell);
+    bool queued_possible = cell.departed != 0;
+    bool queued_definite = cell.departed != 0 || (cell.must_admit && !options.empty());
+    for (const Expectation& expectation : options) {
+      if (expectation.may != 0) queued_possible = true;
+      if (expectation.queued == 0) queued_definite = cell.departed != 0;
+    }
+    if (cell.must_drop && cell.departed == 0) queued_possible = false;
+    auto& accepted = result.accepted[input][cls];
+    auto& dropped = result.dropped[input][cls];
+    accepted.low += queued_definite;
+    accepted.high += queued_possible;
+    dropped.low += !queued_possible;
+    dropped.high += !queued_definite;
+
+    bool lossless = false;
+    for (const ActiveConfig* config : configs_between(cell.first_cycle, cell.first_cycle))
+      lossless |= config->is_lossless(cls);
+    if (lossless) ++result.lossless_offered;
+    bool determinate = !options.empty() && !possibly_fenced(input);
+    for (const Expectation& expectation : options)
+      determinate &= expectation.must == expectation.may && expectation.must != 0;
+    if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
+
+    int definite_copies = INT32_MAX;
+    int possible_copies = 0;
+    uint64_t possible_outputs = 0;
+    for (const Expectation& expectation : options) {
+      if (cell.departed & ~expectation.may) continue;
+      int definite = queued_definite ? popcount(expectation.queued & ~cell.departed) : 0;
+      int possible = queued_possible ? popcount(expectation.may & ~cell.departed) : 0;
+      definite_copies = std::min(definite_copies, definite);
+      possible_copies = std::max(possible_copies, possible);
+      if (queued_possible) possible_outputs |= expectation.may & ~cell.departed;
+    }
+    if (definite_copies == INT32_MAX) definite_copies = 0;
+    result.flushed[input][cls].high += possible_copies;
+    result.removed_total[cls].low += definite_copies;
+    result.removed_total[cls].high += possible_copies;
+    for (int output = 0; output < kPorts; ++output)
+      if (possible_outputs & bit(output)) ++result.discarded[output][cls].high;
+  }
+  for (int input = 0; input < kPorts; ++input)
+    for (int cls = 0; cls < kClasses; ++cls) {
+      // copies of a fenced input are counted as flushed even without a departure record
+      if (possibly_fenced(input)) result.flushed[input][cls].high += kBufferCells;
+    }
+  return result;
 }
 
 void Model::print_open(int limit) const {
@@ -338,13 +795,14 @@ void Model::print_open(int limit) const {
   for (uint64_t tag : open_) {
     if (printed++ == limit) break;
     const CellRecord& cell = records_[tag];
-    std::vector<uint64_t> options = candidates(cell);
-    std::printf("OPEN cell %llu input %d class %d %s dest %d first %lld last %lld expected 0x%llx departed 0x%llx\n",
-                static_cast<unsigned long long>(tag), cell.input, cell.header.cls,
-                cell.header.multicast ? "group" : "output", cell.header.dest, static_cast<long long>(cell.first_cycle),
-                static_cast<long long>(cell.last_cycle),
-                static_cast<unsigned long long>(options.empty() ? 0 : options.front()),
-                static_cast<unsigned long long>(cell.departed));
+    std::vector<Expectation> options = expectations(cell);
+    std::printf(
+        "OPEN cell %llu input %d class %d %s dest %d first %lld last %lld must 0x%llx may 0x%llx departed 0x%llx\n",
+        static_cast<unsigned long long>(tag), cell.input, cell.header.cls, cell.header.multicast ? "group" : "output",
+        cell.header.dest, static_cast<long long>(cell.first_cycle), static_cast<long long>(cell.last_cycle),
+        static_cast<unsigned long long>(options.empty() ? 0 : options.front().must),
+        static_cast<unsigned long long>(options.empty() ? 0 : options.front().may),
+        static_cast<unsigned long long>(cell.departed));
   }
 }
 
@@ -364,23 +822,32 @@ void Model::final_check(bool expect_no_drops) {
             cell.input);
       continue;
     }
-    std::vector<uint64_t> options = candidates(cell);
-    if (cell.settled || contains(options, cell.departed)) {
-      if (cell.departed == 0) ++dropped_;
-      continue;
-    }
+    std::vector<Expectation> options = expectations(cell);
+    bool any_may = false;
+    for (const Expectation& expectation : options) any_may |= expectation.may != 0;
     if (cell.departed == 0) {
       ++dropped_;
-      if (cell.must_admit || expect_no_drops)
-        error("cell %llu from input %d class %d (first beat cycle %lld): %s, never transmitted",
+      bool any_must = false;
+      for (const Expectation& expectation : options) any_must |= expectation.must != 0;
+      bool all_must = !options.empty();
+      for (const Expectation& expectation : options) all_must &= expectation.must != 0;
+      if (all_must && cell.must_admit)
+        error("cell %llu from input %d class %d (first beat cycle %lld): admission had room, never transmitted",
               static_cast<unsigned long long>(cell.tag), cell.input, cell.header.cls,
-              static_cast<long long>(cell.first_cycle),
-              cell.must_admit ? "admission had room" : "drop not expected in this test");
+              static_cast<long long>(cell.first_cycle));
+      else if (any_must && expect_no_drops)
+        error("cell %llu from input %d class %d (first beat cycle %lld): drop not expected in this test, never "
+              "transmitted",
+              static_cast<unsigned long long>(cell.tag), cell.input, cell.header.cls,
+              static_cast<long long>(cell.first_cycle));
+      (void)any_may;
       continue;
     }
-    error("cell %llu from input %d: transmitted on 0x%llx, expected 0x%llx", static_cast<unsigned long long>(cell.tag),
-          cell.input, static_cast<unsigned long long>(cell.departed),
-          static_cast<unsigned long long>(options.empty() ? 0 : options.front()));
+    if (satisfied(cell)) continue;
+    error("cell %llu from input %d: transmitted on 0x%llx, expected at least 0x%llx and at most 0x%llx",
+          static_cast<unsigned long long>(cell.tag), cell.input, static_cast<unsigned long long>(cell.departed),
+          static_cast<unsigned long long>(options.empty() ? 0 : options.front().must),
+          static_cast<unsigned long long>(options.empty() ? 0 : options.front().may));
   }
 }
 

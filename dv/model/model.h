@@ -19,9 +19,12 @@ const char* kind_name(CellKind kind);
 // the first four checks look at the header alone, so such cells are never offered to admission
 bool offered_to_admission(CellKind kind);
 
+constexpr int64_t kNever = INT64_MAX / 4;
+
 struct Departure {
   int output;
   int64_t cycle;
+  int64_t end;
 };
 
 struct CellRecord {
@@ -34,7 +37,11 @@ struct CellRecord {
   int64_t last_cycle = -1;
   std::vector<uint64_t> header_sets;
   bool must_admit = false;
+  bool must_drop = false;
+  bool possibly_head = false;
   bool counted = false;
+  bool sure = false;
+  uint64_t sure_copies = 0;
   bool lost = false;
   bool settled = false;
   uint64_t departed = 0;
@@ -44,6 +51,55 @@ struct CellRecord {
 struct ActiveConfig {
   uint64_t out_enable = kPortMask;
   std::array<int, kClasses> reserved_min{};
+  std::array<int, kClasses> headroom{};
+  std::array<int, kClasses> alpha{};
+  uint32_t lossless = 0;
+  int xon_hyst = 8;
+
+  ActiveConfig();
+  bool is_lossless(int cls) const { return (lossless >> cls) & 1; }
+};
+
+// destination expectation of one cell for one group bitmap it may have read
+struct Expectation {
+  uint64_t must = 0;
+  uint64_t may = 0;
+  uint64_t queued = 0;
+};
+
+// one period in which an output is out of service
+struct OutPeriod {
+  int64_t from_early = 0;
+  int64_t from_late = 0;
+  int64_t done_early = kNever;
+  int64_t done_late = kNever;
+  bool reenabled = false;
+  int64_t reenable_early = kNever;
+  int64_t reenable_late = kNever;
+  int64_t back_early() const;
+  int64_t back_late() const;
+  bool done_known() const { return done_late < kNever; }
+};
+
+struct CounterRange {
+  uint64_t low = 0;
+  uint64_t high = 0;
+};
+
+struct CounterExpectation {
+  std::vector<std::array<CounterRange, kClasses>> accepted;
+  std::vector<std::array<CounterRange, kClasses>> dropped;
+  std::vector<std::array<CounterRange, kClasses>> flushed;
+  std::vector<uint64_t> malformed;
+  std::vector<std::array<uint64_t, kClasses>> served;
+  std::vector<std::array<CounterRange, kClasses>> discarded;
+  std::array<CounterRange, kClasses> removed_total{};
+  std::vector<std::array<uint64_t, 3>> corrected;
+  std::vector<std::array<uint64_t, 3>> uncorrectable;
+  std::vector<std::array<uint64_t, kClasses>> offered;
+  std::vector<std::array<uint64_t, kClasses>> late_malformed;
+  uint64_t known_lossless_drops = 0;
+  uint64_t lossless_offered = 0;
 };
 
 class Model {
@@ -55,8 +111,23 @@ class Model {
   void reset_end(int64_t first_cycle);
   void group_write(int index, uint64_t bitmap, int64_t cycle);
   void apply(const ActiveConfig& shadow, int64_t write_cycle);
+  void flush_seen_done(int output, int64_t early, int64_t late);
+  bool flush_running(int output) const;
   int64_t slot_origin() const { return slot_origin_; }
+  int64_t reset_cycle() const { return slot_origin_; }
   int64_t next_slot_start(int64_t cycle) const;
+  const std::vector<OutPeriod>& out_periods(int output) const { return out_[output]; }
+  uint64_t requested_enable() const { return requested_enable_; }
+  bool definitely_out(int output, int64_t cycle) const;
+  bool possibly_out(int output, int64_t cycle) const;
+
+  // memory errors and counters
+  void error_injected(int input, int memory, bool double_bit, int64_t cycle);
+  void fence_seen(int input, int64_t cycle);
+  bool possibly_fenced(int input) const { return fence_from_[input] < kNever; }
+  void stat_clear(int64_t cycle);
+  CounterExpectation counters() const;
+  uint64_t served_since(int output, int cls, int64_t cycle) const;
 
   // cells
   uint64_t new_cell(int input, CellKind kind, const Header& header);
@@ -64,20 +135,25 @@ class Model {
   size_t record_count() const { return records_.size(); }
   void first_beat(uint64_t tag, int64_t cycle);
   void last_beat(uint64_t tag, int64_t cycle);
-  void departure(int output, const uint8_t* bytes, int64_t start_cycle);
+  void departure(int output, const uint8_t* bytes, int64_t start_cycle, int64_t present_cycle, int64_t end_cycle);
   void tick(int64_t cycle);
+  void slot_check(int64_t cycle, const std::vector<uint8_t>& xoff);
 
-  std::vector<uint64_t> candidates(const CellRecord& cell) const;
-  bool complete(const CellRecord& cell) const;
+  std::vector<Expectation> expectations(const CellRecord& cell) const;
+  bool satisfied(const CellRecord& cell) const;
   size_t open_cells() const { return open_.size(); }
   int voq_length(int input, int output) const { return voq_[input][output]; }
   int max_voq_length() const;
   uint64_t departures_from(int input, int output) const { return served_[input][output]; }
   int64_t upper_bound_used(int input) const;
+  int lower_bound_used(int input, int cls) const;
+  uint64_t possible_lossless_drops() const { return possible_lossless_drops_; }
 
   void final_check(bool expect_no_drops);
   void print_open(int limit) const;
   uint64_t dropped_cells() const { return dropped_; }
+  uint64_t xoff_checks() const { return xoff_checks_; }
+  uint64_t xoff_must_high() const { return xoff_must_high_; }
 
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   int errors() const { return errors_; }
@@ -97,11 +173,35 @@ class Model {
     int64_t cycle;
     uint64_t bitmap;
   };
+  struct Bounds {
+    std::array<int64_t, kClasses> use_up{};
+    std::array<int64_t, kClasses> use_low{};
+    std::array<int64_t, kClasses> head_up{};
+    int64_t total_up = 0;
+    int64_t total_low = 0;
+  };
+  struct XoffFlags {
+    bool limit_definite = false;
+    bool limit_possible = false;
+    bool xon_definite = false;
+    bool xon_possible = false;
+    bool lossless_all = false;
+    bool lossy_all = false;
+  };
 
-  std::vector<uint64_t> enable_options(int64_t from, int64_t to) const;
-  const ActiveConfig& config_at(int64_t cycle) const;
+  std::vector<const ActiveConfig*> configs_between(int64_t from, int64_t to) const;
   std::vector<uint64_t> group_options(int group, int64_t cycle) const;
+  Bounds bounds(int input) const;
+  XoffFlags xoff_flags(int input, int cls, int64_t cycle) const;
+  bool possibly_in_window(int output, int64_t from, int64_t to) const;
+  bool definitely_in_window(int output, int64_t from, int64_t to) const;
+  bool flushable(int output, int64_t from) const;
+  bool resolved(int output, int64_t from, int64_t to) const;
+  void enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) const;
+  bool freed(const CellRecord& cell) const;
   void release(CellRecord& cell);
+  void drop_sure(CellRecord& cell);
+  void revisit(int64_t cycle);
 
   std::vector<CellRecord> records_;
   std::vector<uint64_t> input_sequence_;
@@ -109,14 +209,30 @@ class Model {
   std::vector<std::vector<GroupWrite>> groups_;
   std::priority_queue<Pending, std::vector<Pending>, std::greater<Pending>> releases_;
   std::set<uint64_t> open_;
+  std::set<uint64_t> held_;
   std::vector<std::array<int, kClasses>> held_upper_;
+  std::vector<std::array<int, kClasses>> head_upper_;
+  std::vector<std::array<int, kClasses>> sure_;
+  std::vector<std::vector<int>> sure_copies_;
   std::vector<std::vector<std::array<int64_t, kClasses>>> last_sequence_;
   std::vector<std::vector<int>> voq_;
   std::vector<std::vector<uint64_t>> served_;
   std::vector<int64_t> output_first_start_;
   std::vector<uint64_t> output_cells_;
+  std::vector<std::vector<OutPeriod>> out_;
+  uint64_t requested_enable_ = kPortMask;
+  std::vector<int64_t> fence_from_;
+  std::vector<int64_t> fence_seen_;
+  std::vector<std::array<uint64_t, 3>> injected_single_;
+  std::vector<std::array<uint64_t, 3>> injected_double_;
+  std::vector<std::array<XoffFlags, kClasses>> xoff_previous_;
+  std::vector<std::array<XoffFlags, kClasses>> xoff_before_;
+  int64_t stat_from_ = 0;
   int64_t slot_origin_ = 0;
   uint64_t dropped_ = 0;
+  uint64_t possible_lossless_drops_ = 0;
+  uint64_t xoff_checks_ = 0;
+  uint64_t xoff_must_high_ = 0;
   int errors_ = 0;
 };
 
