@@ -1,5 +1,6 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -60,8 +61,13 @@ void Env::reset(int low_cycles) {
     sink.beat = 0;
     sink.stalled = false;
   }
+  for (RxSource& source : rx_) source.xoff_history.clear();
+  for (TxSink& sink : tx_) sink.present = -1;
   apb_state_ = ApbState::Idle;
   apb_queued_ = false;
+  apb_poll_ = false;
+  int_enable_ = 0;
+  flush_poll_previous_ = -1;
   for (int index = 0; index < low_cycles; ++index) step();
   rst_n_ = true;
   model_.reset_end(cycle_);
@@ -76,9 +82,18 @@ void Env::drive_rx(int input) {
     return;
   }
   if (!source.presenting) {
+    // the line card pauses a class at a cell boundary while its xoff is high, and starts a cell of another class
+    uint8_t seen = 0;
+    if (source.xoff_delay >= 0 && static_cast<int>(source.xoff_history.size()) > source.xoff_delay)
+      seen = source.xoff_history[source.xoff_history.size() - 1 - source.xoff_delay];
+    auto paused_frame = [&](const Frame& candidate) { return (seen >> (candidate.bytes[0] & 7)) & 1; };
+    if (source.beat == 0 && !source.in_cell && paused_frame(source.queue.front())) {
+      auto other = std::find_if(source.queue.begin(), source.queue.end(),
+                                [&](const Frame& candidate) { return !paused_frame(candidate); });
+      if (other != source.queue.end()) std::rotate(source.queue.begin(), other, other + 1);
+    }
     Frame& frame = source.queue.front();
-    // the line card pauses a class at a cell boundary while its xoff is high
-    bool paused = source.beat == 0 && get_bit(top_->xoff, input * kClasses + (frame.bytes[0] & 7));
+    bool paused = source.beat == 0 && paused_frame(frame);
     if (source.hold > 0) {
       --source.hold;
     } else if (!paused && !random_.chance(source.gap)) {
@@ -97,6 +112,8 @@ void Env::drive_rx(int input) {
 void Env::sample_rx(int input, bool ready) {
   RxSource& source = rx_[input];
   int64_t since = cycle_ - model_.slot_origin();
+  source.xoff_history.push_back(xoff_bits(input));
+  if (source.xoff_history.size() > 4096) source.xoff_history.pop_front();
   if (!rst_n_) {
     // before the first clock edge the random initial state shows on the outputs
     if (ready && cycle_ > 0) model_.error("rx_tready[%d] high during reset at cycle %lld", input, static_cast<long long>(cycle_));
@@ -157,6 +174,7 @@ void Env::sample_tx(int output) {
     sink.stalled = false;
     return;
   }
+  if (sink.beat == 0 && sink.present < 0) sink.present = cycle_;
   if (!all_ones(top_->tx_tkeep, output * kBeatBytes, kBeatBytes))
     model_.error("tx_tkeep[%d] not all ones at cycle %lld", output, static_cast<long long>(cycle_));
   if (!sink.ready) {
@@ -174,12 +192,14 @@ void Env::sample_tx(int output) {
     model_.error("tx_tlast[%d] is %d on beat %d at cycle %lld", output, last, sink.beat,
                  static_cast<long long>(cycle_));
     sink.beat = 0;
+    sink.present = -1;
     return;
   }
   if (++sink.beat < kBeats) return;
   sink.beat = 0;
   ++sink.cells;
-  model_.departure(output, sink.cell.data(), sink.start);
+  model_.departure(output, sink.cell.data(), sink.start, sink.present, cycle_);
+  sink.present = -1;
   if (on_departure) on_departure(output, payload_tag(sink.cell.data()), sink.start);
 }
 
@@ -190,6 +210,13 @@ void Env::sample_apb() {
     return;
   }
   if (apb_state_ != ApbState::Access || !ready) return;
+  if (apb_poll_) {
+    apb_done_ = true;
+    if (top_->pslverr) model_.error("FLUSH_BUSY read returned pslverr");
+    if (cycle_ - apb_access_start_ > 1) model_.error("FLUSH_BUSY read took %lld wait states", static_cast<long long>(cycle_ - apb_access_start_));
+    flush_busy_seen(top_->prdata, cycle_);
+    return;
+  }
   apb_result_.data = top_->prdata;
   apb_result_.error = top_->pslverr;
   apb_result_.done_cycle = cycle_;
@@ -207,6 +234,8 @@ void Env::sample_apb() {
     int64_t bound = std::max(apb_access_start_, origin + kGroups + kSweepSlack) + 1 + (apb_write_ ? 0 : kGroupReadExtra);
     if (cycle_ > bound)
       model_.error("GROUP_DATA %s took %d wait states", apb_write_ ? "write" : "read", apb_result_.waits);
+  } else if (apb_address_ == reg::kStatLow) {
+    if (apb_result_.waits > 64) model_.error("STAT_LOW read took %d wait states", apb_result_.waits);
   } else if (apb_result_.waits > 1) {
     model_.error("APB access to 0x%03x took %d wait states", apb_address_, apb_result_.waits);
   }
@@ -214,12 +243,28 @@ void Env::sample_apb() {
 
 void Env::check_idle_outputs() {
   if (cycle_ == 0) return;
-  if (!is_zero(top_->xoff)) model_.error("xoff not low at cycle %lld", static_cast<long long>(cycle_));
-  if (top_->irq && (!rst_n_ || !allow_irq)) model_.error("irq high at cycle %lld", static_cast<long long>(cycle_));
+  if (!rst_n_ && !is_zero(top_->xoff)) model_.error("xoff high during reset at cycle %lld", static_cast<long long>(cycle_));
+  if (top_->irq && !rst_n_) model_.error("irq high during reset at cycle %lld", static_cast<long long>(cycle_));
+  if (top_->irq && rst_n_ && int_enable_ == 0 && !allow_irq)
+    model_.error("irq high at cycle %lld with INT_ENABLE zero", static_cast<long long>(cycle_));
+}
+
+uint8_t Env::xoff_bits(int input) const {
+  uint8_t bits = 0;
+  for (int cls = 0; cls < kClasses; ++cls)
+    if (get_bit(top_->xoff, input * kClasses + cls)) bits = static_cast<uint8_t>(bits | (1u << cls));
+  return bits;
 }
 
 void Env::step() {
-  if (rst_n_ && per_slot && cycle_ >= model_.slot_origin() && (cycle_ - model_.slot_origin()) % kSlot == 0) per_slot();
+  bool slot_start = rst_n_ && cycle_ >= model_.slot_origin() && (cycle_ - model_.slot_origin()) % kSlot == 0;
+  if (slot_start) {
+    std::vector<uint8_t> xoff(kPorts);
+    for (int input = 0; input < kPorts; ++input) xoff[input] = xoff_bits(input);
+    model_.slot_check(cycle_, xoff);
+  }
+  if (slot_start && per_slot) per_slot();
+  poll_flush_busy();
 
   // drive
   top_->rst_n = rst_n_;
@@ -257,13 +302,14 @@ void Env::step() {
 
   if (apb_done_) {
     apb_done_ = false;
+    apb_poll_ = false;
     apb_state_ = ApbState::Idle;
   } else if (apb_state_ == ApbState::Setup) {
     apb_state_ = ApbState::Access;
     apb_access_start_ = cycle_;
   }
 
-  bool busy = access_busy() || !sources_idle() || model_.open_cells() > 0;
+  bool busy = (access_busy() && !apb_poll_) || !sources_idle() || model_.open_cells() > 0;
   if (busy && cycle_ - last_progress_ > watchdog_cycles) {
     std::printf("ERROR watchdog: no progress for %lld cycles at cycle %lld (open cells %zu)\n",
                 static_cast<long long>(watchdog_cycles), static_cast<long long>(cycle_), model_.open_cells());
@@ -295,6 +341,8 @@ void Env::run_until(const std::function<bool()>& done, int64_t limit, const char
 }
 
 void Env::start_access(bool write, uint32_t address, uint32_t data) {
+  while (apb_poll_) step();
+  if (write && address == reg::kIntEnable) int_enable_ = data & reg::kIntAll;
   apb_queued_ = true;
   apb_write_ = write;
   apb_address_ = address;
@@ -303,6 +351,7 @@ void Env::start_access(bool write, uint32_t address, uint32_t data) {
 
 ApbResult Env::access(bool write, uint32_t address, uint32_t data) {
   while (access_busy()) step();
+  if (write && address == reg::kIntEnable) int_enable_ = data & reg::kIntAll;
   start_access(write, address, data);
   int64_t start = cycle_;
   while (access_busy()) {
@@ -353,9 +402,12 @@ void Env::set_out_enable(uint64_t mask) {
   shadow_.out_enable = mask & kPortMask;
 }
 
-void Env::apply_config() {
+bool Env::apply_config() {
   ApbResult result = access(true, reg::kCtrl, 1);
-  if (result.error) model_.error("CTRL write returned pslverr");
+  if (result.error) {
+    model_.error("CTRL write returned pslverr");
+    return false;
+  }
   model_.apply(shadow_, result.done_cycle);
   int64_t start = cycle_;
   while (read(reg::kCtrl) & 1) {
@@ -364,6 +416,7 @@ void Env::apply_config() {
       break;
     }
   }
+  return true;
 }
 
 Frame Env::make_frame(int input, Header header, CellKind kind) {
@@ -430,6 +483,12 @@ uint64_t Env::send(int input, const Header& header, CellKind kind) {
   return tag;
 }
 
+void Env::withdraw(int input) {
+  RxSource& source = rx_[input];
+  bool started = source.in_cell || source.beat > 0 || source.presenting;
+  while (source.queue.size() > (started ? 1u : 0u)) source.queue.pop_back();
+}
+
 bool Env::sources_idle() const {
   for (const RxSource& source : rx_)
     if (!source.queue.empty()) return false;
@@ -475,6 +534,7 @@ void Env::drain(int64_t limit_cycles) {
 
 void Env::check_buffers_free() {
   for (int input = 0; input < kPorts; ++input) {
+    if (model_.possibly_fenced(input)) continue;
     uint32_t used = read(reg::kBufUsed + 4 * input) & 0xFFFF;
     if (used != 0) model_.error("BUF_USED[%d] reads %u after the drain, expected 0", input, used);
   }
@@ -490,6 +550,216 @@ int Env::finish(bool expect_no_drops) {
   }
   std::printf("FAIL %s errors=%d\n", test_name.c_str(), model_.errors());
   return 1;
+}
+
+void Env::poll_flush_busy() {
+  if (!rst_n_ || !poll_flush || apb_state_ != ApbState::Idle || apb_queued_) return;
+  bool running = false;
+  for (int output = 0; output < kPorts; ++output) running |= model_.flush_running(output);
+  if (!running) {
+    flush_poll_previous_ = -1;
+    return;
+  }
+  apb_poll_ = true;
+  apb_queued_ = true;
+  apb_write_ = false;
+  apb_address_ = reg::kFlushBusy;
+  apb_data_ = 0;
+}
+
+void Env::flush_busy_seen(uint32_t busy, int64_t cycle) {
+  for (int output = 0; output < kPorts; ++output) {
+    bool level = (busy >> output) & 1;
+    const std::vector<OutPeriod>& periods = model_.out_periods(output);
+    if (periods.empty()) {
+      if (level) model_.error("FLUSH_BUSY[%d] high at cycle %lld, but the output was never disabled", output, static_cast<long long>(cycle));
+      continue;
+    }
+    const OutPeriod& period = periods.back();
+    if (period.done_known() || level) continue;
+    // the read may come before the copy is made
+    if (cycle <= period.from_late + 1) continue;
+    int64_t early = flush_poll_previous_ >= 0 ? flush_poll_previous_ - 2 : period.from_early;
+    model_.flush_seen_done(output, std::max(early, period.from_early), cycle);
+  }
+  flush_poll_previous_ = cycle;
+}
+
+void Env::set_lossless(uint32_t mask) {
+  write(reg::kLossless, mask);
+  shadow_.lossless = mask & 0xFF;
+}
+
+void Env::set_reserved_min(int cls, int cells) {
+  write(reg::kReservedMin + 4 * cls, static_cast<uint32_t>(cells));
+  shadow_.reserved_min[cls] = cells & 0xFFF;
+}
+
+void Env::set_headroom(int cls, int cells) {
+  write(reg::kHeadroom + 4 * cls, static_cast<uint32_t>(cells));
+  shadow_.headroom[cls] = cells & 0xFFF;
+}
+
+void Env::set_alpha(int cls, int value) {
+  shadow_.alpha[cls] = value & 0xF;
+  uint32_t packed = 0;
+  for (int index = 0; index < kClasses; ++index) packed |= static_cast<uint32_t>(shadow_.alpha[index]) << (4 * index);
+  write(reg::kAlpha, packed);
+}
+
+void Env::set_xon_hyst(int cells) {
+  write(reg::kXonHyst, static_cast<uint32_t>(cells));
+  shadow_.xon_hyst = cells & 0xFFF;
+}
+
+void Env::inject_error(int input, int memory, bool double_bit) {
+  ApbResult result = access(true, reg::kErrInject, reg::err_inject(memory, input, double_bit));
+  if (result.error) model_.error("ERR_INJECT write returned pslverr");
+  model_.error_injected(input, memory, double_bit, result.done_cycle);
+}
+
+uint64_t Env::read_counter(int set, int port, int field) {
+  write(reg::kStatSelect, reg::stat_select(set, port, field));
+  uint64_t low = read(reg::kStatLow);
+  uint32_t high = read(reg::kStatHigh);
+  if (high >> 16) model_.error("STAT_HIGH reads 0x%08x, bits 31:16 must be zero", high);
+  return low | (static_cast<uint64_t>(high & 0xFFFF) << 32);
+}
+
+void Env::stat_clear() {
+  ApbResult result = access(true, reg::kCtrl, reg::kCtrlStatClear);
+  if (result.error) model_.error("CTRL.STAT_CLEAR write returned pslverr");
+  int64_t start = cycle_;
+  while (read(reg::kCtrl) & reg::kCtrlStatClear) {
+    if (cycle_ - start > 4 * kGroups + 1000) {
+      model_.error("CTRL.STAT_CLEAR still reads 1 %lld cycles after the write", static_cast<long long>(cycle_ - start));
+      break;
+    }
+  }
+  model_.stat_clear(cycle_);
+}
+
+// every counter against the model, read at least 16 slots after the last event
+void Env::check_counters() {
+  run(16 * kSlot + 4);
+  CounterExpectation expected = model_.counters();
+  int mismatches = 0;
+  auto in_range = [&](const char* name, int port, int cls, uint64_t seen, uint64_t low, uint64_t high) {
+    if (seen >= low && seen <= high) return;
+    ++mismatches;
+    if (low == high)
+      model_.error("counter %s port %d class %d reads %llu, expected %llu", name, port, cls,
+                   static_cast<unsigned long long>(seen), static_cast<unsigned long long>(low));
+    else
+      model_.error("counter %s port %d class %d reads %llu, expected %llu to %llu", name, port, cls,
+                   static_cast<unsigned long long>(seen), static_cast<unsigned long long>(low),
+                   static_cast<unsigned long long>(high));
+  };
+  std::array<uint64_t, kClasses> removed{};
+  uint64_t total_accepted = 0;
+  uint64_t total_dropped = 0;
+  uint64_t total_flushed = 0;
+  uint64_t total_served = 0;
+  uint64_t total_discarded = 0;
+  for (int port = 0; port < kPorts; ++port) {
+    for (int cls = 0; cls < kClasses; ++cls) {
+      uint64_t accepted = read_counter(reg::kSetAccepted, port, cls);
+      uint64_t dropped = read_counter(reg::kSetDropped, port, cls);
+      uint64_t flushed = read_counter(reg::kSetFlushed, port, cls);
+      uint64_t served = read_counter(reg::kSetServed, port, cls);
+      uint64_t discarded = read_counter(reg::kSetDiscarded, port, cls);
+      const CounterRange& accept = expected.accepted[port][cls];
+      const CounterRange& drop = expected.dropped[port][cls];
+      in_range("accepted", port, cls, accepted, accept.low, accept.high);
+      in_range("dropped", port, cls, dropped, drop.low, drop.high);
+      // every offered cell is either accepted or dropped
+      uint64_t offered = expected.offered[port][cls];
+      in_range("accepted + dropped", port, cls, accepted + dropped, offered, offered + expected.late_malformed[port][cls]);
+      in_range("flushed", port, cls, flushed, expected.flushed[port][cls].low, expected.flushed[port][cls].high);
+      in_range("served", port, cls, served, expected.served[port][cls], expected.served[port][cls]);
+      in_range("discarded", port, cls, discarded, expected.discarded[port][cls].low,
+               expected.discarded[port][cls].high);
+      removed[cls] += flushed + discarded;
+      total_accepted += accepted;
+      total_dropped += dropped;
+      total_flushed += flushed;
+      total_served += served;
+      total_discarded += discarded;
+    }
+    in_range("malformed", port, 0, read_counter(reg::kSetMalformed, port, 0), expected.malformed[port],
+             expected.malformed[port]);
+    uint64_t class_field = read_counter(reg::kSetMalformed, port, 5);
+    in_range("malformed with a class field", port, 5, class_field, expected.malformed[port], expected.malformed[port]);
+    for (int memory = 0; memory < reg::kMemories; ++memory) {
+      in_range("corrected", port, memory, read_counter(reg::kSetCorrected, port, memory),
+               expected.corrected[port][memory], expected.corrected[port][memory]);
+      in_range("uncorrectable", port, memory, read_counter(reg::kSetUncorrectable, port, memory),
+               expected.uncorrectable[port][memory], expected.uncorrectable[port][memory]);
+    }
+  }
+  for (int cls = 0; cls < kClasses; ++cls)
+    in_range("flushed + discarded over all ports", -1, cls, removed[cls], expected.removed_total[cls].low,
+             expected.removed_total[cls].high);
+
+  // selections outside the table read zero
+  in_range("set 8", 0, 0, read_counter(8, 0, 0), 0, 0);
+  in_range("set 15", 1, 1, read_counter(15, 1, 1), 0, 0);
+  if (kPorts < 32) in_range("port N", kPorts, 0, read_counter(reg::kSetServed, kPorts, 0), 0, 0);
+  in_range("memory 3", 0, 3, read_counter(reg::kSetCorrected, 0, 3), 0, 0);
+  std::printf("RESULT %s counters accepted=%llu dropped=%llu flushed=%llu served=%llu discarded=%llu mismatches=%d\n",
+              test_name.c_str(), static_cast<unsigned long long>(total_accepted),
+              static_cast<unsigned long long>(total_dropped), static_cast<unsigned long long>(total_flushed),
+              static_cast<unsigned long long>(total_served), static_cast<unsigned long long>(total_discarded),
+              mismatches);
+}
+
+void Env::wait_flush_done(int64_t limit_cycles) {
+  int64_t start = cycle_;
+  auto running = [&] {
+    for (int output = 0; output < kPorts; ++output)
+      if (model_.flush_running(output)) return true;
+    return false;
+  };
+  while (running()) {
+    if (cycle_ - start > limit_cycles) {
+      uint32_t busy = read(reg::kFlushBusy);
+      model_.error("flush not done %lld cycles after it began (FLUSH_BUSY 0x%x)", static_cast<long long>(limit_cycles), busy);
+      return;
+    }
+    step();
+  }
+}
+
+// INT_STATUS holds every bit in must and no bit outside may, and irq follows INT_ENABLE
+void Env::check_int_status(uint32_t must, uint32_t may) {
+  uint32_t status = read(reg::kIntStatus);
+  if ((status & must) != must)
+    model_.error("INT_STATUS reads 0x%02x, bits 0x%02x must be set", status, must);
+  if (status & ~(may | must))
+    model_.error("INT_STATUS reads 0x%02x, only bits 0x%02x may be set", status, may | must);
+  bool irq = top_->irq;
+  bool expected = (status & int_enable_) != 0;
+  if (irq != expected && (must & int_enable_) == must)
+    model_.error("irq is %d with INT_STATUS 0x%02x and INT_ENABLE 0x%02x", irq, status, int_enable_);
+}
+
+// after a drain: no flush, every enabled output in service, no pause, nothing held
+void Env::check_quiescent() {
+  run(4 * kSlot);
+  uint64_t enabled = model_.requested_enable();
+  uint32_t busy = read(reg::kFlushBusy);
+  uint32_t active = read(reg::kOutActive);
+  uint32_t status = read(reg::kStatus);
+  if (busy != 0) model_.error("FLUSH_BUSY reads 0x%x after the drain", busy);
+  if (active != static_cast<uint32_t>(enabled))
+    model_.error("OUT_ACTIVE reads 0x%x after the drain, expected the enabled outputs 0x%llx", active,
+                 static_cast<unsigned long long>(enabled));
+  if (status & reg::kStatusFlushRunning) model_.error("STATUS reads 0x%x after the drain, no flush is running", status);
+  for (int input = 0; input < kPorts; ++input)
+    if (!model_.possibly_fenced(input) && xoff_bits(input) != 0)
+      model_.error("xoff[%d] reads 0x%02x after the drain", input, xoff_bits(input));
+  check_buffers_free();
+  if (model_.max_voq_length() != 0) model_.error("the model still holds queued cells after the drain");
 }
 
 }  // namespace mv

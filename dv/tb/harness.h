@@ -48,6 +48,9 @@ struct RxSource {
   bool in_cell = false;
   int64_t last_first = -1;
   uint64_t accepted_cells = 0;
+  // cycles between xoff at the port and the line card acting on it, negative to ignore xoff
+  int xoff_delay = 0;
+  std::deque<uint8_t> xoff_history;
 };
 
 struct TxSink {
@@ -59,6 +62,7 @@ struct TxSink {
   std::vector<uint8_t> cell;
   int beat = 0;
   int64_t start = -1;
+  int64_t present = -1;
   uint64_t cells = 0;
 };
 
@@ -90,13 +94,32 @@ class Env {
   const ApbResult& last_access() const { return apb_result_; }
   void write_group(int group, uint64_t bitmap);
   void set_out_enable(uint64_t mask);
-  void apply_config();
+  bool apply_config();
+  void set_lossless(uint32_t mask);
+  void set_reserved_min(int cls, int cells);
+  void set_headroom(int cls, int cells);
+  void set_alpha(int cls, int value);
+  void set_xon_hyst(int cells);
+  void inject_error(int input, int memory, bool double_bit);
+
+  // statistics, flush and interrupt checks against the model
+  uint64_t read_counter(int set, int port, int field);
+  void check_counters();
+  void stat_clear();
+  void wait_flush_done(int64_t limit_cycles);
+  void check_int_status(uint32_t must, uint32_t may);
+  void check_quiescent();
+  uint8_t xoff_bits(int input) const;
+  uint32_t int_enable() const { return int_enable_; }
+  bool poll_flush = true;
 
   // cells
   uint64_t send(int input, const Header& header, CellKind kind = CellKind::Good);
   Frame make_frame(int input, Header header, CellKind kind);
   void push_frame(int input, Frame frame) { rx_[input].queue.push_back(std::move(frame)); }
   bool sources_idle() const;
+  // drops every frame whose first beat has not been presented
+  void withdraw(int input);
   void set_tx_ready(double probability);
   void set_rx_gap(double probability);
 
@@ -130,6 +153,8 @@ class Env {
   void sample_tx(int output);
   void sample_apb();
   void check_idle_outputs();
+  void poll_flush_busy();
+  void flush_busy_seen(uint32_t busy, int64_t cycle);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmv_switch> top_;
@@ -150,6 +175,10 @@ class Env {
   int64_t apb_access_start_ = 0;
   ApbResult apb_result_;
   bool apb_done_ = false;
+  bool apb_poll_ = false;
+  ApbResult user_result_;
+  uint32_t int_enable_ = 0;
+  int64_t flush_poll_previous_ = -1;
 };
 
 }  // namespace mv
