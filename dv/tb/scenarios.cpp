@@ -245,6 +245,11 @@ void check_reset_values(Env& env) {
     env.expect_read(reg::kDrrQuantum + 4 * cls, 256, "DRR_QUANTUM");
   }
   env.expect_read(reg::kGroupIndex, 0, "GROUP_INDEX");
+  env.expect_read(reg::kXonHyst, 8, "XON_HYST");
+  env.expect_read(reg::kAlpha, 0x66666666u, "ALPHA");
+  for (int cls = 0; cls < 4; ++cls) env.expect_read(reg::kHeadroom + 4 * cls, kBufferCells / 64, "HEADROOM");
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask), "OUT_ACTIVE");
+  env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY");
   env.expect_read(reg::kFenced, 0, "FENCED");
   env.expect_read(reg::kEccFirst, 0, "ECC_FIRST");
   env.expect_read(reg::kEccCorrected, 0, "ECC_CORRECTED");
@@ -337,6 +342,8 @@ int scenario_registers(Env& env, Options& options) {
                                 {reg::kFenced, "FENCED"},
                                 {reg::kEccFirst, "ECC_FIRST"},
                                 {reg::kEccCorrected, "ECC_CORRECTED"},
+                                {reg::kOutActive, "OUT_ACTIVE"},
+                                {reg::kFlushBusy, "FLUSH_BUSY"},
                                 {reg::kBufUsed, "BUF_USED[0]"},
                                 {reg::kBufUsed + 4 * (kPorts - 1), "BUF_USED[N-1]"}};
   for (const ReadOnly& entry : read_only) {
@@ -346,8 +353,7 @@ int scenario_registers(Env& env, Options& options) {
   }
 
   // unlisted addresses
-  const uint32_t unlisted[] = {0x00C, 0x034, 0x038, 0x03C, 0x080 + 0x8, 0x08C, 0x0A0, 0x0FC,
-                               reg::kBufUsed + 4 * kPorts, 0x800, 0xFFC};
+  const uint32_t unlisted[] = {0x00C, 0x03C, 0x080 + 0x8, 0x08C, 0x0C8, 0x0FC, reg::kBufUsed + 4 * kPorts, 0x800, 0xFFC};
   for (uint32_t address : unlisted) {
     env.expect_error(false, address, 0, "read of an unlisted address");
     env.expect_error(true, address, 0xFFFFFFFFu, "write of an unlisted address");
@@ -545,9 +551,12 @@ int scenario_buffer_full(Env& env, Options& options) {
   wait_sweep(env);
   const int input = 0;
   const int output = 1;
+  // a class alone stops when 64 x shared reaches the free pool times 2^ALPHA, ALPHA 6 after reset
   int reserved = kBufferCells / 64;
   int pool = kBufferCells - kClasses * reserved;
-  int limit = reserved + pool;
+  int shared = 0;
+  while (64 * shared < (pool - shared) * 64) ++shared;
+  int limit = reserved + shared;
   int flood = limit + kEgressCells + extra;
 
   env.tx(output).ready_probability = 0;
