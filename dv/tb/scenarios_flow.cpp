@@ -1,0 +1,345 @@
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+#include <vector>
+
+#include "Vmv_switch.h"
+#include "ports.h"
+#include "regs.h"
+#include "scenarios.h"
+
+namespace mv {
+
+namespace {
+
+// HEADROOM of classes 4 to 7 shares addresses with the statistics registers, so the lossless class is below 4
+constexpr int kLossless = 3;
+constexpr int kLossy = 0;
+
+uint64_t bit(int index) { return 1ull << index; }
+
+int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
+
+void wait_sweep(Env& env) {
+  env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
+}
+
+void wait_received(Env& env, int64_t limit) { env.run_until([&] { return env.sources_idle(); }, limit, "line cards idle"); }
+
+Header unicast(int output, int cls) {
+  Header header;
+  header.cls = cls;
+  header.dest = output;
+  header.length = 240;
+  return header;
+}
+
+Header multicast(int group, int cls) {
+  Header header = unicast(group, cls);
+  header.multicast = true;
+  return header;
+}
+
+uint32_t buf_used(Env& env, int input) { return env.read(reg::kBufUsed + 4 * input) & 0xFFFF; }
+
+int queued_of_class(Env& env, int input, int cls) {
+  int count = 0;
+  for (const Frame& frame : env.rx(input).queue) count += (frame.bytes[0] & 7) == cls;
+  return count;
+}
+
+// shared cells a class takes alone before the limit holds
+int shared_limit(int pool, int alpha) {
+  for (int64_t shared = 0; shared <= pool; ++shared)
+    if (64 * shared >= (static_cast<int64_t>(pool - shared) << alpha)) return static_cast<int>(shared);
+  return pool;
+}
+
+int default_pool(bool lossless, int headroom) {
+  return kBufferCells - kClasses * (kBufferCells / 64) - (lossless ? headroom : 0);
+}
+
+void configure_lossless(Env& env, int headroom, int alpha_lossless, int alpha_lossy) {
+  env.set_lossless(bit(kLossless));
+  env.set_headroom(kLossless, headroom);
+  env.set_alpha(kLossless, alpha_lossless);
+  env.set_alpha(kLossy, alpha_lossy);
+  env.apply_config();
+}
+
+struct LosslessTally {
+  uint64_t offered = 0;
+  uint64_t lost = 0;
+  uint64_t lossy_offered = 0;
+  uint64_t lossy_dropped = 0;
+};
+
+LosslessTally tally(Env& env, const std::vector<uint64_t>& lossless, const std::vector<uint64_t>& lossy) {
+  LosslessTally result;
+  for (uint64_t tag : lossless) {
+    const CellRecord& cell = env.model().record(tag);
+    if (cell.first_cycle < 0) continue;
+    ++result.offered;
+    uint64_t wanted = cell.header.multicast ? cell.header_sets.front() : bit(cell.header.dest);
+    if (cell.departed != wanted) {
+      ++result.lost;
+      if (result.lost <= 10)
+        env.model().error("lossless cell %llu from input %d class %d left on 0x%llx, expected 0x%llx",
+                          static_cast<unsigned long long>(tag), cell.input, cell.header.cls,
+                          static_cast<unsigned long long>(cell.departed), static_cast<unsigned long long>(wanted));
+    }
+  }
+  for (uint64_t tag : lossy) {
+    const CellRecord& cell = env.model().record(tag);
+    if (cell.first_cycle < 0) continue;
+    ++result.lossy_offered;
+    result.lossy_dropped += cell.departed == 0;
+  }
+  return result;
+}
+
+int finish_flow(Env& env, bool no_drops) {
+  env.per_slot = nullptr;
+  env.drain(drain_limit());
+  env.check_quiescent();
+  env.check_counters();
+  uint32_t may = reg::kIntLosslessDrop * (env.model().possible_lossless_drops() != 0);
+  uint32_t must = 0;
+  CounterExpectation counters = env.model().counters();
+  if (counters.known_lossless_drops) must |= reg::kIntLosslessDrop;
+  env.check_int_status(must, may);
+  return env.finish(no_drops);
+}
+
+}  // namespace
+
+// a lossy flood and a lossless class on the same inputs, the line card acting on xoff after a delay
+
+int scenario_flow_flood(Env& env, Options& options) {
+  int slots = options.integer("slots", 3000);
+  int delay_slots = options.integer("delay_slots", 8);
+  int headroom = options.integer("headroom", kBufferCells / 64);
+  int alpha_lossless = options.integer("alpha_lossless", 6);
+  int alpha_lossy = options.integer("alpha_lossy", 6);
+  double lossless_load = options.number("lossless_load", 0.2);
+  std::string lossless_dest = options.text("lossless_dest", "hot");
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  configure_lossless(env, headroom, alpha_lossless, alpha_lossy);
+  for (int input = 0; input < kPorts; ++input) env.rx(input).xoff_delay = delay_slots * kSlot;
+  env.set_rx_gap(0.0);
+  const int hot = 0;
+
+  std::vector<uint64_t> lossless;
+  std::vector<uint64_t> lossy;
+  int64_t xoff_slots = 0;
+  env.per_slot = [&] {
+    for (int input = 0; input < kPorts; ++input) {
+      if (queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(hot, kLossy)));
+      if (env.random().chance(lossless_load)) {
+        int output = lossless_dest == "hot" ? hot : env.random().below(kPorts);
+        lossless.push_back(env.send(input, unicast(output, kLossless)));
+      }
+      xoff_slots += (env.xoff_bits(input) >> kLossless) & 1;
+    }
+  };
+  env.run(static_cast<int64_t>(slots) * kSlot);
+  env.per_slot = nullptr;
+  for (int input = 0; input < kPorts; ++input) {
+    // unstarted lossy cells are withdrawn, lossless ones stay to be sent when xoff falls
+    RxSource& source = env.rx(input);
+    bool started = source.in_cell || source.beat > 0 || source.presenting;
+    std::deque<Frame> kept;
+    for (size_t index = 0; index < source.queue.size(); ++index)
+      if ((index == 0 && started) || (source.queue[index].bytes[0] & 7) == kLossless)
+        kept.push_back(source.queue[index]);
+    source.queue.swap(kept);
+  }
+  env.drain(drain_limit());
+
+  LosslessTally result = tally(env, lossless, lossy);
+  std::printf(
+      "RESULT %s build=%s slots=%d delay_slots=%d headroom=%d lossless_offered=%llu lossless_lost=%llu "
+      "lossy_offered=%llu lossy_dropped=%llu xoff_input_slots=%lld xoff_checks=%llu xoff_must_high=%llu\n",
+      env.test_name.c_str(), kBuildName, slots, delay_slots, headroom, static_cast<unsigned long long>(result.offered),
+      static_cast<unsigned long long>(result.lost), static_cast<unsigned long long>(result.lossy_offered),
+      static_cast<unsigned long long>(result.lossy_dropped), static_cast<long long>(xoff_slots),
+      static_cast<unsigned long long>(env.model().xoff_checks()),
+      static_cast<unsigned long long>(env.model().xoff_must_high()));
+  if (result.lossy_dropped == 0) env.model().error("the lossy flood lost nothing, so the buffer never filled");
+  if (xoff_slots == 0) env.model().error("xoff never rose for the lossless class, so the case was not exercised");
+  if (result.offered == 0) env.model().error("no lossless cell was offered");
+  return finish_flow(env, false);
+}
+
+// the lossless class drains to zero under a lossy flood that leaves no free pool, and its xoff falls
+
+int scenario_flow_drain_xon(Env& env, Options& options) {
+  int cells = options.integer("cells", 80);
+  int hysteresis = options.integer("hysteresis", 100);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  env.set_xon_hyst(hysteresis);
+  configure_lossless(env, kBufferCells / 64, 6, 15);
+  const int input = 0;
+  const int lossless_out = 1;
+  const int lossy_out = 2;
+  env.tx(lossless_out).ready_probability = 0;
+  env.tx(lossy_out).ready_probability = 0;
+  env.set_rx_gap(0.0);
+
+  std::vector<uint64_t> lossless;
+  std::vector<uint64_t> lossy;
+  for (int index = 0; index < cells; ++index) lossless.push_back(env.send(input, unicast(lossless_out, kLossless)));
+  env.per_slot = [&] {
+    if (queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(lossy_out, kLossy)));
+  };
+  env.run_until([&] { return (env.xoff_bits(input) >> kLossless) & 1; }, static_cast<int64_t>(kBufferCells) * 4 * kSlot,
+                "xoff of the lossless class");
+  env.run(static_cast<int64_t>(kBufferCells) * 2 * kSlot);
+  uint32_t used = buf_used(env, input);
+  std::printf("RESULT %s BUF_USED=%u with the lossless class paused under the flood\n", env.test_name.c_str(), used);
+
+  env.tx(lossless_out).ready_probability = 1;
+  env.run_until(
+      [&] {
+        if (queued_of_class(env, input, kLossless) > 0) return false;
+        for (uint64_t tag : lossless)
+          if (env.model().record(tag).departed == 0) return false;
+        return true;
+      },
+      static_cast<int64_t>(cells + kEgressCells) * 8 * kSlot + 40000, "every lossless cell to leave");
+  env.run(3 * kSlot);
+  if ((env.xoff_bits(input) >> kLossless) & 1)
+    env.model().error("xoff[%d][%d] still high with the class drained under the lossy flood", input, kLossless);
+  env.run(20 * kSlot);
+  if ((env.xoff_bits(input) >> kLossless) & 1)
+    env.model().error("xoff[%d][%d] high 20 slots after the class drained", input, kLossless);
+
+  env.per_slot = nullptr;
+  env.withdraw(input);
+  env.tx(lossy_out).ready_probability = 1;
+  LosslessTally result = tally(env, lossless, lossy);
+  std::printf("RESULT %s lossless_offered=%llu lossless_lost=%llu\n", env.test_name.c_str(),
+              static_cast<unsigned long long>(result.offered), static_cast<unsigned long long>(result.lost));
+  return finish_flow(env, false);
+}
+
+// a fanout-8 lossless cell arrives at the threshold while xoff is asserted
+
+int scenario_flow_fanout8(Env& env, Options& options) {
+  int alpha = options.integer("alpha", 6);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  int headroom = kBufferCells / 64;
+  configure_lossless(env, headroom, alpha, 6);
+  const int input = 0;
+  const int group = 21;
+  int fanout = std::min(8, kPorts);
+  uint64_t bitmap = 0;
+  for (int output = 0; output < fanout; ++output) bitmap |= bit(output);
+  env.write_group(group, bitmap);
+  for (int output = 0; output < fanout; ++output) env.tx(output).ready_probability = 0;
+  env.set_rx_gap(0.0);
+
+  std::vector<uint64_t> lossless;
+  for (int index = 0; index < kBufferCells; ++index) lossless.push_back(env.send(input, multicast(group, kLossless)));
+  env.run_until([&] { return (env.xoff_bits(input) >> kLossless) & 1; }, static_cast<int64_t>(kBufferCells) * 3 * kSlot,
+                "xoff of the lossless class");
+  env.run(40 * kSlot);
+  uint32_t before = buf_used(env, input);
+  int limit = kBufferCells / 64 + shared_limit(default_pool(true, headroom), alpha);
+  std::printf("RESULT %s BUF_USED=%u at xoff, limit %d\n", env.test_name.c_str(), before, limit);
+  if (static_cast<int>(before) < limit || static_cast<int>(before) > limit + 2)
+    env.model().error("BUF_USED[%d] reads %u with xoff asserted, expected the limit %d plus at most 2 cells", input,
+                      before, limit);
+
+  // the line card misses the pause for exactly one more cell
+  RxSource& source = env.rx(input);
+  if (source.in_cell || source.beat > 0 || source.presenting)
+    env.model().error("the line card is inside a cell with xoff asserted for 40 slots");
+  std::deque<Frame> waiting;
+  waiting.swap(source.queue);
+  env.rx(input).xoff_delay = -1;
+  uint64_t late = env.send(input, multicast(group, kLossless));
+  env.run_until([&] { return env.model().record(late).last_cycle >= 0; }, 200 * kSlot, "the late fanout-8 cell");
+  env.run(4 * kSlot);
+  uint32_t after = buf_used(env, input);
+  if (after != before + 1)
+    env.model().error("BUF_USED[%d] went from %u to %u for one fanout-%d cell in the headroom", input, before, after,
+                      fanout);
+  if (!((env.xoff_bits(input) >> kLossless) & 1)) env.model().error("xoff fell while the class was over its limit");
+
+  env.rx(input).xoff_delay = 0;
+  for (Frame& frame : waiting) env.rx(input).queue.push_back(std::move(frame));
+  for (int output = 0; output < fanout; ++output) env.tx(output).ready_probability = 1;
+  env.drain(drain_limit());
+  const CellRecord& cell = env.model().record(late);
+  if (cell.departed != bitmap)
+    env.model().error("the fanout-%d cell that arrived during xoff left on 0x%llx, expected 0x%llx", fanout,
+                      static_cast<unsigned long long>(cell.departed), static_cast<unsigned long long>(bitmap));
+  tally(env, lossless, {});
+  return finish_flow(env, true);
+}
+
+// the dynamic threshold at the smallest and largest alpha, lossy and lossless
+
+int scenario_flow_alpha(Env& env, Options& options) {
+  std::string alphas = options.text("alphas", "0,15");
+  int delay_slots = options.integer("delay_slots", 8);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  std::vector<int> values;
+  std::stringstream stream(alphas);
+  for (std::string item; std::getline(stream, item, ',');) values.push_back(std::stoi(item));
+  const int input = 0;
+  const int output = 1;
+  int reserved = kBufferCells / 64;
+  int headroom = kBufferCells / 64;
+  env.set_rx_gap(0.0);
+
+  for (int alpha : values) {
+    env.set_lossless(0);
+    env.set_alpha(kLossy, alpha);
+    env.apply_config();
+    env.tx(output).ready_probability = 0;
+    int limit = reserved + shared_limit(default_pool(false, 0), alpha);
+    for (int index = 0; index < limit + kEgressCells + 40; ++index) env.send(input, unicast(output, kLossy));
+    wait_received(env, static_cast<int64_t>(limit + kEgressCells + 100) * 3 * kSlot);
+    env.run(20 * kSlot);
+    uint32_t used = buf_used(env, input);
+    std::printf("RESULT %s lossy alpha=%d limit=%d BUF_USED=%u\n", env.test_name.c_str(), alpha, limit, used);
+    if (static_cast<int>(used) != limit)
+      env.model().error("lossy class at ALPHA %d holds %u cells, the limit is %d", alpha, used, limit);
+    env.tx(output).ready_probability = 1;
+    env.drain(drain_limit());
+  }
+
+  std::vector<uint64_t> lossless;
+  for (int alpha : values) {
+    configure_lossless(env, headroom, alpha, 6);
+    env.rx(input).xoff_delay = delay_slots * kSlot;
+    env.tx(output).ready_probability = 0;
+    int limit = reserved + shared_limit(default_pool(true, headroom), alpha);
+    for (int index = 0; index < limit + kEgressCells + 100; ++index)
+      lossless.push_back(env.send(input, unicast(output, kLossless)));
+    env.run_until([&] { return (env.xoff_bits(input) >> kLossless) & 1; },
+                  static_cast<int64_t>(limit + kEgressCells + 100) * 3 * kSlot, "xoff of the lossless class");
+    env.run(static_cast<int64_t>(delay_slots + 20) * kSlot);
+    uint32_t used = buf_used(env, input);
+    std::printf("RESULT %s lossless alpha=%d limit=%d BUF_USED=%u\n", env.test_name.c_str(), alpha, limit, used);
+    if (static_cast<int>(used) < limit || static_cast<int>(used) > limit + headroom)
+      env.model().error("lossless class at ALPHA %d holds %u cells while paused, expected %d to %d", alpha, used, limit,
+                        limit + headroom);
+    env.tx(output).ready_probability = 1;
+    env.drain(drain_limit());
+  }
+  tally(env, lossless, {});
+  return finish_flow(env, false);
+}
+
+}  // namespace mv

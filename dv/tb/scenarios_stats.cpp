@@ -1,0 +1,508 @@
+#include <algorithm>
+#include <cstdio>
+#include <vector>
+
+#include "Vmv_switch.h"
+#include "ports.h"
+#include "regs.h"
+#include "scenarios.h"
+#include "traffic.h"
+
+namespace mv {
+
+namespace {
+
+uint64_t bit(int index) { return 1ull << index; }
+
+int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
+
+int64_t flush_limit() { return static_cast<int64_t>(kBufferCells + 400) * kSlot * 2; }
+
+void wait_sweep(Env& env) {
+  env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
+}
+
+void wait_received(Env& env, int64_t limit) { env.run_until([&] { return env.sources_idle(); }, limit, "line cards idle"); }
+
+Header unicast(int output, int cls) {
+  Header header;
+  header.cls = cls;
+  header.dest = output;
+  header.length = 240;
+  return header;
+}
+
+Header multicast(int group, int cls) {
+  Header header = unicast(group, cls);
+  header.multicast = true;
+  return header;
+}
+
+const CellKind kMalformedKinds[] = {CellKind::HeaderCheck, CellKind::Reserved, CellKind::DestRange, CellKind::Length,
+                                    CellKind::Keep,        CellKind::User,     CellKind::EarlyEnd,  CellKind::LateEnd};
+
+void change_outputs(Env& env, uint64_t clear, uint64_t set) {
+  env.set_out_enable((env.shadow().out_enable & ~clear) | set);
+  env.apply_config();
+}
+
+uint32_t buf_used(Env& env, int input) { return env.read(reg::kBufUsed + 4 * input) & 0xFFFF; }
+
+int finish_counted(Env& env, bool no_drops, uint32_t must, uint32_t may) {
+  env.per_slot = nullptr;
+  env.drain(drain_limit());
+  env.wait_flush_done(flush_limit());
+  env.check_quiescent();
+  env.check_counters();
+  CounterExpectation counters = env.model().counters();
+  for (int input = 0; input < kPorts; ++input)
+    if (counters.malformed[input]) must |= reg::kIntMalformed;
+  for (int output = 0; output < kPorts; ++output)
+    if (!env.model().out_periods(output).empty()) must |= reg::kIntFlushDone;
+  env.check_int_status(must, may);
+  return env.finish(no_drops);
+}
+
+// mixed traffic with arrivals on every input in every slot, malformed cells, drops and a flush
+
+struct MixedSource {
+  Env& env;
+  double load;
+  double malformed;
+  double multicast_share;
+  int groups;
+
+  void slot(bool every_slot) {
+    Random& random = env.random();
+    for (int input = 0; input < kPorts; ++input) {
+      if (every_slot ? env.rx(input).queue.size() >= 2 : !random.chance(load)) continue;
+      Header header = random.chance(multicast_share) ? multicast(random.below(groups), random.below(kClasses))
+                                                : unicast(random.below(kPorts), random.below(kClasses));
+      header.length = random.range(1, kPayloadMax);
+      CellKind kind = random.chance(malformed) ? kMalformedKinds[random.below(8)] : CellKind::Good;
+      env.push_frame(input, env.make_frame(input, header, kind));
+    }
+  }
+};
+
+int run_counter_traffic(Env& env, Options& options, bool every_slot) {
+  int slots = options.integer("slots", 2000);
+  double load = options.number("load", 0.7);
+  double malformed = options.number("malformed", 0.05);
+  double multicast_share = options.number("multicast", 0.3);
+  int stall_slots = options.integer("stall_slots", 400);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int groups = 8;
+  for (int group = 0; group < groups; ++group) env.write_group(group, random_bitmap(env.random(), 2 + group % 6));
+  env.write(reg::kIntEnable, reg::kIntMalformed | reg::kIntFlushDone);
+  MixedSource source{env, load, malformed, multicast_share, groups};
+  env.set_rx_gap(every_slot ? 0.0 : 0.05);
+  env.set_tx_ready(every_slot ? 1.0 : 0.8);
+  env.per_slot = [&] { source.slot(every_slot); };
+
+  // a stalled output fills the buffers until admission drops
+  const int stalled = 0;
+  const int flushed = kPorts - 1;
+  env.tx(stalled).ready_probability = 0;
+  env.run(static_cast<int64_t>(stall_slots) * kSlot);
+  env.tx(stalled).ready_probability = every_slot ? 1.0 : 0.8;
+  env.run(static_cast<int64_t>(slots / 4) * kSlot);
+
+  // flush under the arrival load, then return to service
+  change_outputs(env, bit(flushed), 0);
+  env.wait_flush_done(flush_limit());
+  env.run(static_cast<int64_t>(slots / 4) * kSlot);
+  change_outputs(env, 0, bit(flushed));
+  env.run(static_cast<int64_t>(slots / 2) * kSlot);
+  env.per_slot = nullptr;
+  int result = finish_counted(env, false, 0, 0);
+
+  // clearing the sticky bits drops irq
+  env.write(reg::kIntStatus, reg::kIntAll);
+  env.expect_read(reg::kIntStatus, 0, "INT_STATUS after a clear with the block idle");
+  env.run(2);
+  if (env.top().irq) env.model().error("irq high after INT_STATUS was cleared");
+  return result || env.model().errors() != 0;
+}
+
+}  // namespace
+
+int scenario_counters_mixed(Env& env, Options& options) { return run_counter_traffic(env, options, false); }
+
+int scenario_counters_full_load(Env& env, Options& options) { return run_counter_traffic(env, options, true); }
+
+// STAT_LOW follows the events under traffic, STAT_HIGH holds the latched half, STAT_CLEAR zeroes every set
+
+int scenario_stat_read(Env& env, Options& options) {
+  int reads = options.integer("reads", 60);
+  double load = options.number("load", 0.6);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  env.set_rx_gap(0.0);
+  env.per_slot = [&] {
+    for (int input = 0; input < kPorts; ++input)
+      if (env.random().chance(load)) env.send(input, unicast(env.random().below(kPorts), env.random().below(2)));
+  };
+  env.run(200 * kSlot);
+  int64_t window = 16 * kSlot;
+  for (int index = 0; index < reads; ++index) {
+    int output = env.random().below(kPorts);
+    int cls = env.random().below(2);
+    env.write(reg::kStatSelect, reg::stat_select(reg::kSetServed, output, cls));
+    int64_t start = env.cycle();
+    uint32_t low = env.read(reg::kStatLow);
+    int64_t done = env.last_access().done_cycle;
+    // the next selection must not disturb the latched half
+    env.write(reg::kStatSelect, reg::stat_select(reg::kSetMalformed, (output + 1) % kPorts, 0));
+    uint32_t high = env.read(reg::kStatHigh);
+    uint64_t value = low | (static_cast<uint64_t>(high) << 32);
+    uint64_t lower = env.model().served_since(output, cls, start - window);
+    uint64_t upper = env.model().served_since(output, cls, done);
+    if (value < lower || value > upper)
+      env.model().error("served counter of output %d class %d read %llu at cycle %lld, expected %llu to %llu", output,
+                        cls, static_cast<unsigned long long>(value), static_cast<long long>(done),
+                        static_cast<unsigned long long>(lower), static_cast<unsigned long long>(upper));
+    env.run(env.random().range(1, 20) * kSlot);
+  }
+  env.per_slot = nullptr;
+  env.drain(drain_limit());
+  env.check_counters();
+
+  // clear with the block idle
+  env.stat_clear();
+  env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
+  for (int set = 0; set < reg::kStatSets; ++set)
+    for (int port = 0; port < kPorts; port += std::max(1, kPorts / 4)) {
+      uint64_t value = env.read_counter(set, port, 0);
+      if (value != 0) env.model().error("counter set %d port %d reads %llu after STAT_CLEAR", set, port, static_cast<unsigned long long>(value));
+    }
+  for (int output = 0; output < kPorts; ++output) env.send(output, unicast((output + 1) % kPorts, 1));
+  env.drain(drain_limit());
+  env.check_counters();
+  return env.finish(true);
+}
+
+// a double-bit error in one protected memory of one input under traffic on every input
+
+int scenario_ecc_double(Env& env, Options& options) {
+  int memory = options.integer("memory", reg::kMemRefCount);
+  double load = options.number("load", 0.3);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int victim = 1;
+  const int quiet = 2;
+  env.write(reg::kIntEnable, reg::kIntUncorrectable);
+  env.set_rx_gap(0.02);
+  // every other input keeps sending to every output but the quiet one
+  env.per_slot = [&] {
+    for (int input = 0; input < kPorts; ++input) {
+      if (input == victim || !env.random().chance(load)) continue;
+      int output = env.random().below(kPorts);
+      if (output == quiet) output = (output + 1) % kPorts;
+      env.send(input, unicast(output, env.random().below(kClasses)));
+    }
+  };
+
+  // bring the victim's memory to a state in which the next written word is read back
+  if (memory == reg::kMemFreeList) {
+    for (int index = 0; index < kBufferCells + 32; ++index) env.send(victim, unicast(quiet, index % 4));
+    wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
+    env.run(40 * kSlot);
+  } else if (memory == reg::kMemNextPointer) {
+    env.tx(quiet).ready_probability = 0;
+    for (int index = 0; index < kEgressCells + 8; ++index) env.send(victim, unicast(quiet, 0));
+    wait_received(env, static_cast<int64_t>(kEgressCells) * 4 * kSlot + 4000);
+    env.run(10 * kSlot);
+  }
+  env.inject_error(victim, memory, true);
+  int64_t injected = env.cycle();
+  if (memory == reg::kMemFreeList) {
+    for (int index = 0; index < kBufferCells + 32; ++index) env.send(victim, unicast(quiet, index % 4));
+  } else if (memory == reg::kMemNextPointer) {
+    for (int index = 0; index < 8; ++index) env.send(victim, unicast(quiet, 0));
+    wait_received(env, 40 * kSlot + 4000);
+    env.tx(quiet).ready_probability = 1;
+  } else {
+    env.send(victim, unicast(quiet, 2));
+  }
+  env.run_until([&] { return env.read(reg::kFenced) & bit(victim); }, static_cast<int64_t>(kBufferCells) * 4 * kSlot,
+                "FENCED to name the input");
+  env.model().fence_seen(victim, env.cycle());
+  std::printf("RESULT %s memory=%d fenced %lld cycles after the injection\n", env.test_name.c_str(), memory,
+              static_cast<long long>(env.cycle() - injected));
+  env.withdraw(victim);
+  env.expect_read(reg::kFenced, static_cast<uint32_t>(bit(victim)), "FENCED");
+  uint32_t first = env.read(reg::kEccFirst);
+  if (!(first & reg::kEccFirstValid) || reg::ecc_first_memory(first) != memory ||
+      reg::ecc_first_input(first) != victim || reg::ecc_first_address(first) >= kBufferCells)
+    env.model().error("ECC_FIRST reads 0x%08x, expected valid, memory %d, input %d, address below %d", first, memory,
+                      victim, kBufferCells);
+  if (!env.top().irq) env.model().error("irq low with INT_STATUS[0] enabled after the uncorrectable error");
+
+  // the fenced input drops and keeps its buffers, the others carry on
+  uint32_t held = buf_used(env, victim);
+  std::vector<uint64_t> dropped;
+  for (int index = 0; index < 20; ++index) dropped.push_back(env.send(victim, unicast(index % kPorts, index % kClasses)));
+  env.run(200 * kSlot);
+  env.per_slot = nullptr;
+  env.drain(drain_limit());
+  if (buf_used(env, victim) != held)
+    env.model().error("BUF_USED[%d] moved from %u to %u while the input was fenced", victim, held, buf_used(env, victim));
+  for (uint64_t tag : dropped)
+    if (env.model().record(tag).departed != 0) env.model().error("a cell offered to the fenced input was transmitted");
+  env.check_counters();
+  env.check_int_status(reg::kIntUncorrectable, reg::kIntCorrected);
+
+  env.reset(3);
+  wait_sweep(env);
+  env.expect_read(reg::kFenced, 0, "FENCED after reset");
+  env.expect_read(reg::kEccFirst, 0, "ECC_FIRST after reset");
+  std::vector<uint64_t> after;
+  for (int output = 0; output < kPorts; ++output) after.push_back(env.send(victim, unicast(output, 1)));
+  env.drain(drain_limit());
+  for (uint64_t tag : after)
+    if (env.model().record(tag).departed == 0) env.model().error("the input did not recover after reset");
+  env.check_buffers_free();
+  env.check_counters();
+  return env.finish(false);
+}
+
+// single-bit errors in every protected memory are corrected and counted exactly
+
+int scenario_ecc_single(Env& env, Options& options) {
+  int repeats = options.integer("repeats", 3);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int victim = 0;
+  const int output = 1;
+  env.write(reg::kIntEnable, reg::kIntCorrected);
+  env.set_rx_gap(0.0);
+  std::vector<uint64_t> tags;
+
+  for (int index = 0; index < kBufferCells + 32; ++index) tags.push_back(env.send(victim, unicast(output, index % 4)));
+  wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
+  env.drain(drain_limit());
+  uint64_t injected = 0;
+  for (int repeat = 0; repeat < repeats; ++repeat) {
+    // count word: written at the enqueue, read at the service
+    env.inject_error(victim, reg::kMemRefCount, false);
+    tags.push_back(env.send(victim, unicast(output, 1)));
+    env.drain(drain_limit());
+
+    // next pointer: written deep in a long queue, read by a head refill
+    env.tx(output).ready_probability = 0;
+    for (int index = 0; index < kEgressCells + 8; ++index) tags.push_back(env.send(victim, unicast(output, 2)));
+    wait_received(env, static_cast<int64_t>(kEgressCells) * 4 * kSlot + 4000);
+    env.run(10 * kSlot);
+    env.inject_error(victim, reg::kMemNextPointer, false);
+    for (int index = 0; index < 8; ++index) tags.push_back(env.send(victim, unicast(output, 2)));
+    wait_received(env, 100 * kSlot);
+    env.tx(output).ready_probability = 1;
+    env.drain(drain_limit());
+
+    // free list: a recycled pointer is read when it is handed out again
+    env.inject_error(victim, reg::kMemFreeList, false);
+    for (int index = 0; index < kBufferCells + 32; ++index) tags.push_back(env.send(victim, unicast(output, 3)));
+    wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
+    env.drain(drain_limit());
+    injected += 3;
+  }
+  env.expect_read(reg::kFenced, 0, "FENCED after single-bit errors");
+  uint32_t corrected = env.read(reg::kEccCorrected);
+  std::printf("RESULT %s injected=%llu ECC_CORRECTED=%u\n", env.test_name.c_str(),
+              static_cast<unsigned long long>(injected), corrected);
+  if (corrected != injected) env.model().error("ECC_CORRECTED reads %u, %llu single-bit errors were injected", corrected,
+                                               static_cast<unsigned long long>(injected));
+  for (uint64_t tag : tags)
+    if (env.model().record(tag).departed == 0) {
+      env.model().error("cell %llu was lost with only single-bit errors injected", static_cast<unsigned long long>(tag));
+      break;
+    }
+  env.check_buffers_free();
+  env.check_counters();
+  env.check_int_status(reg::kIntCorrected, 0);
+  if (!env.top().irq) env.model().error("irq low with INT_STATUS[1] enabled");
+  return env.finish(true);
+}
+
+// shadow configuration under traffic, refusals, back-to-back accesses
+
+int scenario_registers_shadow(Env& env, Options& options) {
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  // reset values of the flow-control and flush registers
+  env.expect_read(reg::kXonHyst, 8, "XON_HYST");
+  env.expect_read(reg::kAlpha, 0x66666666u, "ALPHA");
+  for (int cls = 0; cls < 4; ++cls) env.expect_read(reg::kHeadroom + 4 * cls, kBufferCells / 64, "HEADROOM");
+  env.expect_read(reg::kStatSelect, 0, "STAT_SELECT");
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask), "OUT_ACTIVE");
+  env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY");
+  env.expect_error(true, reg::kOutActive, 0, "write to OUT_ACTIVE");
+  env.expect_error(true, reg::kFlushBusy, 0xFF, "write to FLUSH_BUSY");
+  env.expect_error(true, reg::kStatLow, 0, "write to STAT_LOW");
+  env.expect_error(true, reg::kStatHigh, 0, "write to STAT_HIGH");
+  const uint32_t unlisted[] = {0x00C, 0x03C, 0x088, 0x08C, 0x0C8, 0x0CC, 0x0FC};
+  for (uint32_t address : unlisted) {
+    env.expect_error(false, address, 0, "read of an unlisted address");
+    env.expect_error(true, address, 0x1, "write of an unlisted address");
+  }
+
+  // a refused quantum keeps the old value
+  env.write(reg::kDrrQuantum + 4 * 2, 300);
+  env.expect_error(true, reg::kDrrQuantum + 4 * 2, 0, "DRR_QUANTUM write of 0");
+  env.expect_read(reg::kDrrQuantum + 4 * 2, 300, "DRR_QUANTUM after a refused write");
+  env.write(reg::kDrrQuantum + 4 * 2, 256);
+
+  // an apply with a lossless class without reserved cells is refused and copies nothing
+  env.set_reserved_min(1, 0);
+  env.set_lossless(bit(1));
+  env.set_out_enable(kPortMask & ~bit(1));
+  ApbResult refused = env.access(true, reg::kCtrl, reg::kCtrlApply);
+  if (!refused.error) env.model().error("APPLY with LOSSLESS[1] and RESERVED_MIN[1] zero was not refused");
+  env.run(3 * kSlot);
+  env.expect_read(reg::kCtrl, 0, "CTRL after a refused apply");
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask), "OUT_ACTIVE after a refused apply");
+  env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY after a refused apply");
+  env.set_reserved_min(1, kBufferCells / 64);
+  env.set_lossless(0);
+  env.set_out_enable(kPortMask);
+  env.apply_config();
+
+  // a shadow write alone changes nothing, the apply lands on a slot start
+  env.set_out_enable(kPortMask & ~bit(2));
+  env.run(20 * kSlot);
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask), "OUT_ACTIVE before the apply");
+  ApbResult apply = env.access(true, reg::kCtrl, reg::kCtrlApply);
+  env.model().apply(env.shadow(), apply.done_cycle);
+  ApbResult early = env.access(false, reg::kOutActive, 0);
+  int64_t slot_start = env.model().next_slot_start(apply.done_cycle + 1);
+  bool changed = !(early.data & bit(2));
+  if (early.done_cycle < slot_start && changed)
+    env.model().error("OUT_ACTIVE changed at cycle %lld, before the slot start at %lld", static_cast<long long>(early.done_cycle),
+                      static_cast<long long>(slot_start));
+  env.wait_flush_done(flush_limit());
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask & ~bit(2)), "OUT_ACTIVE after the apply");
+  change_outputs(env, 0, bit(2));
+
+  // tiers: class 7 goes first, and swapped tiers take effect only with the apply
+  const int output = 3;
+  auto order_test = [&](bool high_first, const char* what) {
+    env.tx(output).ready_probability = 0;
+    std::vector<uint64_t> low_tags;
+    std::vector<uint64_t> high_tags;
+    for (int index = 0; index < 20; ++index) {
+      low_tags.push_back(env.send(index % kPorts, unicast(output, 0)));
+      high_tags.push_back(env.send((index + 1) % kPorts, unicast(output, 7)));
+    }
+    wait_received(env, 4000 * kSlot);
+    env.run(40 * kSlot);
+    int64_t last_first = 0;
+    int64_t first_second = INT64_MAX;
+    env.tx(output).ready_probability = 1;
+    env.drain(drain_limit());
+    const std::vector<uint64_t>& first_group = high_first ? high_tags : low_tags;
+    const std::vector<uint64_t>& second_group = high_first ? low_tags : high_tags;
+    for (uint64_t tag : first_group)
+      for (const Departure& departure : env.model().record(tag).departures) last_first = std::max(last_first, departure.cycle);
+    for (uint64_t tag : second_group)
+      for (const Departure& departure : env.model().record(tag).departures) first_second = std::min(first_second, departure.cycle);
+    if (last_first > first_second)
+      env.model().error("%s: a class of the lower tier left at cycle %lld before the last cell of the higher tier at %lld",
+                        what, static_cast<long long>(first_second), static_cast<long long>(last_first));
+  };
+  order_test(true, "reset tiers");
+  uint32_t swapped = 0;
+  for (int cls = 0; cls < kClasses; ++cls) swapped |= static_cast<uint32_t>(cls == 0 ? 7 : cls == 7 ? 0 : cls) << (3 * cls);
+  env.write(reg::kClassTier, swapped);
+  order_test(true, "tiers written but not applied");
+  env.apply_config();
+  order_test(false, "tiers applied");
+
+  // quanta and rate settings applied in mid-traffic
+  env.per_slot = [&] {
+    for (int input = 0; input < kPorts; ++input)
+      if (env.random().chance(0.5)) env.send(input, unicast(env.random().below(kPorts), env.random().below(kClasses)));
+  };
+  env.run(200 * kSlot);
+  for (int cls = 0; cls < kClasses; ++cls) env.write(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(64 + 100 * cls));
+  env.write(reg::kRateCfg, 0x01000006);
+  env.write(reg::kAgeLimit, 64);
+  env.apply_config();
+  env.run(300 * kSlot);
+  env.write(reg::kRateCfg, 0x00010002);
+  env.apply_config();
+  env.run(300 * kSlot);
+  env.per_slot = nullptr;
+
+  // back to back: every setup phase follows the previous access phase
+  for (int index = 0; index < 16; ++index) {
+    uint32_t value = static_cast<uint32_t>(env.random().range(1, 4000));
+    env.write(reg::kXonHyst, value);
+    env.expect_read(reg::kXonHyst, value, "XON_HYST back to back");
+    env.expect_read(reg::kId, reg::kIdValue, "ID back to back");
+  }
+  env.write(reg::kXonHyst, 8);
+  env.drain(drain_limit());
+  env.check_buffers_free();
+  return env.finish(true);
+}
+
+// reset with flushes running and xoff asserted, then accesses in the first cycle after it
+
+int scenario_reset_flush_xoff(Env& env, Options& options) {
+  int rounds = options.integer("rounds", 2);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  for (int round = 0; round < rounds; ++round) {
+    const int lossless = 3;
+    env.set_lossless(bit(lossless));
+    env.apply_config();
+    env.tx(1).ready_probability = 0;
+    env.tx(2).ready_probability = 0;
+    env.set_rx_gap(0.0);
+    for (int index = 0; index < kBufferCells; ++index) env.send(0, unicast(1, lossless));
+    for (int index = 0; index < 200; ++index)
+      for (int input = 1; input < kPorts; ++input) env.send(input, unicast(2, index % 3));
+    env.run_until([&] { return (env.xoff_bits(0) >> lossless) & 1; }, static_cast<int64_t>(kBufferCells) * 3 * kSlot,
+                  "xoff before the reset");
+    change_outputs(env, bit(2), 0);
+    if (!(env.read(reg::kFlushBusy) & bit(2))) env.model().error("no flush running before the reset");
+    env.run(env.random().below(3 * kSlot));
+
+    env.reset(env.random().range(1, 6));
+    for (int input = 0; input < kPorts; ++input) env.rx(input).queue.clear();
+    env.set_tx_ready(1.0);
+    env.shadow() = ActiveConfig();
+
+    // first cycle after reset: a shadow write, then the counters wait for their sweep
+    env.start_access(true, reg::kXonHyst, 77);
+    env.run_until([&] { return !env.access_busy(); }, 10, "XON_HYST write after reset");
+    if (env.last_access().error) env.model().error("XON_HYST write in the first cycle after reset returned pslverr");
+    env.expect_read(reg::kXonHyst, 77, "XON_HYST written in the first cycle after reset");
+    env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask), "OUT_ACTIVE after reset");
+    env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY after reset");
+    env.expect_read(reg::kIntStatus, 0, "INT_STATUS after reset");
+    env.expect_read(reg::kLossless, 0, "LOSSLESS after reset");
+    for (int input = 0; input < kPorts; ++input)
+      if (env.xoff_bits(input)) env.model().error("xoff[%d] high after reset", input);
+    uint64_t counter = env.read_counter(reg::kSetAccepted, 0, lossless);
+    if (counter != 0) env.model().error("accepted counter reads %llu after reset", static_cast<unsigned long long>(counter));
+    env.write(reg::kXonHyst, 8);
+    wait_sweep(env);
+    uint64_t tag = env.send(0, unicast(2, lossless));
+    env.drain(drain_limit());
+    if (env.model().record(tag).departed != bit(2)) env.model().error("cell after reset did not leave on output 2");
+  }
+  env.check_quiescent();
+  env.check_counters();
+  return env.finish(false);
+}
+
+}  // namespace mv
