@@ -5,6 +5,7 @@ TOPDV_TB := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp dv/model/*.h)
 TOPDV_RTL := $(wildcard $(TOPDV_RTL_ROOT)/rtl/*.f $(TOPDV_RTL_ROOT)/rtl/*/*.sv $(TOPDV_RTL_ROOT)/rtl/lint.vlt)
 TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/traffic.cpp \
   dv/model/model.cpp dv/model/cell.cpp)
+TOPDV_CPP += $(abspath dv/tb/scenarios_flush.cpp dv/tb/scenarios_flow.cpp dv/tb/scenarios_stats.cpp)
 
 # the generated model is tens of megabytes of C++, so compile time is kept low at some cost in speed
 TOPDV_VFLAGS := --cc --exe --build --assert --top-module mv_switch \
