@@ -15,4 +15,25 @@ int scenario_disable_mid_rx(Env& env, Options& options);
 int scenario_multicast_same_slot(Env& env, Options& options);
 int scenario_buffer_full(Env& env, Options& options);
 
+int scenario_flush_unicast(Env& env, Options& options);
+int scenario_flush_multicast_partial(Env& env, Options& options);
+int scenario_flush_same_slot(Env& env, Options& options);
+int scenario_flush_group_rewrite(Env& env, Options& options);
+int scenario_flush_reenable(Env& env, Options& options);
+int scenario_flush_fenced(Env& env, Options& options);
+int scenario_flush_tx_stalled(Env& env, Options& options);
+int scenario_flush_mask_enqueue(Env& env, Options& options);
+int scenario_flush_random(Env& env, Options& options);
+int scenario_flow_flood(Env& env, Options& options);
+int scenario_flow_drain_xon(Env& env, Options& options);
+int scenario_flow_fanout8(Env& env, Options& options);
+int scenario_flow_alpha(Env& env, Options& options);
+int scenario_counters_mixed(Env& env, Options& options);
+int scenario_counters_full_load(Env& env, Options& options);
+int scenario_stat_read(Env& env, Options& options);
+int scenario_ecc_double(Env& env, Options& options);
+int scenario_ecc_single(Env& env, Options& options);
+int scenario_registers_shadow(Env& env, Options& options);
+int scenario_reset_flush_xoff(Env& env, Options& options);
+
 }  // namespace mv
