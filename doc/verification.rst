@@ -21,8 +21,10 @@ Testbench
      - ``dv/tb/harness.cpp``
      - AXI4-Stream source per input. Holds a queue of frames, inserts random
        ``rx_tvalid`` gaps, keeps a beat stable until it is accepted, and can
-       hold a chosen beat back for a set number of cycles. Pauses a class at a
-       cell boundary while its ``xoff`` bit is high. Builds headers
+       hold a chosen beat back for a set number of cycles. Acts on ``xoff``
+       after a set delay in cycles (zero unless a test sets it): a paused
+       class starts no new cell, and the first queued cell of a class that is
+       not paused goes ahead of it. Builds headers
        with its own CRC-16, which is checked at start-up against the
        specification's example.
    * - transmit sink
@@ -34,8 +36,10 @@ Testbench
      - ``dv/tb/harness.cpp``
      - Setup and access phases, ``pready`` wait states, ``pslverr``.
        Checks at most one wait state for every register except
-       ``GROUP_DATA``, and that ``GROUP_DATA`` waits for the group-table
-       sweep.
+       ``GROUP_DATA`` and ``STAT_LOW`` (at most 64), and that ``GROUP_DATA``
+       waits for the group-table sweep. While the model knows of a flush that
+       has not ended, it reads ``FLUSH_BUSY`` whenever the bus is free and
+       tells the model when each output's bit falls.
    * - generators
      - ``dv/tb/traffic.cpp``
      - Bernoulli unicast with uniform or single-output destinations,
@@ -72,10 +76,28 @@ per cell offered:
 * the output enables active around the enqueue slot. A cell is expected on
   its destination set masked by these enables. An empty set means the cell
   is dropped and freed;
-* an admission bound. An upper bound on buffer use per input and class
-  counts every cell from its first beat until its last copy starts to
-  leave. Because the admission rule is monotone in use, a cell that the
-  rule admits at this bound must be admitted, and its loss is an error.
+* an admission verdict. Every admission rule is monotone in the buffer
+  counts, so the model keeps bounds on them and decides a cell only where
+  the bounds decide the rule for every configuration that may be active at
+  its first beat (an apply lands within one slot of the ``CTRL`` write).
+  The upper bound on ``use[c]`` counts every cell from its first beat until
+  its last copy has left or its flush has ended. The lower bound counts
+  cells that were certainly admitted and queued, less the copies that may
+  sit committed in an egress buffer (E + 1 per output). The upper bound on
+  ``head[c]`` counts held lossless cells that the reserved and shared rules
+  could not prove. A cell that the rules admit at the upper bounds must be
+  admitted, a lossy cell that they drop at the lower bounds must be
+  dropped, and a cell between the two may go either way;
+* the periods in which each output is out of service. A period starts at
+  the apply that clears ``OUT_ENABLE[j]`` and ends at the apply that sets
+  it or, when that apply comes first, at the end of the flush seen in
+  ``FLUSH_BUSY``. A copy is required when its output is in service for
+  the whole enqueue window and no later period starts, allowed when the
+  output may be in service in that window, and a copy that does not leave
+  while a later period runs is counted as flushed or discarded;
+* the inputs that may be fenced, from the ``ERR_INJECT`` write of a
+  double-bit error. Their cells are no longer required, and a cell that
+  arrives after ``FENCED`` shows the input must not leave.
 
 Every departure is checked against the record:
 
@@ -101,10 +123,40 @@ Every departure is checked against the record:
    * - the cell was received before reset when it leaves after reset
      - cell survived reset
 
+A departure is also checked against the flush: a cell first presented on
+``tx_tvalid`` after its output left service (at the latest slot start the
+apply can use) is an error, and so is the transmission of a cell that the
+admission rules drop.
+
 At the end of a drained test every cell with a provable admission has left
-once on every output of its set, every partly served cell is complete,
+once on every required output, every partly served cell is complete,
 nothing has left for a quiet period of E + 4L + 16 slots, and ``BUF_USED``
-reads zero at every input.
+reads zero at every input that is not fenced. A queued copy holds its
+cell's buffer, so zero ``BUF_USED`` also means that every queue is empty.
+
+``xoff`` is checked against the bounds at every slot start. For each
+lossless class the model works out whether the limit of the Flow control
+rules is certainly reached (at the lower bounds) or possibly reached (at
+the upper bounds), and whether ``use[c]`` is certainly or possibly at the
+XON point. ``xoff`` must be high when the limit was certainly reached at
+the last three slot starts with no possible XON, and low when the XON
+point was certainly reached at the last two slot starts with no possible
+limit. It must be low for a class that is lossy in every active
+configuration. The one-slot delay between the counts and ``xoff`` that the
+specification allows is inside these windows. Fenced inputs are not
+checked, because the specification does not say what their ``xoff`` does.
+
+The counters are checked by ``Env::check_counters`` at least 16 slots after
+the last event. ``malformed`` and ``served`` must be exact. ``accepted`` and
+``dropped`` must lie between the cells certainly and possibly queued, and
+their sum must equal the well-formed cells offered, or that number plus the
+cells found malformed after the first beat (the Admission and Statistics
+sections leave open whether such a cell also counts as dropped).
+``flushed`` and ``discarded`` are bounded per port and class by the copies
+that may have been removed, and their sum per class over all ports must lie
+between the copies certainly and possibly removed. ``corrected`` and
+``uncorrectable`` must equal the errors injected. Selections outside the
+table must read zero.
 
 Port checks run in every cycle:
 
@@ -113,8 +165,8 @@ Port checks run in every cycle:
 * ``rx_tready`` is low for the first G cycles after reset. From G + 4
   cycles on it is high inside a cell, and between cells it is high exactly
   when S cycles have passed since the previous first beat;
-* ``xoff`` is low and ``irq`` stays low, because no test injects memory
-  errors;
+* ``xoff`` and ``irq`` are low during reset, and ``irq`` stays low while
+  ``INT_ENABLE`` is zero;
 * a test that makes no progress on any port for the watchdog time
   (4G cycles, at least 20,000) fails.
 
@@ -184,6 +236,113 @@ Tests
        input to build a backlog, then 10,000 measured slots at 4%
      - every input stays backlogged (at least E + L + 2 queued cells), each
        input's share within 5% of 1/31
+   * - ``flush_unicast_small``
+     - 40 cells from every input for a stalled output, the output disabled
+       as its port starts to take cells, then enabled again
+     - ``FLUSH_BUSY`` set, ``OUT_ACTIVE`` clear and ``STATUS[2]`` set
+       after the apply, ``INT_STATUS[4]`` at the end of the flush,
+       ``BUF_USED`` zero, cells after the return leave
+   * - ``flush_multicast_partial_small``
+     - fanout-2 cells from every input, one output stalled until every
+       copy on the other has left, then flushed
+     - ``BUF_USED`` zero once the flush ends, so every partly served cell
+       is freed
+   * - ``flush_same_slot_small``
+     - 120 fanout-2 cells per input on two stalled outputs, then service
+       of one output starts in the slot in which the other's flush starts,
+       so both walk the same cells
+     - ``BUF_USED`` zero, then C + 64 more cells per input all leave intact,
+       which fails if a pointer was freed twice
+   * - ``flush_group_rewrite_small``
+     - a group rewritten while copies on two stalled outputs wait, then
+       one of its outputs flushed
+     - cells before the write leave on the old kept output only, cells
+       after it on the new one
+   * - ``flush_reenable_small``
+     - a backlogged output with multicast arrivals disabled and enabled
+       again two slots later
+     - ``OUT_ACTIVE`` stays low while ``FLUSH_BUSY`` is high and rises once
+       the flush ends, every cell freed once
+   * - ``flush_fenced_small``
+     - cells of every input for a stalled output, a double-bit error in
+       the reference counts of one input, then the output flushed and
+       enabled again
+     - ``FENCED``, ``ECC_FIRST`` and ``irq``, the fenced input's
+       ``BUF_USED`` frozen and its queue never served again, the flush
+       ends, the other inputs' cells leave, recovery after reset
+   * - ``flush_tx_stalled_small``
+     - two outputs disabled, one with ``tx_tready`` dropped mid-cell and
+       one holding its first beat, both stalled for 100 slots after the
+       flush
+     - the flush ends while both ports stall, ``tx_tvalid`` stays up, the
+       held cells finish whole before the cells sent after the return
+   * - ``flush_mask_enqueue_small``
+     - eight disables at every phase of the slot with cells for the output
+       ending back to back on every input
+     - ``FLUSH_BUSY`` stays low after the flush, no buffer leaks
+   * - ``flush_random_small``
+     - ON-OFF traffic with 30% multicast, twelve random sets of outputs
+       taken down and up, 90% ``tx_tready``
+     - counters, drained state and a probe cell through every input and
+       output at the end
+   * - ``flow_lossy_lossless_small``
+     - a lossy class floods output 0 from every input beside lossless class
+       3 at 5% load, the line card acting on ``xoff`` after 8 slots
+     - every lossless cell leaves, ``xoff`` rose, lossy cells dropped
+   * - ``flow_drain_xon_small``
+     - lossless class 3 paused under a lossy flood with ALPHA 15 and
+       ``XON_HYST`` 100, then its output released
+     - ``xoff`` falls once the class drains, while the flood holds the free
+       pool near zero
+   * - ``flow_fanout8_small``
+     - a lossless fanout-8 class filled to its limit on stalled outputs,
+       then one more fanout-8 cell from a line card that misses the pause
+     - ``BUF_USED`` at the limit of the Admission rules, one headroom cell
+       for the late cell, which leaves on all eight outputs
+   * - ``flow_alpha_small``
+     - a lossy class and then the lossless class at ALPHA 0 and 15 on a
+       stalled output
+     - lossy ``BUF_USED`` exactly at the limit, lossless within its
+       headroom of the limit and no loss
+   * - ``target_lossless_small``, ``target_lossless_large``
+     - every input floods output 0 with a lossy class while lossless class
+       3 goes to random outputs at 10% load, ``xoff`` acted on after 12
+       slots
+     - no lossless cell lost
+   * - ``counters_mixed_small``
+     - Bernoulli mixed traffic with 5% malformed cells, an output stalled
+       for 400 slots, a flush in mid-run
+     - every counter, ``INT_STATUS`` and ``irq``, and ``irq`` low after the
+       W1C clear
+   * - ``counters_full_load_small``
+     - the same with a cell offered on every input in every slot
+     - every counter exact or within the model's bounds
+   * - ``stat_read_small``
+     - reads of served counters under traffic, ``STAT_SELECT`` changed
+       between ``STAT_LOW`` and ``STAT_HIGH``, ``STAT_CLEAR``
+     - each read between the events 16 slots before it and the events up
+       to it, every counter zero after the clear
+   * - ``ecc_double_{freelist,refcount,nextptr}_small``
+     - a double-bit error in one memory of one input, with the word brought
+       to a read, under traffic on every other input
+     - ``FENCED``, ``ECC_FIRST`` memory and input and an address below C,
+       ``irq``, later cells of the input dropped and counted, its
+       ``BUF_USED`` frozen, recovery after reset
+   * - ``ecc_single_small``
+     - three single-bit errors in each memory, each brought to a read
+     - ``ECC_CORRECTED`` and the corrected counters equal the injections,
+       no fence, no cell lost
+   * - ``registers_shadow_small``
+     - reset values of the new registers, refused ``DRR_QUANTUM`` write
+       and refused apply, ``OUT_ENABLE`` with and without apply, tiers
+       swapped in the shadow and then applied, quanta, rate and age changed
+       under traffic, back-to-back accesses
+     - strict priority follows the active tiers only, a refused apply
+       changes nothing, ``OUT_ACTIVE`` does not change before the slot start
+   * - ``reset_flush_xoff_small``
+     - reset while a flush runs and ``xoff`` is high, a register write in
+       the first cycle after reset
+     - reset values, ``xoff`` low, counters zero, cells flow after the sweep
 
 Cover points
 ------------
@@ -213,6 +372,29 @@ The tests are built to reach these points. Each is observed at the ports.
      - ``registers``, ``reset_mid_traffic``
    * - ``GROUP_DATA`` access waiting for the sweep
      - ``registers``
+   * - a multicast copy flushed while its other copy was served
+     - ``flush_multicast_partial``, ``flush_same_slot``
+   * - enable written while the flush of the output runs
+     - ``flush_reenable``
+   * - flush of an output for which a fenced input holds cells
+     - ``flush_fenced``
+   * - disable with a transmit cell half sent and with a first beat held
+     - ``flush_tx_stalled``
+   * - disable applied at every phase of the slot under back-to-back cells
+     - ``flush_mask_enqueue``
+   * - ``xoff`` asserted, and released by the half-reserve term of the XON
+       point
+     - ``flow_*``, ``flow_drain_xon``
+   * - lossless cell charged to the headroom
+     - ``flow_fanout8``
+   * - ALPHA 0 and 15
+     - ``flow_alpha``
+   * - double-bit error in the free list, the counts and the next pointers
+     - ``ecc_double_*``
+   * - refused ``DRR_QUANTUM`` write and refused apply
+     - ``registers_shadow``
+   * - reset with a flush running and ``xoff`` high
+     - ``reset_flush_xoff``
 
 Running
 -------
@@ -291,29 +473,6 @@ feature or the measurement they need is not built yet.
 
    * - case
      - test
-   * - an output is disabled while one of its cells is half-sent on a
-       stalled transmit port
-     - the presented cell is sent whole with ``tx_tlast``, the rest of the
-       egress buffer is discarded, and the flush completes while the port
-       stays stalled
-   * - a fenced input holds cells for an output that is then flushed
-     - the flush completes for every other input, and the fenced input's
-       queues stay out of service after the output is enabled again
-   * - a lossless class with a hysteresis larger than its limit during a
-       lossy flood
-     - ``xoff`` falls once the class is at half its reserved minimum
-   * - a fanout-8 arrival at the dynamic threshold while ``xoff`` is
-       asserted
-     - the cell is charged to the headroom and is not dropped
-   * - re-enable in mid-flush under multicast traffic
-     - the enable stays pending until the flush is done, and every cell is
-       freed exactly once
-   * - a flush under full arrival traffic
-     - every counter matches the model
-   * - a double-bit error injected into each protected memory at the top
-       level
-     - the input is fenced, its arrivals are dropped, and no other input's
-       cells are affected
    * - 31 inputs at rates 1:2:4 into one output on the large build
      - shares within 10% of proportional
    * - 25% multicast with fanouts 2 to 8 at 80% output load on the small

@@ -196,6 +196,7 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
     }
   }
   requested_enable_ = enable;
+  revisit(event.earliest);
 }
 
 void Model::flush_seen_done(int output, int64_t early, int64_t late) {
@@ -262,6 +263,7 @@ void Model::error_injected(int input, int memory, bool double_bit, int64_t cycle
       CellRecord& cell = records_[tag];
       if (cell.input == input) drop_sure(cell);
     }
+    revisit(cycle);
   } else {
     ++injected_single_[input][memory];
   }

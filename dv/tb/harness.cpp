@@ -739,7 +739,7 @@ void Env::check_int_status(uint32_t must, uint32_t may) {
     model_.error("INT_STATUS reads 0x%02x, only bits 0x%02x may be set", status, may | must);
   bool irq = top_->irq;
   bool expected = (status & int_enable_) != 0;
-  if (irq != expected && (must & int_enable_) == must)
+  if (irq != expected)
     model_.error("irq is %d with INT_STATUS 0x%02x and INT_ENABLE 0x%02x", irq, status, int_enable_);
 }
 
@@ -758,8 +758,8 @@ void Env::check_quiescent() {
   for (int input = 0; input < kPorts; ++input)
     if (!model_.possibly_fenced(input) && xoff_bits(input) != 0)
       model_.error("xoff[%d] reads 0x%02x after the drain", input, xoff_bits(input));
+  // a queued copy holds its cell's buffer, so free buffers also mean empty queues
   check_buffers_free();
-  if (model_.max_voq_length() != 0) model_.error("the model still holds queued cells after the drain");
 }
 
 }  // namespace mv

@@ -16,7 +16,7 @@ uint64_t bit(int index) { return 1ull << index; }
 
 int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
 
-int64_t flush_limit() { return static_cast<int64_t>(kBufferCells + 400) * kSlot * 2; }
+int64_t flush_limit() { return static_cast<int64_t>(kBufferCells + 400) * kSlot; }
 
 void wait_sweep(Env& env) {
   env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
@@ -330,6 +330,7 @@ int scenario_flush_reenable(Env& env, Options& options) {
   change_outputs(env, 0, bit(victim));
 
   int held_reads = 0;
+  int64_t held_from = env.cycle();
   while (env.model().flush_running(victim)) {
     uint32_t busy = env.read(reg::kFlushBusy);
     uint32_t active = env.read(reg::kOutActive);
@@ -339,7 +340,11 @@ int scenario_flush_reenable(Env& env, Options& options) {
     if ((busy & bit(victim)) && !(status & reg::kStatusFlushRunning))
       env.model().error("STATUS reads 0x%x while FLUSH_BUSY reads 0x%x", status, busy);
     held_reads += (busy & bit(victim)) != 0;
-    if (env.cycle() > env.slot_origin() + drain_limit()) break;
+    if (env.cycle() - held_from > flush_limit()) {
+      env.model().error("flush of output %d not done %lld cycles after the held enable", victim,
+                        static_cast<long long>(flush_limit()));
+      break;
+    }
   }
   env.run(2 * kSlot);
   uint32_t active = env.read(reg::kOutActive);
@@ -367,9 +372,11 @@ int scenario_flush_fenced(Env& env, Options& options) {
   wait_received(env, static_cast<int64_t>(cells) * 2 * kSlot + 20000);
   env.run(10 * kSlot);
 
-  // the corrupted count is read when this cell is served
+  // the corrupted count belongs to a fanout-2 cell, so it is written and then read at a decrement
+  const int group = 4;
+  env.write_group(group, bit(running) | bit(kPorts - 1));
   env.inject_error(fenced, reg::kMemRefCount, true);
-  env.send(fenced, unicast(running, 3));
+  env.send(fenced, multicast(group, 3));
   env.run_until([&] { return env.read(reg::kFenced) & bit(fenced); }, 400 * kSlot, "FENCED to name the input");
   env.model().fence_seen(fenced, env.cycle());
   uint32_t fenced_mask = env.read(reg::kFenced);

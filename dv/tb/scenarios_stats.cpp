@@ -16,7 +16,7 @@ uint64_t bit(int index) { return 1ull << index; }
 
 int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
 
-int64_t flush_limit() { return static_cast<int64_t>(kBufferCells + 400) * kSlot * 2; }
+int64_t flush_limit() { return static_cast<int64_t>(kBufferCells + 400) * kSlot; }
 
 void wait_sweep(Env& env) {
   env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
@@ -227,7 +227,9 @@ int scenario_ecc_double(Env& env, Options& options) {
     wait_received(env, 40 * kSlot + 4000);
     env.tx(quiet).ready_probability = 1;
   } else {
-    env.send(victim, unicast(quiet, 2));
+    // a fanout-2 cell writes its count and reads it back at a decrement
+    env.write_group(9, bit(0) | bit(kPorts - 1));
+    env.send(victim, multicast(9, 2));
   }
   env.run_until([&] { return env.read(reg::kFenced) & bit(victim); }, static_cast<int64_t>(kBufferCells) * 4 * kSlot,
                 "FENCED to name the input");
@@ -289,9 +291,10 @@ int scenario_ecc_single(Env& env, Options& options) {
   env.drain(drain_limit());
   uint64_t injected = 0;
   for (int repeat = 0; repeat < repeats; ++repeat) {
-    // count word: written at the enqueue, read at the service
+    // count word of a fanout-2 cell: written at the enqueue, read at a decrement
+    env.write_group(9, bit(output) | bit(kPorts - 1));
     env.inject_error(victim, reg::kMemRefCount, false);
-    tags.push_back(env.send(victim, unicast(output, 1)));
+    tags.push_back(env.send(victim, multicast(9, 1)));
     env.drain(drain_limit());
 
     // next pointer: written deep in a long queue, read by a head refill
