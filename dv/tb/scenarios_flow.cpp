@@ -192,7 +192,9 @@ int scenario_flow_drain_xon(Env& env, Options& options) {
 
   std::vector<uint64_t> lossless;
   std::vector<uint64_t> lossy;
-  for (int index = 0; index < cells; ++index) lossless.push_back(env.send(input, unicast(lossless_out, kLossless)));
+  // the stalled egress buffer takes E cells, the rest stay in the input buffer
+  for (int index = 0; index < cells + kEgressCells; ++index)
+    lossless.push_back(env.send(input, unicast(lossless_out, kLossless)));
   env.per_slot = [&] {
     if (queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(lossy_out, kLossy)));
   };

@@ -38,6 +38,26 @@ Header multicast(int group, int cls) {
   return header;
 }
 
+// a full egress buffer holds back the second copy of the next fanout-2 cell, so its count is read after the first
+void fill_egress(Env& env, int filler, int running, int held, int group, int cls) {
+  env.write_group(group, bit(running) | bit(held));
+  env.tx(held).ready_probability = 0;
+  std::vector<uint64_t> tags;
+  for (int index = 0; index < kEgressCells + 2; ++index) tags.push_back(env.send(filler, unicast(held, cls)));
+  env.run_until([&] { return env.model().record(tags.back()).last_cycle >= 0; },
+                static_cast<int64_t>(kEgressCells) * 8 * kSlot + 4000, "egress buffer to fill");
+  env.run(10 * kSlot);
+}
+
+uint64_t send_split(Env& env, int input, int running, int held, int group, int cls) {
+  uint64_t tag = env.send(input, multicast(group, cls));
+  env.run_until([&] { return (env.model().record(tag).departed & bit(running)) != 0; }, 400 * kSlot,
+                "first copy of the fanout-2 cell");
+  env.run(4 * kSlot);
+  env.tx(held).ready_probability = 1;
+  return tag;
+}
+
 int other_output(int avoid_a, int avoid_b) {
   for (int output = 0; output < kPorts; ++output)
     if (output != avoid_a && output != avoid_b) return output;
@@ -372,13 +392,13 @@ int scenario_flush_fenced(Env& env, Options& options) {
   wait_received(env, static_cast<int64_t>(cells) * 2 * kSlot + 20000);
   env.run(10 * kSlot);
 
-  // the corrupted count belongs to a fanout-2 cell, so it is written and then read at a decrement
+  // the corrupted count belongs to a fanout-2 cell that is served in two slots
   const int group = 4;
-  env.write_group(group, bit(running) | bit(kPorts - 1));
+  fill_egress(env, 0, running, kPorts - 1, group, 5);
   env.inject_error(fenced, reg::kMemRefCount, true);
-  env.send(fenced, multicast(group, 3));
+  send_split(env, fenced, running, kPorts - 1, group, 3);
   env.run_until([&] { return env.read(reg::kFenced) & bit(fenced); }, 400 * kSlot, "FENCED to name the input");
-  env.model().fence_seen(fenced, env.cycle());
+  if (env.read(reg::kFenced) & bit(fenced)) env.model().fence_seen(fenced, env.cycle());
   uint32_t fenced_mask = env.read(reg::kFenced);
   if (fenced_mask != bit(fenced)) env.model().error("FENCED reads 0x%x, expected 0x%llx", fenced_mask, static_cast<unsigned long long>(bit(fenced)));
   uint32_t first = env.read(reg::kEccFirst);

@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cstdio>
+#include <string>
+#include <utility>
 #include <vector>
 
 #include "Vmv_switch.h"
@@ -36,6 +38,26 @@ Header multicast(int group, int cls) {
   Header header = unicast(group, cls);
   header.multicast = true;
   return header;
+}
+
+// a full egress buffer holds back the second copy of the next fanout-2 cell, so its count is read after the first
+void fill_egress(Env& env, int filler, int running, int held, int group, int cls) {
+  env.write_group(group, bit(running) | bit(held));
+  env.tx(held).ready_probability = 0;
+  std::vector<uint64_t> tags;
+  for (int index = 0; index < kEgressCells + 2; ++index) tags.push_back(env.send(filler, unicast(held, cls)));
+  env.run_until([&] { return env.model().record(tags.back()).last_cycle >= 0; },
+                static_cast<int64_t>(kEgressCells) * 8 * kSlot + 4000, "egress buffer to fill");
+  env.run(10 * kSlot);
+}
+
+uint64_t send_split(Env& env, int input, int running, int held, int group, int cls) {
+  uint64_t tag = env.send(input, multicast(group, cls));
+  env.run_until([&] { return (env.model().record(tag).departed & bit(running)) != 0; }, 400 * kSlot,
+                "first copy of the fanout-2 cell");
+  env.run(4 * kSlot);
+  env.tx(held).ready_probability = 1;
+  return tag;
 }
 
 const CellKind kMalformedKinds[] = {CellKind::HeaderCheck, CellKind::Reserved, CellKind::DestRange, CellKind::Length,
@@ -212,6 +234,8 @@ int scenario_ecc_double(Env& env, Options& options) {
     for (int index = 0; index < kBufferCells + 32; ++index) env.send(victim, unicast(quiet, index % 4));
     wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
     env.run(40 * kSlot);
+  } else if (memory == reg::kMemRefCount) {
+    fill_egress(env, 0, 0, quiet, 9, 5);
   } else if (memory == reg::kMemNextPointer) {
     env.tx(quiet).ready_probability = 0;
     for (int index = 0; index < kEgressCells + 8; ++index) env.send(victim, unicast(quiet, 0));
@@ -227,13 +251,11 @@ int scenario_ecc_double(Env& env, Options& options) {
     wait_received(env, 40 * kSlot + 4000);
     env.tx(quiet).ready_probability = 1;
   } else {
-    // a fanout-2 cell writes its count and reads it back at a decrement
-    env.write_group(9, bit(0) | bit(kPorts - 1));
-    env.send(victim, multicast(9, 2));
+    send_split(env, victim, 0, quiet, 9, 2);
   }
   env.run_until([&] { return env.read(reg::kFenced) & bit(victim); }, static_cast<int64_t>(kBufferCells) * 4 * kSlot,
                 "FENCED to name the input");
-  env.model().fence_seen(victim, env.cycle());
+  if (env.read(reg::kFenced) & bit(victim)) env.model().fence_seen(victim, env.cycle());
   std::printf("RESULT %s memory=%d fenced %lld cycles after the injection\n", env.test_name.c_str(), memory,
               static_cast<long long>(env.cycle() - injected));
   env.withdraw(victim);
@@ -291,10 +313,10 @@ int scenario_ecc_single(Env& env, Options& options) {
   env.drain(drain_limit());
   uint64_t injected = 0;
   for (int repeat = 0; repeat < repeats; ++repeat) {
-    // count word of a fanout-2 cell: written at the enqueue, read at a decrement
-    env.write_group(9, bit(output) | bit(kPorts - 1));
+    // count word of a fanout-2 cell served in two slots: written at the enqueue, read at the first decrement
+    fill_egress(env, kPorts - 1, output, kPorts - 2, 9, 5);
     env.inject_error(victim, reg::kMemRefCount, false);
-    tags.push_back(env.send(victim, multicast(9, 1)));
+    tags.push_back(send_split(env, victim, output, kPorts - 2, 9, 1));
     env.drain(drain_limit());
 
     // next pointer: written deep in a long queue, read by a head refill
@@ -415,9 +437,19 @@ int scenario_registers_shadow(Env& env, Options& options) {
       for (const Departure& departure : env.model().record(tag).departures) last_first = std::max(last_first, departure.cycle);
     for (uint64_t tag : second_group)
       for (const Departure& departure : env.model().record(tag).departures) first_second = std::min(first_second, departure.cycle);
-    if (last_first > first_second)
+    if (last_first > first_second) {
       env.model().error("%s: a class of the lower tier left at cycle %lld before the last cell of the higher tier at %lld",
                         what, static_cast<long long>(first_second), static_cast<long long>(last_first));
+      std::vector<std::pair<int64_t, int>> order;
+      for (const std::vector<uint64_t>* group : {&low_tags, &high_tags})
+        for (uint64_t tag : *group)
+          for (const Departure& departure : env.model().record(tag).departures)
+            order.push_back({departure.cycle, env.model().record(tag).header.cls});
+      std::sort(order.begin(), order.end());
+      std::string classes;
+      for (const auto& entry : order) classes += static_cast<char>('0' + entry.second);
+      std::printf("RESULT %s %s: classes in departure order %s\n", env.test_name.c_str(), what, classes.c_str());
+    }
   };
   order_test(true, "reset tiers");
   uint32_t swapped = 0;
