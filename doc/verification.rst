@@ -286,8 +286,9 @@ Tests
      - counters, drained state and a probe cell through every input and
        output at the end
    * - ``flow_lossy_lossless_small``
-     - a lossy class floods output 0 from every input beside lossless class
-       3 at 5% load, the line card acting on ``xoff`` after 8 slots
+     - lossy class 7 (the highest tier) floods output 0 from every input
+       beside lossless class 3 at 5% load to the same output, the line card
+       acting on ``xoff`` after 8 slots
      - every lossless cell leaves, ``xoff`` rose, lossy cells dropped
    * - ``flow_drain_xon_small``
      - lossless class 3 paused under a lossy flood with ALPHA 15 and
@@ -305,7 +306,7 @@ Tests
      - lossy ``BUF_USED`` exactly at the limit, lossless within its
        headroom of the limit and no loss
    * - ``target_lossless_small``, ``target_lossless_large``
-     - every input floods output 0 with a lossy class while lossless class
+     - every input floods output 0 with lossy class 7 while lossless class
        3 goes to random outputs at 10% load, ``xoff`` acted on after 12
        slots
      - no lossless cell lost

@@ -501,7 +501,9 @@ std::vector<Expectation> Model::expectations(const CellRecord& cell) const {
       if (definite && !flushable(output, from)) expectation.must |= bit(output);
     }
     if (cell.must_drop) expectation.must = expectation.may = expectation.queued = 0;
+    // a fenced input never sends its queued cells and may drop a cell in reception
     if (possibly_fenced(cell.input)) expectation.must = 0;
+    if (cell.last_cycle + 3 * kSlot >= fence_from_[cell.input]) expectation.queued = 0;
     result.push_back(expectation);
   }
   return result;

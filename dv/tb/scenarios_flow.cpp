@@ -14,7 +14,8 @@ namespace {
 
 // HEADROOM of classes 4 to 7 shares addresses with the statistics registers, so the lossless class is below 4
 constexpr int kLossless = 3;
-constexpr int kLossy = 0;
+// the flood takes the highest tier, so the lossless class backs up behind it
+constexpr int kLossy = 7;
 
 uint64_t bit(int index) { return 1ull << index; }
 

@@ -352,11 +352,12 @@ int scenario_flush_reenable(Env& env, Options& options) {
   int held_reads = 0;
   int64_t held_from = env.cycle();
   while (env.model().flush_running(victim)) {
-    uint32_t busy = env.read(reg::kFlushBusy);
+    // FLUSH_BUSY falls once, so it is read last
     uint32_t active = env.read(reg::kOutActive);
     uint32_t status = env.read(reg::kStatus);
+    uint32_t busy = env.read(reg::kFlushBusy);
     if ((busy & bit(victim)) && (active & bit(victim)))
-      env.model().error("OUT_ACTIVE[%d] high while FLUSH_BUSY[%d] is high, the enable must wait", victim, victim);
+      env.model().error("OUT_ACTIVE[%d] high before FLUSH_BUSY[%d] fell, the enable must wait", victim, victim);
     if ((busy & bit(victim)) && !(status & reg::kStatusFlushRunning))
       env.model().error("STATUS reads 0x%x while FLUSH_BUSY reads 0x%x", status, busy);
     held_reads += (busy & bit(victim)) != 0;

@@ -431,12 +431,19 @@ int scenario_registers_shadow(Env& env, Options& options) {
     int64_t first_second = INT64_MAX;
     env.tx(output).ready_probability = 1;
     env.drain(drain_limit());
+    // the cell presented while the port stalled goes first whatever its tier
+    int64_t presented = INT64_MAX;
+    for (const std::vector<uint64_t>* group : {&low_tags, &high_tags})
+      for (uint64_t tag : *group)
+        for (const Departure& departure : env.model().record(tag).departures) presented = std::min(presented, departure.cycle);
     const std::vector<uint64_t>& first_group = high_first ? high_tags : low_tags;
     const std::vector<uint64_t>& second_group = high_first ? low_tags : high_tags;
     for (uint64_t tag : first_group)
-      for (const Departure& departure : env.model().record(tag).departures) last_first = std::max(last_first, departure.cycle);
+      for (const Departure& departure : env.model().record(tag).departures)
+        if (departure.cycle != presented) last_first = std::max(last_first, departure.cycle);
     for (uint64_t tag : second_group)
-      for (const Departure& departure : env.model().record(tag).departures) first_second = std::min(first_second, departure.cycle);
+      for (const Departure& departure : env.model().record(tag).departures)
+        if (departure.cycle != presented) first_second = std::min(first_second, departure.cycle);
     if (last_first > first_second) {
       env.model().error("%s: a class of the lower tier left at cycle %lld before the last cell of the higher tier at %lld",
                         what, static_cast<long long>(first_second), static_cast<long long>(last_first));
