@@ -463,6 +463,42 @@ measured slots, and the inputs' shares ranged from 0.0224 to 0.0423 against
 below the backlog floor of E + L + 2 cells inside the window, so the
 stimulus did not hold every input backlogged either.
 
+Flush, flow-control, counter and error tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last ``make test-top`` run on the current design ended with 11 passed,
+0 failed and 24 known failures. Every flush, flow-control, counter, error
+and shadow-register case is listed in ``dv/known_issues.txt``, because the
+output flush, the dynamic threshold, ``xoff`` and the statistics counters
+are not built in the design yet. The parts of these cases that the design
+already has were checked and held:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+   * - ``ecc_double_freelist_small``
+     - input fenced 8,350 cycles after the injection (the corrupted word
+       waits for C fresh pointers), ``ECC_FIRST``, ``FENCED`` and ``irq``
+       correct, later cells dropped, recovery after reset
+   * - ``ecc_double_refcount_small``
+     - fenced 108 cycles after the injection, same checks
+   * - ``ecc_double_nextptr_small``
+     - fenced 159 cycles after the injection, same checks
+   * - ``ecc_single_small``
+     - ``ECC_CORRECTED`` 9 for 9 injected single-bit errors, no cell lost
+   * - ``registers_shadow_small``
+     - strict priority follows the applied ``CLASS_TIER`` and ignores a
+       written one, ``OUT_ACTIVE`` unchanged by a shadow write
+
+The register table of the interface specification places ``HEADROOM[c]``
+at 0x0A0 + 4c for eight classes, which puts ``HEADROOM[4]`` to
+``HEADROOM[6]`` on ``STAT_SELECT``, ``STAT_LOW`` and ``STAT_HIGH``. The
+design follows the ``HEADROOM`` rows, so no counter can be read, and every
+test that checks counters fails until the table is changed. The flow-control
+tests use lossless class 3 to stay clear of the overlap.
+
 Planned tests
 -------------
 
