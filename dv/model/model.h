@@ -157,6 +157,8 @@ class Model {
 
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   int errors() const { return errors_; }
+  // counts an error whose message a caller has already summarized
+  void silent_error() { ++errors_; }
 
  private:
   struct Pending {

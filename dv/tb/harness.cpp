@@ -646,7 +646,11 @@ void Env::check_counters() {
   int mismatches = 0;
   auto in_range = [&](const char* name, int port, int cls, uint64_t seen, uint64_t low, uint64_t high) {
     if (seen >= low && seen <= high) return;
-    ++mismatches;
+    // a broken counter path fails every counter, so only the first few are printed
+    if (++mismatches > 8) {
+      model_.silent_error();
+      return;
+    }
     if (low == high)
       model_.error("counter %s port %d class %d reads %llu, expected %llu", name, port, cls,
                    static_cast<unsigned long long>(seen), static_cast<unsigned long long>(low));

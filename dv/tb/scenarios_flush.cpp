@@ -167,6 +167,7 @@ int scenario_flush_unicast(Env& env, Options& options) {
   change_outputs(env, bit(victim), 0);
   expect_flush_started(env, bit(victim));
   env.wait_flush_done(flush_limit());
+  env.run(4 * kSlot);
   env.check_int_status(reg::kIntFlushDone, 0);
   for (int input = 0; input < kPorts; ++input) {
     uint32_t used = buf_used(env, input);
