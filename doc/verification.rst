@@ -410,6 +410,10 @@ the other build as not run. A single test is run with
 ``dv/run_tests.py --builds small --only NAME``, and its log is in
 ``build/topdv/logs``.
 
+Each flush, flow-control, counter, error and shadow-register case also has
+a large-build line with the same scenario and fewer cells, run by
+``make test-top-large``.
+
 ``dv/known_issues.txt`` lists failing tests, one line each with the reason.
 A listed test that fails is reported as a known failure and does not fail
 the target. A listed test that passes is reported so that the line can be
