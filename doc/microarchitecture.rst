@@ -89,9 +89,12 @@ bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
 reported as a dropped arrival with its masked bitmap.
 
 ``mv_refcnt_if`` (to admission). ``dec`` comes from the queue manager in
-``PhDequeue`` with the popcount of the commit bitmap. A count that reaches
-zero and every release return the pointer to the free list no earlier than
-S cycles later, after the cell read of the same slot has finished.
+``PhDequeue`` with the popcount of the commit bitmap. ``flush`` comes from
+the queue manager's flush walk and removes one copy. It is raised at most
+once per slot, in any phase, and may meet a ``dec`` or an ``init`` of the
+same or another cell in one cycle. A count that reaches zero and every
+release return the pointer to the free list no earlier than S cycles later,
+after the cell read of the same slot has finished.
 
 ``mv_weight_if`` (queue manager and weight generator). The queue manager
 exports the exact length of every class queue and a one-cycle pulse per
@@ -103,7 +106,15 @@ committed pointer.
 
 ``mv_ecc_link_if`` (queue manager to admission). Next-pointer error reports,
 the tile's fence state and the injection request for the next-pointer
-memory.
+memory. ``sbe_count`` is the number of words corrected in one cycle, over all
+banks, two cycles after the reads.
+
+``mv_flush_if`` (flush controller, tiles and egress units). ``flushing[j]``
+is high from the cycle after output j leaves service until the cycle after
+its flush is done. ``tile_busy[i][j]`` is high while tile i holds a copy for
+output j and is not fenced. ``egress_busy[j]`` is high while egress j holds
+or receives any cell other than the presented one, or still owes a discard
+report. ``done[j]`` pulses once when the flush of output j completes.
 
 Admission and buffer manager
 ----------------------------
@@ -111,14 +122,111 @@ Admission and buffer manager
 The free list hands out fresh pointers from a counter until every pointer has
 been used once and then pops a FIFO of recycled pointers held in a 1R1W RAM
 with SECDED. The reference counts are a 1R1W RAM of 6-bit counts with
-SECDED, written once at enqueue and read-modify-written at dequeue. A class
-counter per class tracks buffer use for admission and ``BUF_USED``. The class
-of every cell is kept in a small RAM written at allocation and read when the
-cell is freed.
+SECDED, written once at enqueue and read-modify-written for every decrement.
+The class of every cell is kept in a small RAM written at allocation and read
+when the cell is freed.
+
+Class counts
+~~~~~~~~~~~~
+
+Each class has two counters, ``net_q[c]`` for the cells charged to the
+reserved minimum and the shared pool and ``head_q[c]`` for the cells charged
+to the headroom, so ``use[c]`` of the specification is their sum. An
+admitted cell raises one of them, as the decision chose. A freed cell, and
+an admitted cell whose answer is withdrawn by the fence, lowers ``head_q[c]``
+while it is above zero and ``net_q[c]`` otherwise. Two falls of one class in
+one cycle are split the same way. No configuration change touches these
+counters, so no count can drift. ``BUF_USED`` is the total of admitted
+cells not yet freed.
+
+Limit pipeline
+~~~~~~~~~~~~~~
+
+The limits are computed from the counters in three registered stages, so a
+decision uses the counts and the configuration of one cycle for every rule.
+Requests are at least S cycles apart and S is at least 4, so every decision
+sees the counts left by the previous allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - a
+     - per class: ``net < RESERVED_MIN``, ``head < HEADROOM``, the shared use
+       ``max(0, net - RESERVED_MIN)``, the xon margin ``use + XON_HYST -
+       RESERVED_MIN - 1`` and ``use <= floor(RESERVED_MIN / 2)``. The sum of
+       the reserved minimums and of the headroom of the lossless classes.
+   * - b
+     - the shared sum ``S``, the pool ``P`` and, per class, the shared use and
+       the xon margin scaled by alpha
+   * - c
+     - per class, the shared rule and the xon point against the free pool,
+       the decision registers and ``xoff``
+
+No divider or multiplier is used. For integers v and F, ``64 x v < F x
+2^ALPHA`` holds exactly when ``(64 x v) >> ALPHA < F``, so stage b shifts
+``{v, 6'b0}`` right by ``ALPHA[c]``. The xon condition ``use <=
+RESERVED_MIN + floor(F x 2^ALPHA / 64) - XON_HYST`` is ``64 x m - 1 < F x
+2^ALPHA`` for the margin m above zero, so stage b shifts ``{m - 1, 6'h3F}``
+the same way. Stage c then compares each scaled value v with the free pool
+as ``v + S < P``, which also covers ``F = 0`` without forming F.
+
+The decision in the request cycle is a class select of three registered
+bits. A cell is admitted when the input is not fenced, the free list has a
+pointer, and the reserved bit, the shared bit, or the headroom bit of a
+lossless class is set. It is charged to the headroom when neither the
+reserved nor the shared bit is set.
+
+Flow control
+~~~~~~~~~~~~
+
+``xoff[c]`` is set in stage c when class c is lossless and its reserved and
+shared bits are both clear, and cleared when the xon condition holds and
+the limit is not reached. When both hold in one cycle, the limit wins,
+because the next cell would be charged to the headroom. The xoff register
+changes three cycles after the counts, so four cycles after the decision
+that moved them. A refused request of a lossless class, whatever the reason,
+gives a one-cycle ``stats.lossless_drop`` pulse with the refused answer.
+
+A configuration applied at a slot start reaches the decision registers
+three cycles later. A decision in the first three cycles of that slot uses
+the previous set in full.
+
+Reference counts and the flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The count pipeline has four stages: RAM read, SECDED decode, merge with the
+writes still in flight, and encode and write. It takes one operation per
+cycle. ``init`` and ``dec`` never meet, because they have their own phases.
+A ``flush`` that meets either of them waits in a one-entry hold and enters
+the pipeline in the next cycle without an ``init`` or ``dec``, which comes
+within one cycle since the two phases are not adjacent. A service decrement
+and a flush decrement of one cell therefore both apply in turn, the second
+one reads the first one's result through the merge, and only the operation
+that reaches zero frees the cell. Every decrement reads and decodes its
+word. A correction is reported unless the word was replaced by a write
+still in flight, so at most one correction per cycle comes from the counts.
+
+Frees from the count pipeline and releases enter a four-entry queue, which
+takes two pointers per cycle and sends one per cycle to the class RAM
+lookup. The lookup lowers the class count, and the pointer reaches the free
+list S cycles later, after the cell read of the freeing slot has finished.
+A slot brings at most three frees (one release, one service and one flush).
+
+Errors and the fence
+~~~~~~~~~~~~~~~~~~~~
 
 A double-bit error in any of the tile's three protected memories raises the
 fence: allocation answers are refused, no pointer is pushed to the free list
 again, and ``sched.fenced[i]`` removes the input from scheduling.
+``err.sbe_count[i]`` carries the corrections of the cycle per memory, the
+next-pointer count coming from the queue manager.
+
+The checker ``mv_admission_checker`` keeps the free set, every pointer after
+reset, clears a pointer when it is popped and sets it when it is pushed. It
+asserts that a popped pointer is free, that no pointer is pushed while it is
+free (a double free), and that no pointer is freed twice before its push.
 
 Queue manager
 -------------
@@ -136,6 +244,40 @@ head pointer P and raises ``ext_cand[i][j]`` for every other output whose
 queue of the same class has P at its head. In ``PhDequeue`` it removes P from
 every list in the commit bitmap, sends the decrement and the read, and
 updates the lengths, which are visible from the next ``PhMatch``.
+
+While an output is flushed its banks see neither enqueues, because the
+replicator masks the destination set with ``cfg.out_active`` in
+``PhEnqueue``, nor dequeues, because the scheduler drops the output from
+every commit. The flush walk uses ``PhCommit``, which is free on every bank
+and in the reference-count pipeline. In the cycle before, the tile chooses
+the lowest flushing output that still has a copy, and its lowest non-empty
+class, and registers that class's head pointer. Only the walk moves the head
+of a flushing output, so the pointer is still the head in ``PhCommit``. There
+the tile removes it exactly as a dequeue would, through the head cache and,
+for lists of four or more, one bank read of the next pointer with the SECDED
+check. It raises ``refcnt.flush_valid`` with the pointer, pulses
+``head_change`` and, one cycle later, reports the copy on ``stats.flushed``
+with ``flush_count`` 1. The walk and the service decrement of one cell can
+fall in the same slot, the walk one cycle earlier, and the reference-count
+pipeline applies them in turn.
+
+The walk removes one copy per slot per tile, shared by all outputs that the
+tile is flushing, because the reference-count pipeline takes one flush
+decrement per slot. A tile holding n copies for flushing outputs therefore
+clears them in n slots. ``flush.tile_busy[i][j]`` is the tile's VOQ length
+for output j being non-zero, so it falls in the cycle after the decrement of
+the last copy has been issued.
+
+Walk reads are checked like refill reads. A corrected word is counted. On a
+double-bit error the second entry is left as it was, the error is reported
+with its address and the tile freezes at once, ahead of the fence from
+admission. A frozen tile (fenced, or with a double-bit error found) does not
+walk and keeps ``tile_busy`` low. For every output it is flushing it reports
+what is left, one class per cycle, as ``stats.flushed`` with ``flush_count``
+equal to the class length, and clears that class length, and the VOQ length
+with it. Buffers and reference counts are not touched. The lengths of a
+frozen tile are zero after such a report, so a later flush of the same
+output reports nothing again, and the fenced input stays out of service.
 
 Weight generator
 ----------------
@@ -194,7 +336,10 @@ Every value is taken as it stands at the start of the cycle that samples
 it, so a ``credit_return`` pulse or a counter change in cycle X is first
 seen in cycle X+1. A grant or accept stage reads ``gp`` and ``ap`` the same
 way. Engines never issue to one pipeline in the same
-cycle, because 5 is prime to S.
+cycle, because 5 is prime to S. In the large build the iteration-0 grant of
+the next engine falls in the update cycle of the engine before it, so it
+sees the grant pointers before that update, and an input that wins a tie can
+win it again in the next engine.
 
 Commit in slot s+L:
 
@@ -231,9 +376,192 @@ FIFO of cell slots per class and transmits by strict priority between tiers
 and deficit round robin within a tier. It pulses ``credit_return`` when the
 last beat of a cell is accepted on the transmit port.
 
+The picker chooses the next cell while the current one is read. Whole rounds
+of the top tier in which no class reaches its head cell are added in one
+step, up to 128 rounds at a time. While a top-tier class waits and the
+picker is enabled, a cell is picked within 15 enabled cycles after the set
+of waiting classes last changed: at most seven steps add rounds, at most
+seven turns pass classes whose head cell does not fit yet, and the next turn
+picks. The bound holds for every quantum from 1 to 4095 bytes and is
+checked by ``a_pick_bound`` in ``mv_egress_drr_checker`` (``make
+test-egress`` runs rounds with quanta of 1 to 3 bytes). Quanta of at least
+the payload length make every step a pick, so cells leave back to back on a
+ready port. Smaller quanta can leave gaps between cells, because a pick can
+take longer than a slot.
+
+Beats leave the buffer through a three-entry output stage that reads ahead
+of ``tx_tready``. A cell is presented from the first cycle in which its first
+beat is on ``tx_tvalid`` until its last beat is accepted.
+
+While ``flush.flushing[Index]`` is high:
+
+* ``tx_tvalid`` is raised only for beats of the presented cell, which keeps
+  its credit until its last beat is accepted, however long ``tx_tready``
+  stays low;
+* every beat of another cell is removed from the output stage, and a cell
+  being read that is not the presented one is read to its end without
+  waiting for room and its beats are dropped;
+* the picker is stopped and its deficits, open turns and turn positions
+  return to their reset values, a picked cell is dropped, and the class
+  lists lose one cell per cycle, lowest class first;
+* a cell whose last beat arrives from the crossbar is dropped instead of
+  queued.
+
+Every dropped cell frees its buffer slot at once and is counted in a
+per-class pending count. One pending cell per cycle is reported on
+``stats.discarded`` with its class, together with its ``credit_return``
+pulse, except in a cycle in which a served cell returns its credit.
+``flush.egress_busy`` stays high while a cell arrives, a class list, the
+picked cell or a dropped cell being read is held, the output stage holds a
+beat of a cell other than the presented one, or a discard is pending. The
+presented cell alone never holds it up, so the flush completes on a stalled
+port, and the next cell starts after the presented one has ended.
+
+Flush controller
+----------------
+
+``mv_flush_ctrl`` drives ``cfg.out_active``, the active enables with every
+output being flushed held off. An output that leaves service starts its
+flush in the same cycle, at a slot start, and ``flush.flushing`` rises one
+cycle later. The flush finishes at a slot start that is at least
+``FlushSettleSlots`` (4) slot starts after the one at which it began, once
+every tile and the egress unit were idle for the output in the cycle before.
+``flushing`` then falls one cycle later, so ``cfg.out_active`` returns in
+phase 1 of that slot, and ``done`` pulses once.
+
 Register block
 --------------
 
 ``mv_csr`` decodes APB, holds the shadow and active configuration, the
 interrupt state and the error records, drives group-table writes and reads,
-and raises ``err.inject_valid`` for one cycle per ``ERR_INJECT`` write.
+and raises ``err.inject_valid`` for one cycle per ``ERR_INJECT`` write. A
+register access is decoded in the access cycle and answered from
+``StDone`` in the next one. ``GROUP_DATA`` accesses and ``STAT_LOW`` reads
+pass through a wait state (``StGroupWait``, ``StGroupRead``,
+``StStatRead``) first.
+
+The refusals are decided in the access cycle from the write data and the
+shadow registers. A write with ``DRR_QUANTUM`` field 0, or a ``CTRL`` write
+with ``APPLY`` set while a class is marked in the shadow ``LOSSLESS`` with a
+shadow ``RESERVED_MIN`` of 0, returns ``pslverr`` and writes nothing, so a
+``STAT_CLEAR`` in the same refused write is not started either.
+
+``INT_STATUS`` takes its five events straight from the interfaces:
+``err.dbe``, any nonzero ``err.sbe_count``, ``stats.malformed``,
+``stats.lossless_drop`` and ``flush.done``, each OR-reduced over the ports.
+The next status is ``(status & ~clear) | event``, so an event beats a W1C
+clear in the same cycle. ``irq`` is a flop loaded with the next status ANDed
+with the next enable, so it equals ``|(INT_STATUS & INT_ENABLE)`` in every
+cycle and reaches the pin without a gate on ``rst_n``. It is therefore low
+from the first clock edge at which ``rst_n`` is low, and holds its earlier
+value until that edge.
+
+``ECC_CORRECTED`` adds the ``err.sbe_count`` values of each input in one
+register stage and the per-input sums in a second, and the saturating 32-bit
+add takes a third. A corrected word is in the register three cycles after
+it is reported.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+``mv_stats`` holds the eight counter sets of the specification in banks of
+``mv_stats_bank``. A bank is a 1R1W memory (``mv_ram_1r1w``) of up to 32
+counters of 48 bits and one accumulator per counter in flops. Every event
+input is registered once, decoded to an increment per counter, and added to
+that counter's accumulator in the next cycle, so every source can report in
+every cycle without a stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sets
+     - counter index
+     - bank and entry
+     - increment per cycle
+   * - 0, 1, 4, 5 (accepted, dropped, served, discarded)
+     - port x 8 + class
+     - index / 32, index mod 32
+     - 0 or 1
+   * - 2 (flushed)
+     - port x 8 + class
+     - index / 32, index mod 32
+     - ``flush_count``, up to 2^LenWidth - 1
+   * - 3 (malformed)
+     - port
+     - one bank of N entries
+     - 0 or 1
+   * - 6 (corrected)
+     - port
+     - bank = memory, entry = port
+     - ``sbe_count``, up to 2^SbeCountWidth - 1
+   * - 7 (uncorrectable)
+     - port
+     - bank = memory, entry = port
+     - 0 or 1
+
+The accepted and dropped sets share ``stats.in_class``, and a flushed
+report adds ``flush_count`` copies of class ``flush_class``. N x 8 is a
+multiple of 32 in every build, so the class-indexed sets fill whole banks.
+
+A drain sequencer shared by every bank visits entry p in cycle p of a
+32-cycle round. The visit reads the counter word and empties the
+accumulator into a register in stage 0 (an increment arriving in that cycle
+stays in the accumulator), adds the two in stage 1 and writes the sum back
+in stage 2. Each entry is visited exactly once per round, so the write-back
+of entry p lands 30 cycles before its next read and no bypass is needed.
+An accumulator therefore holds at most 32 cycles of increments, which sets
+its width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - large
+     - small
+   * - drain round
+     - 32 cycles (8 slots)
+     - 32 cycles (4 slots)
+   * - banks (class sets, malformed, memory sets)
+     - 40 + 1 + 6 = 47
+     - 10 + 1 + 6 = 17
+   * - counters
+     - 1,504
+     - 376
+   * - counter memory
+     - 72,192 bits, 1,536 bits per bank
+     - 18,048 bits
+   * - one-bit sources: largest content, width
+     - 32, 6 bits (limit 63)
+     - 32, 6 bits (limit 63)
+   * - flushed: largest content, width
+     - 32 x 4,095 = 131,040, 17 bits (limit 131,071)
+     - 32 x 2,047 = 65,504, 16 bits (limit 65,535)
+   * - corrected: largest content, width
+     - 32 x 63 = 2,016, 11 bits (limit 2,047)
+     - 32 x 15 = 480, 9 bits (limit 511)
+   * - accumulator flops
+     - 12,320
+     - 2,968
+
+The largest contents assume an event of the largest size in every cycle,
+which is more than any source can produce (arrival-side events come at most
+once per slot), so no accumulator can overflow in either build. Banks stay
+below the 4,096-bit limit for flop arrays. A read never touches a counter
+memory, so reads never take a drain cycle.
+
+A ``STAT_LOW`` read registers the bank and entry of the selection and waits
+for the drain to write that entry back. It takes the sum from stage 2 of
+the selected bank, which holds every event reported up to 4 cycles before
+that write, and returns the low word while ``STAT_HIGH`` latches the high
+word from the same sum. The wait is at most one round, and ``pready`` rises
+at most 35 cycles after the access phase starts (``test-egress`` measures 35
+in the large build). A selection without a counter answers zero in the next
+cycle.
+
+``CTRL.STAT_CLEAR`` sets a pending flag, and the next round from entry 0 is
+a sweep that writes zero instead of the sum and discards the accumulator
+contents. Increments that arrive after an entry's visit in the sweep are
+counted. The clear reads as running from the write until the last
+write-back of the sweep, at most 68 cycles. The first round after reset is
+a sweep too, since no memory content is assumed, and it is not shown as a
+clear.

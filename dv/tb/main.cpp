@@ -67,6 +67,9 @@ int main(int argc, char** argv) {
       {"ecc_single", scenario_ecc_single},
       {"registers_shadow", scenario_registers_shadow},
       {"reset_flush_xoff", scenario_reset_flush_xoff},
+      {"share_weighted", scenario_share_weighted},
+      {"starvation", scenario_starvation},
+      {"latency", scenario_latency},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {
