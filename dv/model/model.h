@@ -141,6 +141,7 @@ class Model {
 
   std::vector<Expectation> expectations(const CellRecord& cell) const;
   bool satisfied(const CellRecord& cell) const;
+  bool complete(const CellRecord& cell) const { return satisfied(cell); }
   size_t open_cells() const { return open_.size(); }
   int voq_length(int input, int output) const { return voq_[input][output]; }
   int max_voq_length() const;
