@@ -236,6 +236,8 @@ int scenario_registers(Env& env, Options& options) {
       env.model().error("CTRL.APPLY did not clear");
       break;
     }
+  // the apply takes outputs out of service, so their flushes run first
+  env.run_until([&] { return env.read(reg::kFlushBusy) == 0; }, 200000, "flushes of the disabled outputs");
   env.expect_read(reg::kStatus, 1, "STATUS after apply");
   env.expect_read(reg::kOutEnable, static_cast<uint32_t>(kPortMask & 0xA5A5A5A5u), "OUT_ENABLE after apply");
 
@@ -252,7 +254,7 @@ int scenario_registers(Env& env, Options& options) {
   }
 
   // write-one-to-clear status
-  env.write(reg::kIntStatus, 0x3);
+  env.write(reg::kIntStatus, reg::kIntAll);
   env.expect_read(reg::kIntStatus, 0, "INT_STATUS");
 
   // read-only registers refuse writes and keep their value

@@ -264,10 +264,10 @@ int scenario_flow_fanout8(Env& env, Options& options) {
   RxSource& source = env.rx(input);
   if (source.in_cell || source.beat > 0 || source.presenting)
     env.model().error("the line card is inside a cell with xoff asserted for 40 slots");
-  std::deque<Frame> waiting;
-  waiting.swap(source.queue);
   env.rx(input).xoff_delay = -1;
-  uint64_t late = env.send(input, multicast(group, kLossless));
+  uint64_t late = source.queue.front().tag;
+  env.run_until([&] { return env.model().record(late).first_cycle >= 0; }, 200 * kSlot, "the late fanout-8 cell");
+  env.rx(input).xoff_delay = 0;
   env.run_until([&] { return env.model().record(late).last_cycle >= 0; }, 200 * kSlot, "the late fanout-8 cell");
   env.run(4 * kSlot);
   uint32_t after = buf_used(env, input);
@@ -277,7 +277,6 @@ int scenario_flow_fanout8(Env& env, Options& options) {
   if (!((env.xoff_bits(input) >> kLossless) & 1)) env.model().error("xoff fell while the class was over its limit");
 
   env.rx(input).xoff_delay = 0;
-  for (Frame& frame : waiting) env.rx(input).queue.push_back(std::move(frame));
   for (int output = 0; output < fanout; ++output) env.tx(output).ready_probability = 1;
   env.drain(drain_limit());
   const CellRecord& cell = env.model().record(late);
