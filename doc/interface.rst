@@ -478,7 +478,7 @@ both copies to the reset values.
    * - 0x02C
      - ``RATE_CFG``
      - shadow
-     - 0x0040_0004
+     - 0x0040_000A
      - [3:0] rate time constant k, [31:16] rate floor
    * - 0x030
      - ``AGE_LIMIT``
