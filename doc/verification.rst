@@ -332,12 +332,44 @@ Running
 ``make test-top`` builds the small build into ``build/topdv/small`` and runs
 every small-build line of ``dv/tests/cases/top_tests.txt`` on two workers.
 ``make test-top-large`` does the same for the large build in
-``build/topdv/large``. The large build is kept out of ``make test`` because
-Verilator turns it into about 300 MB of C++, which takes far longer than the
-ten-minute budget to compile on two cores. The runner lists every case of
-the other build as not run. A single test is run with
-``dv/run_tests.py --builds small --only NAME``, and its log is in
-``build/topdv/logs``.
+``build/topdv/large``. The runner lists every case of the other build as
+not run. A single test is run with ``dv/run_tests.py --builds small --only
+NAME``, and its log is in ``build/topdv/logs``.
+
+The large build is kept out of ``make test`` because it cannot be built
+within the ten-minute budget. Verilator turns it into 287 MB of C++ in 1,361
+files. Most of it is per-instance code, because a module reached through
+interface ports is generated once for every instance: the 128 weight lanes
+alone give 62 MB and the 32 VOQ checkers 38 MB. The builds below were timed
+with ``/usr/bin/time`` and two build jobs on a shared eight-core machine
+whose load average stayed between 13 and 24, so the wall times are
+inflated. CPU times were recorded for the builds after the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build of the large model
+     - result
+   * - Verilator flags of ``dv/top.mk``, C++ at ``-O1`` (fast) and ``-O0``
+       (slow), two output groups
+     - 48 minutes wall, 184 s of it Verilator conversion. The two fast
+       units took at least 9 and 18 CPU minutes.
+   * - the same with every file at ``-O0``
+     - stopped by the out-of-memory killer, one compiler process at 4.3 GB
+   * - every file at ``-O0``, ``--output-groups 8``
+     - 38 minutes wall, 1,051 CPU seconds in all (250 s Verilator, about
+       800 s C++), largest compiler process 1.9 GB
+   * - ``--hierarchical`` with ``mv_input_tile`` as a block
+     - refused, a modport cannot be used at a hierarchical block boundary
+   * - ``--hierarchical`` with ``hier_block`` on ``mv_voq_checker``,
+       ``mv_weight_checker`` and ``mv_weight_lane`` in a configuration file
+     - 271 MB of C++ instead of 287 MB, only the VOQ checker was split off
+
+On two idle cores the fastest of these would still take about 4 minutes of
+Verilator conversion and 7 minutes of C++, against a budget that the
+small-build part of ``make test`` already uses most of (``make test-top``
+took 185 CPU seconds to build with one job and 377 CPU seconds of tests).
+ccache was not tried, because a clean build, as in CI, gets no cache hits.
 
 ``dv/known_issues.txt`` lists failing tests, one line each with the reason.
 A listed test that fails is reported as a known failure and does not fail
@@ -348,8 +380,9 @@ removed. The runner ends with the count of known failures and then
 Results
 -------
 
-Measured by ``make test-top`` (small build, two workers). The build takes
-about two minutes and the tests about two and a half minutes.
+Measured by ``make test-top`` (small build, two workers). On the shared
+machine the build took 8 minutes wall with one job (185 CPU seconds) and the
+tests 16 minutes wall on two workers (377 CPU seconds).
 
 .. list-table::
    :header-rows: 1
@@ -432,6 +465,10 @@ Measured by ``make test-top-large``'s binary, one case at a time.
        every input had at least 80 cells provably queued throughout, and
        the shares ranged from 0.0227 to 0.0405 against 1/31 (0.0323), a
        worst error of 29.6%
+   * - ``share31_periodic_large``
+     - fails: with periodic arrivals at exactly 0.04 cells per slot and at
+       least 162 cells provably queued at every input, the shares ranged
+       from 0.0309 to 0.0340, a worst error of 5.4%
    * - ``starvation_output_large``
      - probes left their input 363 and 359 slots after reaching the head
        (bound 380). The first probe, at a queue empty for 1,233 slots, left

@@ -107,7 +107,9 @@ weight lane) is still open, see Known issues.
 - The large-build share target (31 inputs into one output at equal rates)
   is not met. With every input shown backlogged, the shares ranged from
   0.0227 to 0.0405 against 1/31 (0.0323), a worst error of 29.6%
-  (`target_share31_large`). The small-build twin misses too with Bernoulli
+  (`target_share31_large`). With periodic arrivals at exactly equal rates
+  the worst error falls to 5.4%, still past the limit
+  (`share31_periodic_large`). The small-build twin misses with Bernoulli
   arrivals (worst error 7.2%, `share7_small`) but passes with periodic
   arrivals at the same rate (1.4%, `share7_periodic_small`).
 - The 1:2:4 share target is not met. In the small build the groups
