@@ -358,7 +358,9 @@ inflated. CPU times were recorded for the builds after the first.
      - stopped by the out-of-memory killer, one compiler process at 4.3 GB
    * - every file at ``-O0``, ``--output-groups 8``
      - 38 minutes wall, 1,051 CPU seconds in all (250 s Verilator, about
-       800 s C++), largest compiler process 1.9 GB
+       800 s C++), largest compiler process 1.9 GB. The simulation is slower:
+       ``starvation_output_large`` had used 216 CPU seconds without
+       finishing, against 58 s for the whole test with the first build.
    * - ``--hierarchical`` with ``mv_input_tile`` as a block
      - refused, a modport cannot be used at a hierarchical block boundary
    * - ``--hierarchical`` with ``hier_block`` on ``mv_voq_checker``,

@@ -101,9 +101,13 @@ weight lane) is still open, see Known issues.
 
 ## Known issues
 
-- The large build is not in `make test`. Its Verilator model is about 300 MB
-  of C++ and takes about 14 minutes to compile on six cores, so its
-  top-level tests run only in `make test-top-large`.
+- The large build is not in `make test`, because it cannot be built within
+  the ten-minute budget. Its Verilator model is 287 MB of C++. On a shared
+  machine with two jobs the clean build took 48 minutes with the flags of
+  `dv/top.mk`, and 38 minutes (1,051 CPU seconds) with every file at `-O0`
+  in eight output groups, which also runs the simulation about four times
+  slower. Hierarchical verilation is refused at the input tile because of
+  its modports. The figures are in `doc/verification.rst` (Running).
 - The large-build share target (31 inputs into one output at equal rates)
   is not met. With every input shown backlogged, the shares ranged from
   0.0227 to 0.0405 against 1/31 (0.0323), a worst error of 29.6%
