@@ -105,8 +105,8 @@ weight lane) is still open, see Known issues.
   the ten-minute budget. Its Verilator model is 287 MB of C++. On a shared
   machine with two jobs the clean build took 48 minutes with the flags of
   `dv/top.mk`, and 38 minutes (1,051 CPU seconds) with every file at `-O0`
-  in eight output groups, which also runs the simulation about four times
-  slower. Hierarchical verilation is refused at the input tile because of
+  in eight output groups, which also runs the simulation at least 3.7
+  times slower. Hierarchical verilation is refused at the input tile because of
   its modports. The figures are in `doc/verification.rst` (Running).
 - The large-build share target (31 inputs into one output at equal rates)
   is not met. With every input shown backlogged, the shares ranged from
