@@ -467,6 +467,12 @@ Measured by ``make test-top-large``'s binary, one case at a time.
        every input had at least 80 cells provably queued throughout, and
        the shares ranged from 0.0227 to 0.0405 against 1/31 (0.0323), a
        worst error of 29.6%
+   * - ``target_share124_large``
+     - fails: the groups offering 0.25, 0.5 and 1.0 cells per slot got
+       0.713, 0.157 and 0.130 of the output against 0.155, 0.282 and 0.563,
+       a worst input error of 463%. Every input of the two heavier groups
+       reached its class limit of 1,824 cells, and the test took 35 CPU
+       minutes.
    * - ``share31_periodic_large``
      - fails: with periodic arrivals at exactly 0.04 cells per slot and at
        least 162 cells provably queued at every input, the shares ranged

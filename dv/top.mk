@@ -27,7 +27,7 @@ $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 test-top: $(TOPDV_DIR)/small/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small
 
-# the weighted-share case drains every input from its class limit, which took more than 26 CPU minutes
+# the weighted-share case drains every input from its class limit, which takes about 35 CPU minutes
 test-top-large: $(TOPDV_DIR)/large/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds large --timeout 5400
 

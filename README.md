@@ -88,7 +88,7 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 15 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0227 to 0.0405, worst error 29.6%, every input backlogged | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met, see Known issues | `make test-top-large` (`target_share124_large`) |
+| large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563 | `make test-top-large` (`target_share124_large`) |
 | scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
 | small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2, largest 22.4) | `make test-top` (`target_mcast_latency_small`) |
