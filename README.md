@@ -88,7 +88,7 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 15 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0227 to 0.0405, worst error 29.6%, every input backlogged | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met, see Known issues | `make test-top-large` (`target_share124_large`) |
+| large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563 | `make test-top-large` (`target_share124_large`) |
 | scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
 | small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2, largest 22.4) | `make test-top` (`target_mcast_latency_small`) |
@@ -105,13 +105,19 @@ hours.
 
 ## Known issues
 
-- The large build is not in `make test`. Its Verilator model is about 300 MB
-  of C++ and takes about 14 minutes to compile on six cores, so its
-  top-level tests run only in `make test-top-large`.
+- The large build is not in `make test`, because it cannot be built within
+  the ten-minute budget. Its Verilator model is 287 MB of C++. On a shared
+  machine with two jobs the clean build took 48 minutes with the flags of
+  `dv/top.mk`, and 38 minutes (1,051 CPU seconds) with every file at `-O0`
+  in eight output groups, which also runs the simulation at least 3.7
+  times slower. Hierarchical verilation is refused at the input tile because of
+  its modports. The figures are in `doc/verification.rst` (Running).
 - The large-build share target (31 inputs into one output at equal rates)
   is not met. With every input shown backlogged, the shares ranged from
   0.0227 to 0.0405 against 1/31 (0.0323), a worst error of 29.6%
-  (`target_share31_large`). The small-build twin misses too with Bernoulli
+  (`target_share31_large`). With periodic arrivals at exactly equal rates
+  the worst error falls to 5.4%, still past the limit
+  (`share31_periodic_large`). The small-build twin misses with Bernoulli
   arrivals (worst error 7.2%, `share7_small`) but passes with periodic
   arrivals at the same rate (1.4%, `share7_periodic_small`).
 - The 1:2:4 share target is not met. In the small build the groups
