@@ -99,6 +99,35 @@ dict for {unit entry} $units {
   puts [format "  %6d %8.1f  %s" {*}$entry $unit]
 }
 
+# worst endpoint of each named register group, as glob patterns on the
+# endpoint pin name
+if { [info exists ::env(MV_ENDPOINT_GROUPS)] } {
+  puts "worst endpoint by register group: slack, logic depth, group, end"
+  set data_pins [all_registers -data_pins]
+  foreach {group pattern} $::env(MV_ENDPOINT_GROUPS) {
+    set pins {}
+    foreach pin $data_pins {
+      if { [string match $pattern [get_full_name $pin]] } {
+        lappend pins $pin
+      }
+    }
+    if { [llength $pins] == 0 } {
+      error "no register matches $pattern"
+    }
+    set path_end [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+    set path_pins [[$path_end path] pins]
+    if { [get_full_name [lindex $path_pins end]] == [get_full_name $clock_port] } {
+      set path_pins [lrange $path_pins 0 end-1]
+    }
+    set depth [mv_depth $path_pins]
+    if { ![get_property [lindex $path_pins end] is_port] } {
+      incr depth -1
+    }
+    puts [format "  %8.1f %4d  %s %s" [mv_ps [$path_end slack]] $depth $group \
+      [get_full_name [lindex $path_pins 0]]]
+  }
+}
+
 report_worst_slack -max -digits 1
 report_tns -digits 1
 

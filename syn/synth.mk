@@ -4,9 +4,24 @@ CROSSING_DIR = $(BUILD_DIR)/crossing
 
 .PHONY: synth synth-arb synth-tile synth-xbar synth-egress synth-crossing synth-ram-check
 
-# the whole scheduler of the large build, mapped module by module
+# the whole scheduler of the large build, mapped module by module, with the
+# worst endpoint of each pipeline register group
+SCHED_GROUPS = \
+	grant_stage1 *u_grant/*group_q* \
+	grant_stage2 *u_grant/*win_* \
+	accept_stage1 *u_accept/*group_q* \
+	accept_stage2 *u_accept/*win_* \
+	engine_state *u_engine/* \
+	step *u_scheduler/step* \
+	pointers *u_scheduler/*_pointer* \
+	reservations *u_reserve/pend* \
+	credits *u_reserve/credit* \
+	match *u_scheduler/match* \
+	committed *u_scheduler/committed* \
+	extension_candidates *u_scheduler/ext_cand_q*
+
 synth:
-	$(SYNTH_DIR)run_synth.sh $(BUILD_DIR)/sched sched
+	MV_ENDPOINT_GROUPS='$(SCHED_GROUPS)' $(SYNTH_DIR)run_synth.sh $(BUILD_DIR)/sched sched
 
 # the 32-way two-stage key arbiter alone, registered on both sides
 synth-arb:
