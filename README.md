@@ -51,6 +51,9 @@ make -j4 lint test elab mutants
 | `formal` | bounded SymbiYosys checks of the admission unit, its free list and the scheduler on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the scheduler at full size on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter on ASAP7 |
+| `synth-tile`, `synth-egress`, `synth-xbar` | synthesis and static timing of one large-build input tile (memories on ASAP7 macros), one egress unit and the crossbar |
+| `synth-crossing` | timing of the scheduler and tile netlists against each other |
+| `synth-ram-check` | the RAM synthesis views against a reference memory |
 
 SciPy is installed from PyPI into a virtual environment outside the
 repository (`MV_VENV`, by default `/tmp/mv-venv`). The register map for
@@ -89,6 +92,9 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0224 to 0.0423, worst error 31% | `make test-top-large` (`target_share31_large`) |
 | large build, 1:2:4 rates within 10% of proportional | not measured yet | |
+| scheduler at 480 MHz (2,083 ps), ASAP7 slow corner | whole scheduler of the large build: 459,777 cells, 53,036 um2, worst setup slack +311.9 ps (+348.3 ps register to register) on the synthesized netlist before placement | `make synth` |
+| input tile at 480 MHz, ASAP7 slow corner | not met: worst setup slack -734.7 ps, all 932 failing endpoints in the weight generator (`doc/synthesis.rst`) | `make synth-tile` |
+| egress unit at 480 MHz, ASAP7 slow corner | met: worst setup slack +135.6 ps | `make synth-egress` |
 | scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
 | large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
 | small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | not measured yet | |
@@ -128,11 +134,13 @@ weight lane) is still open, see Known issues.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
   linted by Verilator and slang.
-- `make synth` of the whole scheduler at full size did not finish: its
-  technology mapping ran for over two hours (about 650,000 generic gates
-  before mapping) and stopped without a result. Only one arbiter has been
-  timed (`make synth-arb`), so the engine count and the scheduler's other
-  paths are unconfirmed by synthesis.
+- The input tile misses 480 MHz before placement by 734.7 ps. The VOQ key
+  is chosen by a chain of eight key comparisons, and the rate floor
+  comparison and the logarithm share one cycle in each weight lane
+  (`doc/synthesis.rst`, `make synth-tile`).
+- `make synth-xbar` has given no result yet: the flat crossbar spent 50
+  minutes in abc and its run was killed for memory. The group table is not
+  synthesized.
 - Mutant M21 (the output loop of the weight lane run one step past its
   last output) survives `test-weight`. Its eqy check on `mv_weight_lane`
   did not finish in this session, so the weight unit's five mutants are
@@ -146,6 +154,8 @@ weight lane) is still open, see Known issues.
   one, so `ECC_CORRECTED` can undercount.
 - The scheduler drives `match_out` and `commit_bitmap` to the tiles
   combinationally within their phase, and the queue manager's bind and
-  dequeue paths start from them. These cross-unit paths are untimed.
+  dequeue paths start from them. `make synth-crossing` times these paths
+  from the two netlists, but its scheduler and tile steps have not been
+  completed yet.
 - A class with a DRR quantum of 0 is never served, and an egress port whose
   waiting top-tier classes all have a quantum of 0 stalls.
