@@ -198,10 +198,14 @@ deficit counters, has +451.5 ps over 34 cells.
 Not run
 -------
 
-* ``make synth-xbar`` did not give a result. The first run mapped the flat
-  crossbar with the speed script, spent 50 minutes in abc and was then
-  killed for memory on the shared machine. The second run uses the area
-  script (``ABC_AREA``) and had not finished when this document was written.
+* ``make synth-xbar`` gave no result. ``mv_crossbar`` is one module of
+  about 500,000 multiplexer gates, so it is mapped flat. The first run used
+  the flow's speed script, finished abc after 50 minutes and was killed for
+  memory in the check that follows (peak 3.8 GB). A second run with the area
+  script (``ABC_AREA=1``) was killed inside abc at 8.3 GB. Both ran on a
+  machine shared with other builds. The 32 output slices of the crossbar are
+  identical, so a crossbar built from one slice module per output could be
+  mapped hierarchically and folded like the scheduler's arbiters.
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.

@@ -18,8 +18,4 @@ export SDC_FILE = $(MV_ROOT)/syn/xbar/constraints.sdc
 # for a 65,536-bit memory, but they are pipeline flops by design
 export SYNTH_MEMORY_MAX_BITS = 65536
 
-# the speed script spent 50 minutes in abc on this flat mux array, so the
-# area script maps it
-export ABC_AREA = 1
-
 include $(MV_ROOT)/syn/asap7.mk
