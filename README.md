@@ -138,9 +138,9 @@ weight lane) is still open, see Known issues.
   is chosen by a chain of eight key comparisons, and the rate floor
   comparison and the logarithm share one cycle in each weight lane
   (`doc/synthesis.rst`, `make synth-tile`).
-- `make synth-xbar` has given no result yet: the flat crossbar spent 50
-  minutes in abc and its run was killed for memory. The group table is not
-  synthesized.
+- `make synth-xbar` has given no result: the crossbar is one flat module
+  of about 500,000 multiplexer gates, and both runs (abc speed and area
+  scripts) were killed for memory. The group table is not synthesized.
 - Mutant M21 (the output loop of the weight lane run one step past its
   last output) survives `test-weight`. Its eqy check on `mv_weight_lane`
   did not finish in this session, so the weight unit's five mutants are
