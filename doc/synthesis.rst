@@ -76,7 +76,10 @@ selects the issuing engine's requests and runs the first stage of a grant
 arbiter (an 8-way maximum of ranked keys) into ``u_grant`` ``group_q``.
 About 860 ps of it are spent before the arbiter. With the base port delays
 the worst path overall is ``out_enable`` to the crossbar source ``src``
-through the fanout-extension arbiters, with +311.9 ps over 21 cells.
+through the fanout-extension arbiters, with +311.9 ps over 21 cells. The
+keys from the tiles (``voq_key``) reach the first stage of the grant and
+accept arbiters with +486.0 ps over 26 cells at the base input delay of
+417 ps. The tile's keys leave their registers after 98 ps.
 
 The architecture's budget holds on this figure: a 32-way key arbiter in two
 register stages fits the 2,083 ps cycle with margin, so an iteration of 5
