@@ -60,7 +60,14 @@ module mv_weight_gen
     end
   end
 
-  // voq key, the largest key among the non-empty classes
+  // voq key, the largest key among the non-empty classes, as a tree of pairs
+  // so that eight keys cost three comparisons instead of a chain of eight
+  localparam int TreeLevels = $clog2(NumClasses);
+
+  function automatic key_t larger(input key_t first, input key_t second);
+    return (second > first) ? second : first;
+  endfunction
+
   key_t voq_key_q[NumPorts];
 
   always_ff @(posedge clk) begin
@@ -69,15 +76,17 @@ module mv_weight_gen
       voq_key_q[output_index] <= '0;
     end else begin
       for (int output_index = 0; output_index < NumPorts; output_index++) begin
-        key_t largest;
-        largest = '0;
+        key_t level[NumClasses];
         for (int class_index = 0; class_index < NumClasses; class_index++) begin
-          if ((weight.class_len[output_index][class_index] != '0)
-              && (weight.class_key[output_index][class_index] > largest)) begin
-            largest = weight.class_key[output_index][class_index];
+          level[class_index] = (weight.class_len[output_index][class_index] != '0) ?
+              weight.class_key[output_index][class_index] : '0;
+        end
+        for (int depth = 0; depth < TreeLevels; depth++) begin
+          for (int pair = 0; pair < (NumClasses >> (depth + 1)); pair++) begin
+            level[pair] = larger(level[2*pair], level[2*pair+1]);
           end
         end
-        voq_key_q[output_index] <= largest;
+        voq_key_q[output_index] <= level[0];
       end
     end
   end

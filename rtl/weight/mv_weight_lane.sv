@@ -450,11 +450,12 @@ module mv_weight_lane
       .result(denominator_log)
   );
 
+  // an empty queue keeps its wait running but has no head cell to lift
   always_ff @(posedge clk) begin
     numerator_log_q <= numerator_log;
     denominator_log_q <= denominator_log;
     numerator_zero_q <= (numerator == '0);
-    aged_q <= write_stage_q.aged;
+    aged_q <= write_stage_q.aged && (class_len[key_output][key_class] != '0);
     tier_q <= class_tier[key_class];
   end
 
