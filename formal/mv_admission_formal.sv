@@ -84,6 +84,7 @@ module mv_admission_formal
   end
 
   assign cfg.active = active;
+  assign cfg.out_active = active.out_enable;
 
   // no memory errors and no injection
   assign ecc_link.sbe_count = '0;

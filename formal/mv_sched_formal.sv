@@ -45,6 +45,7 @@ module mv_sched_formal
   end
 
   assign cfg.active = active;
+  assign cfg.out_active = active.out_enable;
 
   mv_scheduler dut (
       .clk   (clk),

@@ -66,6 +66,7 @@ module mv_sched_tb_top
 
   // configuration and credits
   assign cfg_bus.active = {cfg_out_enable, cfg_other};
+  assign cfg_bus.out_active = cfg_out_enable;
   assign credit_bus.credit_return = credit_return;
   assign sched_bus.fenced = fenced;
 

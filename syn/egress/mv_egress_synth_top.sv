@@ -34,6 +34,7 @@ module mv_egress_synth_top
   assign slot.phase = phase;
   assign slot.slot_count = slot_count;
   assign cfg.active = cfg_active;
+  assign cfg.out_active = cfg_active.out_enable;
   assign cells.valid[Index] = in_valid;
   assign cells.first[Index] = in_first;
   assign cells.last[Index] = in_last;

@@ -30,6 +30,7 @@ module mv_sched_synth_top
   assign slot.phase = phase;
   assign slot.slot_count = slot_count;
   assign cfg.active = '{out_enable: out_enable, default: '0};
+  assign cfg.out_active = out_enable;
   assign sched.fenced = fenced;
   assign credit.credit_return = credit_return;
 

@@ -59,6 +59,7 @@ module mv_tile_synth_top
   assign slot.phase = phase;
   assign slot.slot_count = slot_count;
   assign cfg.active = cfg_active;
+  assign cfg.out_active = cfg_active.out_enable;
 
   assign lookup_req = lookup.req[Index];
   assign lookup_group = lookup.group[Index];
