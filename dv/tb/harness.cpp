@@ -48,6 +48,7 @@ Env::~Env() { top_->final(); }
 
 void Env::reset(int low_cycles) {
   rst_n_ = false;
+  reset_start_ = cycle_;
   model_.reset_begin(cycle_);
   for (RxSource& source : rx_) {
     if (source.in_cell || (source.beat > 0 && !source.queue.empty())) source.queue.pop_front();
@@ -220,6 +221,9 @@ void Env::sample_apb() {
   apb_result_.data = top_->prdata;
   apb_result_.error = top_->pslverr;
   apb_result_.done_cycle = cycle_;
+
+  // a scenario's own FLUSH_BUSY read tells the model as much as the poll does
+  if (!apb_write_ && apb_address_ == reg::kFlushBusy && !top_->pslverr) flush_busy_seen(top_->prdata, cycle_);
   apb_result_.waits = static_cast<int>(cycle_ - apb_access_start_);
   apb_done_ = true;
   last_progress_ = cycle_;
@@ -244,7 +248,9 @@ void Env::sample_apb() {
 void Env::check_idle_outputs() {
   if (cycle_ == 0) return;
   if (!rst_n_ && !is_zero(top_->xoff)) model_.error("xoff high during reset at cycle %lld", static_cast<long long>(cycle_));
-  if (top_->irq && !rst_n_) model_.error("irq high during reset at cycle %lld", static_cast<long long>(cycle_));
+  // irq comes from a flop, so it is low only from the first edge in reset
+  if (top_->irq && !rst_n_ && cycle_ > reset_start_)
+    model_.error("irq high during reset at cycle %lld", static_cast<long long>(cycle_));
   if (top_->irq && rst_n_ && int_enable_ == 0 && !allow_irq)
     model_.error("irq high at cycle %lld with INT_ENABLE zero", static_cast<long long>(cycle_));
 }

@@ -165,6 +165,7 @@ class Env {
   ActiveConfig shadow_;
   int64_t cycle_ = 0;
   bool rst_n_ = false;
+  int64_t reset_start_ = 0;
   int64_t last_progress_ = 0;
 
   ApbState apb_state_ = ApbState::Idle;
