@@ -25,7 +25,7 @@ and a false path from ``rst_n``. Synthesis output stays in ``build/``.
      - ``syn/sched/mv_sched_synth_top.sv``
 
 Synthesis times were taken on a machine shared with other builds. The timing
-step takes a further 2 to 15 minutes per run.
+step takes from 1 minute (egress) to over 30 minutes (scheduler).
 
 Scheduler
 ---------
