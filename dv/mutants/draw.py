@@ -121,7 +121,8 @@ def main():
         picked += [row for row in control[half:]][: arguments.count - len(picked)]
 
     lines = existing[:]
-    next_id = len(existing) + 1
+    # rows whose lines are gone leave the table, so numbering continues after the highest id
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     for unit, kind, file, number, text, test in picked:
         new = mutate(text)
         lines.append("\t".join([f"M{next_id:02d}", unit, kind, file, str(number), text.strip(), new.strip(), test]))
