@@ -64,7 +64,10 @@ Review of the plan
      - high
      - A lossless cell arriving at or over the limit is charged to a
        headroom reserved outside the shared pool.
-     - Not built yet (flow control). The lossless flood target covers it.
+     - ``test-admission`` (headroom charge, alpha extremes, XOFF and XON
+       edges, headroom overflow). Top level: ``flow_fanout8_small``,
+       ``flow_lossy_lossless_small`` and ``target_lossless_small`` in
+       ``test-top``, and ``target_lossless_large`` in ``test-top-large``.
    * - R6
      - Output 5 was re-enabled in mid-flush. Service and the flush walk took
        the same multicast head and the merged decrement freed a cell that
@@ -72,7 +75,10 @@ Review of the plan
      - high
      - Re-enabling takes effect only once the flush is done, and stays
        pending in the status until then.
-     - Not built yet (output flush).
+     - ``flush_reenable_small`` in ``test-top`` and
+       ``flush_reenable_large`` in ``test-top-large`` (listed in
+       ``dv/known_issues.txt`` while they fail), and the walk and service of
+       one cell in a slot in ``test-voq`` and ``test-admission``.
    * - R7
      - A multicast cell paused mid-reception while its output was disabled
        and flushed, then was appended to the disabled output's list,
@@ -80,8 +86,8 @@ Review of the plan
      - high
      - The enabled-output mask is applied again in the enqueue slot, and the
        reference count comes from that bitmap.
-     - ``test-weight`` (replicator masking) and the top-level mid-reception
-       disable test in ``test-top``.
+     - ``test-weight`` (replicator masking), and ``disable_mid_rx_small``
+       and ``flush_mask_enqueue_small`` in ``test-top``.
    * - R8
      - A double-bit error in a next pointer let a cell be freed,
        reallocated and sent twice while traffic went on.
@@ -89,14 +95,16 @@ Review of the plan
      - An uncorrectable error fences the input tile until reset. It drops
        arrivals, leaves scheduling and pushes nothing to its free list.
      - ``test-admission`` (free list, reference count and next-pointer
-       reports). The top-level injection test is not written yet.
+       reports) and ``ecc_double_*_small`` in ``test-top`` (a double-bit
+       error injected into each memory under traffic).
    * - R9
      - During a flush an input has more counter events per slot than one
        read-modify-write can absorb, so counts are lost.
      - medium
      - Counter memories are split by event source, each behind a short
        event accumulator.
-     - Not built yet (statistics).
+     - ``test-egress`` (register testbench with every source firing every
+       cycle) and ``counters_full_load_small`` in ``test-top``.
    * - R10
      - A single-cycle 32-way maximum of 19-bit keys needs about 3.9 ns
        against a 2.08 ns cycle, and the fallback engine count was sized
@@ -105,8 +113,9 @@ Review of the plan
      - Two-stage arbiters shared by all engines. An iteration takes 5
        cycles and a matching 17, so the large build has 5 engines in flight
        and the small build 3.
-     - ``make synth`` of the scheduler at full size, and ``test-sched`` at
-       the final engine count.
+     - ``make synth`` of the scheduler at full size (+348 ps register to
+       register before placement, ``doc/synthesis.rst``), and
+       ``test-sched`` at the final engine count.
    * - R11
      - Line-rate fanout-32 multicast gave each weight lane 13 events per
        slot against 3 cycles, and coalesced visits lost arrivals.
@@ -152,7 +161,8 @@ Second set of cases
      - A presented cell is sent whole and keeps its credit until then. Other
        cells are discarded, and flush completion does not wait for the
        presented one.
-     - Not built yet (output flush). The rule is in the specification.
+     - ``test-egress`` (a flush with a cell stopped mid-transmit and with
+       tready held low) and ``flush_tx_stalled_small`` in ``test-top``.
    * - S2
      - A frame ending early on its second beat followed at once by a good
        cell needs two allocations in one slot, and back-to-back short frames
@@ -174,11 +184,14 @@ Second set of cases
      - medium
      - XON at the larger of the limit minus the hysteresis and half the
        reserved minimum, and every lossless class has a reserved minimum.
-     - Not built yet (flow control). The rule is in the specification.
+     - ``test-admission`` (a lossless class drained under a lossy flood)
+       and ``flow_drain_xon_small`` in ``test-top``.
    * - S5
      - A fenced input can never empty its lists for a flushed output, so
        the output can never be re-enabled.
      - medium
      - Fenced inputs are left out of the flush-done condition, and their
        queues stay out of service.
-     - Not built yet (output flush). The rule is in the specification.
+     - ``flush_fenced_small`` in ``test-top`` (listed in
+       ``dv/known_issues.txt`` while it fails) and the fenced-tile walk in
+       ``test-voq``.
