@@ -223,7 +223,11 @@ void Env::sample_apb() {
   apb_result_.done_cycle = cycle_;
 
   // a scenario's own FLUSH_BUSY read tells the model as much as the poll does
-  if (!apb_write_ && apb_address_ == reg::kFlushBusy && !top_->pslverr) flush_busy_seen(top_->prdata, cycle_);
+  if (!apb_write_ && apb_address_ == reg::kFlushBusy && !top_->pslverr) {
+    bool running = false;
+    for (int output = 0; output < kPorts; ++output) running |= model_.flush_running(output);
+    if (running) flush_busy_seen(top_->prdata, cycle_);
+  }
   apb_result_.waits = static_cast<int>(cycle_ - apb_access_start_);
   apb_done_ = true;
   last_progress_ = cycle_;
