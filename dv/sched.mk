@@ -37,8 +37,8 @@ test-sched: sched-venv sched-build
 	@run() { build=$$1; shift; test=$$1; shift; \
 	  $(SCHED_BUILD)/$$build/Vsched --test $$test --seed $(SCHED_SEED) \
 	    --report $(SCHED_BUILD)/mismatches.log "$$@" > $(SCHED_BUILD)/$$build/$$test.log 2>&1; \
-	  status=$$?; grep -E "^(PASS|FAIL)" $(SCHED_BUILD)/$$build/$$test.log | sed "s/^/$$build: /" | head -n 6; \
-	  return $$status; }; \
+	  local result=$$?; grep -E "^(PASS|FAIL)" $(SCHED_BUILD)/$$build/$$test.log | sed "s/^/$$build: /" | head -n 6; \
+	  return $$result; }; \
 	target() { status=0; \
 	  run large target --matrices $(SCHED_MATRICES) --matrix-file $(SCHED_BUILD)/large/matrices.bin || status=1; \
 	  "$(MV_VENV)/bin/python" dv/sched/matching_ratio.py $(SCHED_BUILD)/large/matrices.bin || status=1; \
