@@ -782,3 +782,17 @@ Where requests meet
    * - a double-bit error on an input with a single-bit error in the same
        cycle
      - both are recorded
+   * - a service and a flush removal of copies of one cell in the same slot
+     - both count, and the cell is freed exactly once
+   * - an apply that enables an output whose flush runs
+     - the enable is held until the flush is done
+   * - flushes of several outputs at one input
+     - they share the walk, at least one copy per slot in all
+   * - a fence that rises during a flush
+     - the input's remaining copies for the output count as flushed then
+   * - the conditions for ``xoff`` to rise and to fall in the same cycle
+     - ``xoff`` stays high
+   * - a ``STAT_LOW`` read while counters are being updated
+     - every event at least 16 slots old is included
+   * - events during a ``STAT_CLEAR``
+     - they may or may not be counted
