@@ -17,7 +17,7 @@ robin.
                    ^ mv_group_table      voq_len, keys      | beats
                    |                          v              v
  APB <--> mv_csr --+                    mv_scheduler --> mv_crossbar
-                                              ^              |
+          (counters)   mv_flush_ctrl          ^              |
                                      credits  |              v
                                          mv_egress (per output) ----> tx[j]
 ```
@@ -46,30 +46,42 @@ make -j4 lint test elab mutants
 | `lint` | Verilator `-Wall` and slang on the large, small and formal builds |
 | `test` | the unit testbenches (`test-admission`, `test-voq`, `test-weight`, `test-ingress`, `test-egress`), the scheduler testbench (`test-sched`) and the small-build top-level tests (`test-top`) |
 | `elab` | Yosys reads the small and formal builds and checks for latches, combinational loops and undriven or multiply driven nets |
-| `mutants` | the 30 deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
+| `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
 | `test-top-large` | the large-build top-level tests (outside `make test`, see Known issues) |
 | `formal` | bounded SymbiYosys checks of the admission unit, its free list and the scheduler on the formal build (`doc/formal.rst`) |
-| `synth` | synthesis and static timing of the scheduler at full size on ASAP7 |
-| `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter on ASAP7 |
+| `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
+| `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
+| `synth-tile`, `synth-egress`, `synth-xbar` | synthesis and static timing of one large-build input tile (memories on ASAP7 macros), one egress unit and the crossbar |
+| `synth-crossing` | timing of the scheduler and tile netlists against each other |
+| `synth-ram-check` | the RAM synthesis views against a reference memory |
 
 SciPy is installed from PyPI into a virtual environment outside the
 repository (`MV_VENV`, by default `/tmp/mv-venv`). The register map for
 software is `sw/mv_regs.h`. The specification is `doc/interface.rst`, the
-unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
-`doc/verification.rst` and `doc/verification_scheduler.rst`.
+unit contracts are in `doc/microarchitecture.rst`, the weight rules in
+`doc/weights.rst`, the synthesis runs in `doc/synthesis.rst`, and the test
+plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 
 ## Features
 
 - AXI4-Stream receive with header decode, CRC-16 header check and discard of
   every malformed-cell kind, one header per slot even for short frames.
-- Admission with per-class reserved minimums and a shared pool, free list
-  and reference counts with SECDED, error injection, and a fence of the
-  input on any uncorrectable error.
+- Admission with per-class reserved minimums and a dynamic threshold of
+  alpha times the free shared pool (alpha a power of two from 1/64 to 512).
+  Lossless classes have their own headroom outside the pool and a per-class
+  `xoff` with hysteresis toward the line card. Free list and reference
+  counts carry SECDED, with error injection and a fence of the input on any
+  uncorrectable error.
 - Multicast groups in replicated group-table copies, membership captured at
-  the header and masked by the enabled outputs in the enqueue slot.
+  the header and masked by the outputs in service in the enqueue slot.
 - Per-output, per-class linked lists with a two-entry head cache, class
   binding only among exactly non-empty classes, and one dequeue from every
   list of a multicast commit in one slot.
+- Output flush on port down: every input walks the output's lists one copy
+  per slot with the ECC check on every read, service and flush decrements of
+  one cell merge so that a multicast cell is freed exactly once, the egress
+  buffer discards all but a cell already on the bus, and a re-enable waits
+  for the flush to finish.
 - Per-class-queue offered-rate estimates with lazy decay, drop backlog, age
   override and log-scaled normalised-length keys without a divider.
 - Scheduler with 5 (large) or 3 (small) interleaved engines on shared
@@ -79,29 +91,41 @@ unit contracts are in `doc/microarchitecture.rst`, and the test plans are in
   cells with strict priority and byte-deficit round robin, and AXI4-Stream
   transmit with backpressure.
 - APB register block with shadow configuration applied at a slot boundary,
-  group-table access and error records.
+  group-table access, error records, five interrupt sources, and 48-bit
+  statistics counters (accepted, dropped, flushed, malformed, served,
+  discarded, corrected and uncorrectable errors) fed through per-source
+  accumulators so that no event is lost at full load.
 
 ## Measured results
 
 | requirement target | result | make target |
 |---|---|---|
-| small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 15 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
-| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.17% (worst matrix 84.15%) | `make test-sched` |
-| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: shares 0.0227 to 0.0405, worst error 29.6%, every input backlogged | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563 | `make test-top-large` (`target_share124_large`) |
-| scheduler arbiter at 480 MHz (2,083 ps), ASAP7 slow corner | one 32-way two-stage arbiter of 20-bit keys: 5,368 cells, 769 um2, worst setup slack +745 ps on the synthesized netlist before placement | `make synth-arb` |
-| large build, lossless class loses nothing under a lossy flood | not measured, flow control not built | |
-| small build, 25% multicast at 80% load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2, largest 22.4) | `make test-top` (`target_mcast_latency_small`) |
+| small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 38 | `make test-top` (`target_uniform95_small`) |
+| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.20% (worst matrix 83.81%) | `make test-sched` |
+| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: 0.0260 to 0.0409 against 1/31, worst error 26.8%, every input backlogged (Bernoulli arrivals at 0.04, k = 10). With periodic arrivals at the same rate: met, worst error 3.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
+| large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563, measured at k = 4 before the reset value changed | `make test-top-large` (`target_share124_large`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | not exercised: no lossless cell was lost of 12,950, but at the lossless `ALPHA` of 2 the class never reached its limit and `xoff` never rose; the case now runs at `ALPHA` 0 and has not been rerun | `make test-top-large` (`target_lossless_large`) |
+| small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2) | `make test-top` (`target_mcast_latency_small`) |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met (+311.9 ps, 459,777 cells, 53,036 um2); egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator); crossbar no result. See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
 
-The mutant run (`make mutants`) kills 22 of the 30 deliberate faults with the
-unit tests. Six survivors are proved equivalent to the design by eqy on the
-formal build of their unit, and two are waived with a reason in
-`dv/mutants/waivers.tsv`. M21 (the event loop of the weight lane run one
-step past its last output) only writes past the end of the event vectors.
-Its check keeps the decay unit, the logarithms and the state memory of the
-weight generator, which the mutant does not touch, as black boxes on both
-sides, because their multipliers and memory keep the full check running for
-hours.
+Small-build twins of the share targets run in `make test-top`. With 7 inputs
+into one output at equal rates the worst share error is 2.8% with Bernoulli
+arrivals (`share7_small`) and 0.2% with periodic arrivals
+(`share7_periodic_small`). The small lossless target passes with `xoff`
+raised on 36,617 input slots and no lossless cell lost
+(`target_lossless_small`).
+
+`dv/mutants/table.tsv` holds 36 deliberate one-line faults: the 30 drawn
+first, less two whose lines are gone, and eight drawn from the lines changed
+for the output flush, flow control, counters and weight fixes. In the unit
+runs made while the table grew, the admission, register, weight and new rows
+gave 18 kills, four survivors proved equivalent by eqy on the formal build of
+their unit (M21, M36, M37 and M38, each with the memories and arithmetic
+blocks it does not touch as black boxes), and M17 survived as waived. M35
+survived at first because the scheduler test target let a later passing test
+hide a failing one; with that fixed it is killed. Two faults are waived with
+a reason in `dv/mutants/waivers.tsv`. The other 13 rows were not rerun by
+hand here, and `make mutants` runs the whole table.
 
 ## Known issues
 
@@ -110,57 +134,70 @@ hours.
   machine with two jobs the clean build took 48 minutes with the flags of
   `dv/top.mk`, and 38 minutes (1,051 CPU seconds) with every file at `-O0`
   in eight output groups, which also runs the simulation at least 3.7
-  times slower. Hierarchical verilation is refused at the input tile because of
-  its modports. The figures are in `doc/verification.rst` (Running).
-- The large-build share target (31 inputs into one output at equal rates)
-  is not met. With every input shown backlogged, the shares ranged from
-  0.0227 to 0.0405 against 1/31 (0.0323), a worst error of 29.6%
-  (`target_share31_large`). With periodic arrivals at exactly equal rates
-  the worst error falls to 5.4%, still past the limit
-  (`share31_periodic_large`). The small-build twin misses with Bernoulli
-  arrivals (worst error 7.2%, `share7_small`) but passes with periodic
-  arrivals at the same rate (1.4%, `share7_periodic_small`).
-- The 1:2:4 share target is not met. In the small build the groups
-  offering 0.25, 0.5 and 1.0 cells per slot got 0.759, 0.222 and 0.019 of
-  the output against 0.200, 0.267 and 0.533 (`share124_small`), so the
-  lightest group is served at its full rate while the heaviest starves.
-- A tier-0 cell arriving at a class queue that has stood empty for longer
-  than `AGE_LIMIT` slots wins its output at once, ahead of a saturating
-  higher tier (`age_idle_queue_small`). Cells that have reached the head of
-  a recently used queue are held back as specified and are sent within
-  `AGE_LIMIT` + 80 slots (`starvation_*` tests).
-- The large-build top-level tests other than the share targets pass from
-  random initial state in `make test-top-large`: unicast, multicast,
-  malformed cells, registers, reset in mid-traffic, group rewrite, disable
-  in mid-reception and the lone fanout-2 cell.
-- The lossless-versus-lossy target is not measured yet.
-- Not built yet: dynamic thresholds, lossless headroom and XOFF (`xoff` is
-  held low), output flush (a disabled output keeps its queued cells until it
-  is enabled again), and the statistics counters. Their rules are in
-  `doc/interface.rst`.
+  times slower. Hierarchical verilation is refused at the input tile because
+  of its modports. The figures are in `doc/verification.rst` (Running).
+- The large-build equal-share target is not met with Bernoulli arrivals.
+  At the reset rate time constant (k = 10, raised from 4 because the rate
+  term of the key swung by octaves between sparse arrivals) the shares
+  ranged from 0.0260 to 0.0409 against 1/31, a worst error of 26.8%, with
+  every input shown backlogged (`target_share31_large`). Periodic arrivals
+  at the same rate meet it (3.2%, `share31_periodic_large`), and the
+  small-build twin meets it with Bernoulli arrivals (2.8%, `share7_small`).
+  The noise of the rate estimate at 0.04 cells per slot is the suspected
+  remaining cause. Runs at k = 12 and 14 had not finished when these
+  results were taken.
+- The 1:2:4 share target is not met. The weight is the log of queue length
+  plus drop backlog over the offered rate. While every queue sits at its
+  admission limit, the length term favours the light group, and the drop
+  backlog, which decays with the rate's time constant, does not outweigh it.
+  In the small build the groups offering 0.25, 0.5 and 1.0 cells per slot
+  got 0.752, 0.230 and 0.019 of the output against 0.200, 0.267 and 0.533
+  (`share124_small`), and in the large build 0.713, 0.157 and 0.130 against
+  0.155, 0.282 and 0.563 at k = 4 (`target_share124_large`).
+- `flush_fenced_small` reports cells of inputs that are not fenced, queued
+  for the flushed output, as never transmitted, and `ecc_double_nextptr_small`
+  finds the flushed and discarded counters at 0 where the model expects up
+  to 9 cells of the fenced input. Both are listed in `dv/known_issues.txt`.
+  Whether the model or the design is wrong is not settled yet.
+- The large-build figures above were taken on the design as it stood
+  before the VOQ-key tree and the empty-queue age fix, and with the
+  testbench before its last fixes. That run of `make test-top-large` passed
+  unicast, multicast, malformed cells, registers, reset in mid-traffic,
+  group rewrite, disable in mid-reception, the lone fanout-2 cell, the
+  periodic equal-share case and the full-load counter case. Its flush,
+  flow-control, error and starvation cases had not finished when these
+  results were taken.
+- The input tile misses 480 MHz before placement. The worst path (-734.7 ps)
+  runs from the rate floor through `max(rate, floor)` and the logarithm of a
+  weight lane in one cycle. The second path (-693.8 ps), the VOQ key as a
+  chain of eight key comparisons, has since been rewritten as a tree of
+  three levels, which has not been synthesized again. The tile, scheduler
+  and egress figures were taken on the design before the output flush, flow
+  control and counters were added, and the scheduler-to-tile crossing has
+  not been timed (`doc/synthesis.rst`).
+- `make synth-xbar` has given no result: the crossbar is one flat module of
+  about 500,000 multiplexer gates, and both runs were stopped for memory.
+  The group table is not synthesized.
 - `make coverage` and `make pnr` are not set up and fail when run.
 - `make formal` runs bounded checks only (admission to depth 48, free list
   to depth 23, scheduler to depth 96). Full proofs with abc pdr were
-  undecided after 10 to 20 minutes, and the admission harness reaches a
-  recycled pointer only past its bound, so recycled pointers are checked by
-  the free-list harness alone. The formal target is not part of CI yet.
+  undecided after 10 to 20 minutes. The admission bounded check takes about
+  20 minutes since the flush decrements were added. The formal target is not
+  part of CI yet.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
   linted by Verilator and slang.
-- `make synth` of the whole scheduler at full size did not finish: its
-  technology mapping ran for over two hours (about 650,000 generic gates
-  before mapping) and stopped without a result. Only one arbiter has been
-  timed (`make synth-arb`), so the engine count and the scheduler's other
-  paths are unconfirmed by synthesis.
 - Between visits a key holds the rate of the queue's last visit, so the
   time-averaged rate behind the key of a queue with sparse arrivals is above
-  the per-slot model, by a factor of about 2 at the reset time constant
-  (k = 4) for one arrival in 25 to 31 slots and 1.04 to 1.06 at k = 8
+  the per-slot model, by a factor of about 2 at k = 4 for one arrival in 25
+  to 31 slots, 1.04 to 1.06 at k = 8, and less at the reset value k = 10
   (`doc/weights.rst`, measured by `make test-weight`).
-- Several single-bit next-pointer errors found in one cycle are reported as
-  one, so `ECC_CORRECTED` can undercount.
-- The scheduler drives `match_out` and `commit_bitmap` to the tiles
-  combinationally within their phase, and the queue manager's bind and
-  dequeue paths start from them. These cross-unit paths are untimed.
-- A class with a DRR quantum of 0 is never served, and an egress port whose
-  waiting top-tier classes all have a quantum of 0 stalls.
+- Engines already in flight keep granting an output that has just left
+  service until they commit, and the pair is then dropped, so a disable can
+  waste one match per engine.
+- A `LOSSLESS` or `RESERVED_MIN` shadow write that lands after an accepted
+  apply and before its slot start is still copied, so a lossless class
+  without a reserved minimum can become active that way.
+- The spec leaves open whether a cell found malformed after its first beat
+  also counts as dropped, and what `xoff` does on a fenced input. The
+  testbench accepts either.
