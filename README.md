@@ -143,9 +143,9 @@ hand here, and `make mutants` runs the whole table.
   every input shown backlogged (`target_share31_large`). Periodic arrivals
   at the same rate meet it (3.2%, `share31_periodic_large`), and the
   small-build twin meets it with Bernoulli arrivals (2.8%, `share7_small`).
-  The noise of the rate estimate at 0.04 cells per slot is the suspected
-  remaining cause. Runs at k = 12 and 14 had not finished when these
-  results were taken.
+  Raising k further helps but does not close it (worst error 13.5% at
+  k = 12 and 10.7% at k = 14, same case with `rate_k`), so the noise of the
+  rate estimate is only part of the cause.
 - The 1:2:4 share target is not met. The weight is the log of queue length
   plus drop backlog over the offered rate. While every queue sits at its
   admission limit, the length term favours the light group, and the drop
@@ -164,7 +164,9 @@ hand here, and `make mutants` runs the whole table.
   testbench before its last fixes. That run of `make test-top-large` passed
   unicast, multicast, malformed cells, registers, reset in mid-traffic,
   group rewrite, disable in mid-reception, the lone fanout-2 cell, the
-  periodic equal-share case and the full-load counter case. Its flush,
+  periodic equal-share case, the full-load counter case and the flush
+  cases of a unicast output, a partly served multicast cell, a group
+  rewrite and a flush beside service of one cell. Its other flush,
   flow-control, error and starvation cases had not finished when these
   results were taken.
 - The input tile misses 480 MHz before placement. The worst path (-734.7 ps)
