@@ -166,9 +166,12 @@ hand here, and `make mutants` runs the whole table.
   group rewrite, disable in mid-reception, the lone fanout-2 cell, the
   periodic equal-share case, the full-load counter case and the flush
   cases of a unicast output, a partly served multicast cell, a group
-  rewrite and a flush beside service of one cell. Its other flush,
-  flow-control, error and starvation cases had not finished when these
-  results were taken.
+  rewrite and a flush beside service of one cell. `flush_tx_stalled_large`
+  fails on its counters (accepted 3 and dropped 1 where the model expects 4
+  and 0, cause not settled), and `flow_lossy_lossless_large` never reached
+  the lossless limit, so `xoff` was not exercised. Both are listed in
+  `dv/known_issues.txt`. Its other flush, flow-control, error and
+  starvation cases had not finished when these results were taken.
 - The input tile misses 480 MHz before placement. The worst path (-734.7 ps)
   runs from the rate floor through `max(rate, floor)` and the logarithm of a
   weight lane in one cycle. The second path (-693.8 ps), the VOQ key as a
