@@ -12,7 +12,7 @@ namespace mv {
 
 namespace {
 
-// HEADROOM of classes 4 to 7 shares addresses with the statistics registers, so the lossless class is below 4
+// lossless class under test
 constexpr int kLossless = 3;
 // the flood takes the highest tier, so the lossless class backs up behind it
 constexpr int kLossy = 7;
