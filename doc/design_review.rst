@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete failing case, the change made to the plan, and
-the test or run that covers it. A second set of cases (S1 to S5) was found by
+the test or run that covers it. A second set of cases (S1 to S6) was found by
 reading the plan and the requirements later. Where the covering test does not
 exist yet, or the feature it needs is not built, the row says so.
 
@@ -195,3 +195,19 @@ Second set of cases
      - ``flush_fenced_small`` in ``test-top`` (listed in
        ``dv/known_issues.txt`` while it fails) and the fenced-tile walk in
        ``test-voq``.
+   * - S6
+     - 31 inputs at 0.04 cells per slot with Bernoulli arrivals, queues of
+       250 to 330 cells. The rate estimate has about 11% noise at k = 10, and
+       queues settle where length over estimated rate is equal, so every
+       swing of an estimate moves length times its error between the
+       inputs. The shares range from 0.026 to 0.041 against 1/31. Under the
+       1:2:4 load every queue sits at its class limit, so the weight is the
+       limit over the rate and the lightest group takes 0.73 of the output.
+     - high
+     - The length term is capped at 2^w slots of the queue's own rate
+       (``RATE_CFG[8:4]``) before the drop backlog is added. Queues past the
+       cap that drop nothing tie and share by the rotating pointers, and
+       dropping queues are ordered by backlog over rate, which shares in
+       proportion to the offered rates.
+     - ``target_share31_large``, ``target_share124_large``,
+       ``share124_small`` and the capped-key cases of ``test-weight``.

@@ -478,8 +478,9 @@ both copies to the reset values.
    * - 0x02C
      - ``RATE_CFG``
      - shadow
-     - 0x0040_000A
-     - [3:0] rate time constant k, [31:16] rate floor
+     - 0x0040_008A
+     - [3:0] rate time constant k, [8:4] normalised-length ceiling
+       exponent w, [31:16] rate floor
    * - 0x030
      - ``AGE_LIMIT``
      - shadow

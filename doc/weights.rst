@@ -111,19 +111,39 @@ Key
    * - 14:0
      - L, log2 of the normalised length, 5.10 fixed point
 
-With the numerator m = class length + floor(b) and the denominator
-R = max(r, ``RATE_FLOOR``, 1) in units of 2^-16 cells per slot,
+The length term is the class length capped at the normalised-length
+ceiling 2^w slots (w is ``RATE_CFG[8:4]``, reset 8), so it never exceeds the
+number of cells that arrive at the queue's rate in 2^w slots. The drop
+backlog is added after the cap. With the denominator R = max(r,
+``RATE_FLOOR``, 1) in units of 2^-16 cells per slot, the numerator in units
+of 2^-8 cells is
 
 .. math::
 
-   L = \min\left(2^{15} - 1,\; \left\lfloor 1024 \log_2 \frac{m \cdot 2^{16}}{R} \right\rfloor\right)
+   m = \min\left(\ell \cdot 2^{8},\; \left\lfloor R \cdot 2^{w-8} \right\rfloor\right) + b_8
 
-and L = 0 when m = 0. A queue that never had an arrival has r = 0 and meets
-the floor, and a zero floor is taken as one unit. Each logarithm is a
-leading-one detect plus a 32-entry table of log2(1 + i/32) with linear
-interpolation, and the two are subtracted. The class length is sampled from
-``weight.class_len`` when the key is formed. The key of a queue is written
-eight cycles after its visit.
+where l is the class length and b_8 is the backlog with its 8 fraction
+bits, and
+
+.. math::
+
+   L = \min\left(2^{15} - 1,\; \max\left(0,\; \left\lfloor 1024 \log_2 \frac{m \cdot 2^{8}}{R} \right\rfloor\right)\right)
+
+and L = 0 when m = 0. A queue whose length reaches the ceiling has L = 1024 w
+plus the drop backlog's part, whatever its rate, so queues that are all past
+the ceiling and drop nothing tie, and the scheduler's rotating pointers share
+the output among them equally. Once they drop, the backlog over the rate,
+which tends to 2^k times the dropped fraction of the offered rate, orders
+them, so each is served in proportion to its offered rate. Without the cap
+a queue held at its class limit would weigh the limit over its rate, which
+favours the queues of the lowest rate, and the noise of the rate estimate
+would move the shares of equal queues by the length times the estimate's
+error. A queue that never had an arrival has r = 0 and meets the floor, and
+a zero floor is taken as one unit. Each logarithm is a leading-one detect
+plus a 32-entry table of log2(1 + i/32) with linear interpolation, and the
+two are subtracted. The class length is sampled from ``weight.class_len``
+when the key is formed. The key of a queue is written eight cycles after its
+visit.
 
 The VOQ key ``sched.voq_key[i][j]`` is the largest class key among the
 classes of VOQ (i, j) whose exact length is nonzero, and zero when every

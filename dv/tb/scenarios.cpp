@@ -163,7 +163,7 @@ void check_reset_values(Env& env) {
   for (int cls = 0; cls < kClasses; ++cls) tiers |= static_cast<uint32_t>(cls) << (3 * cls);
   env.expect_read(reg::kClassTier, tiers, "CLASS_TIER");
   env.expect_read(reg::kLossless, 0, "LOSSLESS");
-  env.expect_read(reg::kRateCfg, 0x0040000A, "RATE_CFG");
+  env.expect_read(reg::kRateCfg, 0x0040008A, "RATE_CFG");
   env.expect_read(reg::kAgeLimit, 512, "AGE_LIMIT");
   for (int cls = 0; cls < kClasses; ++cls) {
     env.expect_read(reg::kReservedMin + 4 * cls, kBufferCells / 64, "RESERVED_MIN");
@@ -216,8 +216,8 @@ int scenario_registers(Env& env, Options& options) {
   env.expect_read(reg::kClassTier, 0x00123456, "CLASS_TIER shadow");
   env.write(reg::kLossless, 0x81);
   env.expect_read(reg::kLossless, 0x81, "LOSSLESS shadow");
-  env.write(reg::kRateCfg, 0x01230005);
-  env.expect_read(reg::kRateCfg, 0x01230005, "RATE_CFG shadow");
+  env.write(reg::kRateCfg, 0x012301A5);
+  env.expect_read(reg::kRateCfg, 0x012301A5, "RATE_CFG shadow");
   env.write(reg::kAgeLimit, 1000);
   env.expect_read(reg::kAgeLimit, 1000, "AGE_LIMIT shadow");
   for (int cls = 0; cls < kClasses; ++cls) {

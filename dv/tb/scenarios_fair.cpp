@@ -15,7 +15,6 @@ namespace mv {
 
 namespace {
 
-constexpr uint32_t kRateFloorMask = 0xFFFF0000u;
 constexpr uint32_t kRateShiftMask = 0xFu;
 
 uint64_t bit(int index) { return 1ull << index; }
@@ -46,7 +45,7 @@ bool arrivals_known(Env& env, const std::string& arrivals) {
 void set_rate_shift(Env& env, int shift) {
   if (shift < 0) return;
   uint32_t value = env.read(reg::kRateCfg);
-  env.write(reg::kRateCfg, (value & kRateFloorMask) | (static_cast<uint32_t>(shift) & kRateShiftMask));
+  env.write(reg::kRateCfg, (value & ~kRateShiftMask) | (static_cast<uint32_t>(shift) & kRateShiftMask));
 }
 
 // class limit with the shared pool all free, from the active reserved minimums

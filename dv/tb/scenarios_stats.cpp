@@ -473,11 +473,11 @@ int scenario_registers_shadow(Env& env, Options& options) {
   };
   env.run(200 * kSlot);
   for (int cls = 0; cls < kClasses; ++cls) env.write(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(64 + 100 * cls));
-  env.write(reg::kRateCfg, 0x01000006);
+  env.write(reg::kRateCfg, 0x01000066);
   env.write(reg::kAgeLimit, 64);
   env.apply_config();
   env.run(300 * kSlot);
-  env.write(reg::kRateCfg, 0x00010002);
+  env.write(reg::kRateCfg, 0x000100C2);
   env.apply_config();
   env.run(300 * kSlot);
   env.per_slot = nullptr;

@@ -69,6 +69,7 @@ module mv_csr
 
   // reset values of the shadowed fields
   localparam logic [RateShiftWidth-1:0] RateShiftReset = 10;
+  localparam logic [CeilingWidth-1:0] CeilingReset = 8;
   localparam logic [RateWidth-1:0] RateFloorReset = 16'h0040;
   localparam logic [AgeWidth-1:0] AgeLimitReset = 512;
   localparam field_t ReservedMinReset = field_t'(CellsPerInput / 64);
@@ -105,6 +106,7 @@ module mv_csr
   logic [NumClasses-1:0][TierWidth-1:0] class_tier_q;
   logic [NumClasses-1:0] lossless_q;
   logic [RateShiftWidth-1:0] rate_shift_q;
+  logic [CeilingWidth-1:0] length_ceiling_q;
   logic [RateWidth-1:0] rate_floor_q;
   logic [AgeWidth-1:0] age_limit_q;
   field_t reserved_min_q[NumClasses];
@@ -120,6 +122,7 @@ module mv_csr
     shadow.class_tier = class_tier_q;
     shadow.lossless = lossless_q;
     shadow.rate_shift = rate_shift_q;
+    shadow.length_ceiling = length_ceiling_q;
     shadow.rate_floor = rate_floor_q;
     shadow.age_limit = age_limit_q;
     shadow.alpha = alpha_q;
@@ -222,7 +225,7 @@ module mv_csr
       AddrOutEnable: read_data = 32'(out_enable_q);
       AddrClassTier: read_data = 32'(class_tier_q);
       AddrLossless: read_data = 32'(lossless_q);
-      AddrRateCfg: read_data = {rate_floor_q, 12'd0, rate_shift_q};
+      AddrRateCfg: read_data = {rate_floor_q, 7'd0, length_ceiling_q, rate_shift_q};
       AddrAgeLimit: read_data = 32'(age_limit_q);
       AddrXonHyst: read_data = 32'(xon_hysteresis_q);
       AddrAlpha: read_data = 32'(alpha_q);
@@ -386,6 +389,7 @@ module mv_csr
       class_tier_q <= tier_reset();
       lossless_q <= '0;
       rate_shift_q <= RateShiftReset;
+      length_ceiling_q <= CeilingReset;
       rate_floor_q <= RateFloorReset;
       age_limit_q <= AgeLimitReset;
       alpha_q <= {NumClasses{AlphaReset}};
@@ -407,6 +411,7 @@ module mv_csr
         AddrLossless:   lossless_q <= pwdata[NumClasses-1:0];
         AddrRateCfg: begin
           rate_shift_q <= pwdata[RateShiftWidth-1:0];
+          length_ceiling_q <= pwdata[RateShiftWidth+:CeilingWidth];
           rate_floor_q <= pwdata[31:16];
         end
         AddrAgeLimit:   age_limit_q <= pwdata[AgeWidth-1:0];
@@ -444,6 +449,7 @@ module mv_csr
       active_q.class_tier <= tier_reset();
       active_q.lossless <= '0;
       active_q.rate_shift <= RateShiftReset;
+      active_q.length_ceiling <= CeilingReset;
       active_q.rate_floor <= RateFloorReset;
       active_q.age_limit <= AgeLimitReset;
       active_q.alpha <= {NumClasses{AlphaReset}};
