@@ -1,4 +1,5 @@
 #include "scenarios.h"
+#include "scenario_util.h"
 
 #include <algorithm>
 #include <cmath>
@@ -12,34 +13,10 @@ namespace mv {
 
 namespace {
 
-uint64_t bit(int index) { return 1ull << index; }
-
-int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
-
-void wait_sweep(Env& env) {
-  env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
-}
-
-void wait_received(Env& env, int64_t limit) { env.run_until([&] { return env.sources_idle(); }, limit, "line cards idle"); }
-
 int finish_drained(Env& env, bool expect_no_drops) {
   env.drain(drain_limit());
   env.check_buffers_free();
   return env.finish(expect_no_drops);
-}
-
-Header unicast(int output, int cls) {
-  Header header;
-  header.cls = cls;
-  header.dest = output;
-  header.length = 240;
-  return header;
-}
-
-Header multicast(int group, int cls) {
-  Header header = unicast(group, cls);
-  header.multicast = true;
-  return header;
 }
 
 }  // namespace

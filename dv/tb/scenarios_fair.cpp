@@ -9,6 +9,7 @@
 
 #include "regs.h"
 #include "scenarios.h"
+#include "scenario_util.h"
 #include "traffic.h"
 
 namespace mv {
@@ -16,22 +17,6 @@ namespace mv {
 namespace {
 
 constexpr uint32_t kRateShiftMask = 0xFu;
-
-uint64_t bit(int index) { return 1ull << index; }
-
-int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
-
-void wait_sweep(Env& env) {
-  env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
-}
-
-Header unicast(int output, int cls) {
-  Header header;
-  header.cls = cls;
-  header.dest = output;
-  header.length = 240;
-  return header;
-}
 
 int64_t slot_of(Env& env, int64_t cycle) { return (cycle - env.slot_origin()) / kSlot; }
 

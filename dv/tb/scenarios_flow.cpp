@@ -7,6 +7,7 @@
 #include "ports.h"
 #include "regs.h"
 #include "scenarios.h"
+#include "scenario_util.h"
 
 namespace mv {
 
@@ -16,32 +17,6 @@ namespace {
 constexpr int kLossless = 3;
 // the flood takes the highest tier, so the lossless class backs up behind it
 constexpr int kLossy = 7;
-
-uint64_t bit(int index) { return 1ull << index; }
-
-int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
-
-void wait_sweep(Env& env) {
-  env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
-}
-
-void wait_received(Env& env, int64_t limit) { env.run_until([&] { return env.sources_idle(); }, limit, "line cards idle"); }
-
-Header unicast(int output, int cls) {
-  Header header;
-  header.cls = cls;
-  header.dest = output;
-  header.length = 240;
-  return header;
-}
-
-Header multicast(int group, int cls) {
-  Header header = unicast(group, cls);
-  header.multicast = true;
-  return header;
-}
-
-uint32_t buf_used(Env& env, int input) { return env.read(reg::kBufUsed + 4 * input) & 0xFFFF; }
 
 int queued_of_class(Env& env, int input, int cls) {
   int count = 0;

@@ -6,70 +6,18 @@
 #include "ports.h"
 #include "regs.h"
 #include "scenarios.h"
+#include "scenario_util.h"
 #include "traffic.h"
 
 namespace mv {
 
 namespace {
 
-uint64_t bit(int index) { return 1ull << index; }
-
-int64_t drain_limit() { return static_cast<int64_t>(kPorts) * kBufferCells * kSlot + 200000; }
-
-int64_t flush_limit() { return static_cast<int64_t>(kBufferCells + 400) * kSlot; }
-
-void wait_sweep(Env& env) {
-  env.run_until([&] { return env.cycle() >= env.slot_origin() + kGroups + 8; }, kGroups + 100, "group-table sweep");
-}
-
-void wait_received(Env& env, int64_t limit) { env.run_until([&] { return env.sources_idle(); }, limit, "line cards idle"); }
-
-Header unicast(int output, int cls) {
-  Header header;
-  header.cls = cls;
-  header.dest = output;
-  header.length = 240;
-  return header;
-}
-
-Header multicast(int group, int cls) {
-  Header header = unicast(group, cls);
-  header.multicast = true;
-  return header;
-}
-
-// a full egress buffer holds back the second copy of the next fanout-2 cell, so its count is read after the first
-void fill_egress(Env& env, int filler, int running, int held, int group, int cls) {
-  env.write_group(group, bit(running) | bit(held));
-  env.tx(held).ready_probability = 0;
-  std::vector<uint64_t> tags;
-  for (int index = 0; index < kEgressCells + 2; ++index) tags.push_back(env.send(filler, unicast(held, cls)));
-  env.run_until([&] { return env.model().record(tags.back()).last_cycle >= 0; },
-                static_cast<int64_t>(kEgressCells) * 8 * kSlot + 4000, "egress buffer to fill");
-  env.run(10 * kSlot);
-}
-
-uint64_t send_split(Env& env, int input, int running, int held, int group, int cls) {
-  uint64_t tag = env.send(input, multicast(group, cls));
-  env.run_until([&] { return (env.model().record(tag).departed & bit(running)) != 0; }, 400 * kSlot,
-                "first copy of the fanout-2 cell");
-  env.run(4 * kSlot);
-  env.tx(held).ready_probability = 1;
-  return tag;
-}
-
 int other_output(int avoid_a, int avoid_b) {
   for (int output = 0; output < kPorts; ++output)
     if (output != avoid_a && output != avoid_b) return output;
   return 0;
 }
-
-void change_outputs(Env& env, uint64_t clear, uint64_t set) {
-  env.set_out_enable((env.shadow().out_enable & ~clear) | set);
-  env.apply_config();
-}
-
-uint32_t buf_used(Env& env, int input) { return env.read(reg::kBufUsed + 4 * input) & 0xFFFF; }
 
 // INT_STATUS bits that the traffic so far must and may have set
 void expected_interrupts(Env& env, uint32_t& must, uint32_t& may) {
