@@ -40,6 +40,7 @@ module mv_weight_gen
         .phase          (slot.phase),
         .slot_count     (slot.slot_count),
         .rate_shift     (cfg.active.rate_shift),
+        .length_ceiling (cfg.active.length_ceiling),
         .rate_floor     (cfg.active.rate_floor),
         .age_limit      (cfg.active.age_limit),
         .class_tier     (cfg.active.class_tier),
@@ -61,38 +62,53 @@ module mv_weight_gen
   end
 
   // voq key, the largest key among the non-empty classes, as a tree of pairs
-  // so that eight keys cost three comparisons instead of a chain of eight
   localparam int TreeLevels = $clog2(NumClasses);
+  localparam int CompareWidth = 1 << $clog2(KeyWidth);
 
+  // the comparison is a prefix tree over bit pairs, because a ripple
+  // comparison in each of the three levels does not fit the cycle
   function automatic key_t larger(input key_t first, input key_t second);
-    return (second > first) ? second : first;
-  endfunction
-
-  key_t voq_key_q[NumPorts];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int output_index = 0; output_index < NumPorts; output_index++)
-      voq_key_q[output_index] <= '0;
-    end else begin
-      for (int output_index = 0; output_index < NumPorts; output_index++) begin
-        key_t level[NumClasses];
-        for (int class_index = 0; class_index < NumClasses; class_index++) begin
-          level[class_index] = (weight.class_len[output_index][class_index] != '0) ?
-              weight.class_key[output_index][class_index] : '0;
-        end
-        for (int depth = 0; depth < TreeLevels; depth++) begin
-          for (int pair = 0; pair < (NumClasses >> (depth + 1)); pair++) begin
-            level[pair] = larger(level[2*pair], level[2*pair+1]);
-          end
-        end
-        voq_key_q[output_index] <= level[0];
+    logic [CompareWidth-1:0] above;
+    logic [CompareWidth-1:0] same;
+    above = '0;
+    same = '1;
+    above[KeyWidth-1:0] = second & ~first;
+    same[KeyWidth-1:0] = ~(second ^ first);
+    for (int width = CompareWidth / 2; width >= 1; width = width / 2) begin
+      for (int pair = 0; pair < width; pair++) begin
+        above[pair] = above[2*pair+1] || (same[2*pair+1] && above[2*pair]);
+        same[pair]  = same[2*pair+1] && same[2*pair];
       end
     end
-  end
+    return above[0] ? second : first;
+  endfunction
 
   for (genvar output_index = 0; output_index < NumPorts; output_index++) begin : g_voq
-    assign sched.voq_key[Index][output_index] = voq_key_q[output_index];
+    key_t level[TreeLevels+1][NumClasses];
+    key_t voq_key_q;
+
+    always_comb begin
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        level[0][class_index] = (weight.class_len[output_index][class_index] != '0) ?
+            weight.class_key[output_index][class_index] : '0;
+      end
+      for (int depth = 0; depth < TreeLevels; depth++) begin
+        level[depth+1] = '{default: '0};
+        for (int pair = 0; pair < (NumClasses >> (depth + 1)); pair++) begin
+          level[depth+1][pair] = larger(level[depth][2*pair], level[depth][2*pair+1]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        voq_key_q <= '0;
+      end else begin
+        voq_key_q <= level[TreeLevels][0];
+      end
+    end
+
+    assign sched.voq_key[Index][output_index] = voq_key_q;
   end
 
 endmodule

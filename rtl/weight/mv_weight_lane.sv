@@ -8,6 +8,7 @@ module mv_weight_lane
     input phase_t phase,
     input slot_count_t slot_count,
     input logic [RateShiftWidth-1:0] rate_shift,
+    input logic [CeilingWidth-1:0] length_ceiling,
     input logic [RateWidth-1:0] rate_floor,
     input logic [AgeWidth-1:0] age_limit,
     input tier_t [NumClasses-1:0] class_tier,
@@ -33,10 +34,16 @@ module mv_weight_lane
   localparam int BacklogWidth = 16 + BacklogFrac;
   localparam int RateFrac = RateWidth;
   localparam int WideRateWidth = DecayFrac + 1;
-  localparam int NumeratorWidth = ((LenWidth > 16) ? LenWidth : 16) + 1;
+  localparam int CapWidth = LenWidth + BacklogFrac;
+  localparam int ShiftedWidth = RateWidth + (1 << CeilingWidth) - 1;
+  localparam int NumeratorWidth = ((CapWidth > BacklogWidth) ? CapWidth : BacklogWidth) + 1;
+  localparam int LogTableFrac = 14;
+  localparam int LogSumWidth = LogIntWidth + LogTableFrac + 2;
   localparam int RefreshPhase = 0;
-  localparam int Stages = 8;
   localparam int WriteStage = 6;
+  localparam int NumeratorStage = 10;
+  localparam int KeyStage = 12;
+  localparam int Stages = KeyStage + 1;
   localparam int OutputIndexWidth = EntryWidth - ClassWidth;
   localparam logic [LogWidth-1:0] LogMax = '1;
 
@@ -47,6 +54,10 @@ module mv_weight_lane
   typedef logic [DecayWidth-1:0] decay_t;
   typedef logic [BacklogWidth-1:0] backlog_t;
   typedef logic [WideRateWidth-1:0] wide_rate_t;
+  typedef logic [CapWidth-1:0] cap_t;
+  typedef logic [NumeratorWidth-1:0] numerator_t;
+  typedef logic [LogIntWidth+LogTableFrac-1:0] log_fine_t;
+  typedef logic [LogTableFrac-1:0] log_step_t;
 
   typedef struct packed {
     logic [RateWidth-1:0] rate;
@@ -412,23 +423,18 @@ module mv_weight_lane
 
   always_ff @(posedge clk) write_stage_q <= entry_next;
 
-  // key terms
+  // denominator, class length and backlog of the key
   logic [OutputIndexWidth-1:0] key_output;
   class_t key_class;
-  logic [NumeratorWidth-1:0] numerator;
   logic [RateWidth-1:0] denominator;
-  logic [LogWidth-1:0] numerator_log;
-  logic [LogWidth-1:0] denominator_log;
-  logic [LogWidth-1:0] numerator_log_q;
-  logic [LogWidth-1:0] denominator_log_q;
-  logic numerator_zero_q;
-  logic aged_q;
-  tier_t tier_q;
+  logic [RateWidth-1:0] denominator_q;
+  len_t length_q;
+  backlog_t backlog_q[3];
+  logic aged_q[KeyStage-WriteStage];
+  tier_t tier_q[KeyStage-WriteStage];
 
   assign key_output = stage_entry_q[WriteStage][EntryWidth-1:ClassWidth];
-  assign key_class = stage_entry_q[WriteStage][ClassWidth-1:0];
-  assign numerator = NumeratorWidth'(class_len[key_output][key_class])
-      + NumeratorWidth'(write_stage_q.backlog[BacklogWidth-1:BacklogFrac]);
+  assign key_class  = stage_entry_q[WriteStage][ClassWidth-1:0];
 
   always_comb begin
     denominator = write_stage_q.rate;
@@ -436,52 +442,122 @@ module mv_weight_lane
     if (denominator == '0) denominator = RateWidth'(1);
   end
 
-  mv_weight_log #(
-      .Width(NumeratorWidth)
-  ) u_numerator_log (
-      .value (numerator),
-      .result(numerator_log)
-  );
-
-  mv_weight_log #(
-      .Width(RateWidth)
-  ) u_denominator_log (
-      .value (denominator),
-      .result(denominator_log)
-  );
-
   // an empty queue keeps its wait running but has no head cell to lift
   always_ff @(posedge clk) begin
-    numerator_log_q <= numerator_log;
-    denominator_log_q <= denominator_log;
-    numerator_zero_q <= (numerator == '0);
-    aged_q <= write_stage_q.aged && (class_len[key_output][key_class] != '0);
-    tier_q <= class_tier[key_class];
+    denominator_q <= denominator;
+    length_q <= class_len[key_output][key_class];
+    backlog_q[0] <= write_stage_q.backlog;
+    aged_q[0] <= write_stage_q.aged && (class_len[key_output][key_class] != '0);
+    tier_q[0] <= class_tier[key_class];
+    for (int stage = 1; stage < KeyStage - WriteStage; stage++) begin
+      aged_q[stage] <= aged_q[stage-1];
+      tier_q[stage] <= tier_q[stage-1];
+    end
   end
 
-  // key, log2(numerator / (denominator * 2^-16)) saturating
-  logic [LogWidth+1:0] log_sum;
+  // length ceiling, the cells of 2^w slots at the denominator rate
+  logic [ShiftedWidth-1:0] shifted;
+  cap_t ceiling_q;
+  len_t length_1_q;
+
+  assign shifted = (ShiftedWidth'(denominator_q) << length_ceiling) >> (RateFrac - BacklogFrac);
+
+  always_ff @(posedge clk) begin
+    ceiling_q <= (shifted[ShiftedWidth-1:CapWidth] != '0) ? '1 : cap_t'(shifted);
+    length_1_q <= length_q;
+    backlog_q[1] <= backlog_q[0];
+  end
+
+  // capped length
+  cap_t length_scaled;
+  cap_t capped_q;
+
+  assign length_scaled = {length_1_q, BacklogFrac'(0)};
+
+  always_ff @(posedge clk) begin
+    capped_q <= (length_scaled < ceiling_q) ? length_scaled : ceiling_q;
+    backlog_q[2] <= backlog_q[1];
+  end
+
+  // numerator, the capped length plus the backlog in 2^-8 cells
+  numerator_t numerator_q;
+  logic numerator_zero_q[2];
+
+  always_ff @(posedge clk) begin
+    numerator_q <= numerator_t'(capped_q) + numerator_t'(backlog_q[2]);
+  end
+
+  always_ff @(posedge clk) begin
+    numerator_zero_q[0] <= (numerator_q == '0);
+    numerator_zero_q[1] <= numerator_zero_q[0];
+  end
+
+  // each logarithm takes two cycles, normalization then table
+  log_fine_t denominator_coarse;
+  log_step_t denominator_step;
+  log_fine_t numerator_coarse;
+  log_step_t numerator_step;
+
+  mv_weight_log #(
+      .Width    (RateWidth),
+      .TableFrac(LogTableFrac)
+  ) u_denominator_log (
+      .clk   (clk),
+      .value (denominator_q),
+      .coarse(denominator_coarse),
+      .step  (denominator_step)
+  );
+
+  mv_weight_log #(
+      .Width    (NumeratorWidth),
+      .TableFrac(LogTableFrac)
+  ) u_numerator_log (
+      .clk   (clk),
+      .value (numerator_q),
+      .coarse(numerator_coarse),
+      .step  (numerator_step)
+  );
+
+  // numerator scale less the denominator logarithm, held for the numerator
+  localparam logic [LogSumWidth-1:0] NumeratorScale = LogSumWidth'((RateFrac - BacklogFrac) << LogTableFrac);
+
+  logic [LogSumWidth-1:0] offset_q[KeyStage-NumeratorStage+1];
+
+  always_ff @(posedge clk) begin
+    offset_q[0] <= NumeratorScale - LogSumWidth'(denominator_coarse) - LogSumWidth'(denominator_step);
+    for (int stage = 1; stage <= KeyStage - NumeratorStage; stage++) begin
+      offset_q[stage] <= offset_q[stage-1];
+    end
+  end
+
+  // key, log2(numerator * 2^8 / denominator) saturating at both ends
+  logic [LogSumWidth-1:0] log_sum;
   logic [LogWidth-1:0] key_log;
+  logic aged_key;
+  tier_t tier_key;
   key_t key_q[Entries];
 
-  assign log_sum = (LogWidth + 2)'(numerator_log_q) + (LogWidth + 2)'(RateFrac << LogFracWidth)
-      - (LogWidth + 2)'(denominator_log_q);
+  assign aged_key = aged_q[KeyStage-WriteStage-1];
+  assign tier_key = tier_q[KeyStage-WriteStage-1];
+
+  assign log_sum = LogSumWidth'(numerator_coarse) + LogSumWidth'(numerator_step)
+      + offset_q[KeyStage-NumeratorStage];
 
   always_comb begin
-    if (numerator_zero_q) begin
+    if (numerator_zero_q[1] || log_sum[LogSumWidth-1]) begin
       key_log = '0;
-    end else if (log_sum > (LogWidth + 2)'(LogMax)) begin
+    end else if (log_sum[LogSumWidth-2:LogTableFrac-LogFracWidth+LogWidth] != '0) begin
       key_log = LogMax;
     end else begin
-      key_log = LogWidth'(log_sum);
+      key_log = log_sum[LogTableFrac-LogFracWidth+:LogWidth];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int entry = 0; entry < Entries; entry++) key_q[entry] <= '0;
-    end else if (stage_valid_q[Stages-1]) begin
-      key_q[stage_entry_q[Stages-1]] <= {aged_q, tier_q, key_log};
+    end else if (stage_valid_q[KeyStage]) begin
+      key_q[stage_entry_q[KeyStage]] <= {aged_key, tier_key, key_log};
     end
   end
 

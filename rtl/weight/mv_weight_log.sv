@@ -1,49 +1,63 @@
 module mv_weight_log
   import mv_pkg::*;
 #(
-    parameter int Width = 17
+    parameter int Width = 17,
+    parameter int TableFrac = 14
 ) (
+    input logic clk,
     input logic [Width-1:0] value,
-    output logic [LogWidth-1:0] result
+    output logic [LogIntWidth+TableFrac-1:0] coarse,
+    output logic [TableFrac-1:0] step
 );
 
+  localparam int PadWidth = 1 << LogIntWidth;
   localparam int TableIndexWidth = 5;
+  localparam int TableEntries = 1 << TableIndexWidth;
   localparam int RemainderWidth = LogFracWidth - TableIndexWidth;
-  localparam int TableFrac = 14;
-  localparam int TableWidth = TableFrac + 1;
-  localparam int AlignedWidth = Width + LogFracWidth;
+  localparam int StepWidth = TableFrac - 4;
+  localparam int ProductWidth = StepWidth + RemainderWidth;
 
-  // leading one
-  logic [LogIntWidth-1:0] msb;
+  // leading one, by halving the zero field at each level
+  logic [PadWidth-1:0] level[LogIntWidth+1];
+  logic [LogIntWidth-1:0] zeros;
 
-  always_comb begin
-    msb = '0;
-    for (int bit_index = 0; bit_index < Width; bit_index++) begin
-      if (value[bit_index]) msb = LogIntWidth'(bit_index);
-    end
+  assign level[0] = PadWidth'(value);
+
+  for (genvar depth = 0; depth < LogIntWidth; depth++) begin : g_level
+    localparam int Span = PadWidth >> (depth + 1);
+
+    assign zeros[LogIntWidth-1-depth] = (level[depth][PadWidth-1-:Span] == '0);
+    assign level[depth+1] = zeros[LogIntWidth-1-depth] ? level[depth] << Span : level[depth];
   end
 
-  // mantissa below the leading one
-  // the leading one and the bits below the interpolation are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [AlignedWidth-1:0] aligned;
-  logic [TableWidth-1:0] fraction;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [TableIndexWidth-1:0] table_index;
-  logic [RemainderWidth-1:0] remainder;
-  logic [TableWidth-1:0] base;
-  logic [TableWidth-1:0] next;
-  logic [TableWidth+RemainderWidth-1:0] step_part;
+  // bits below the leading one
+  logic [LogIntWidth-1:0] msb_q;
+  logic [TableIndexWidth-1:0] index_q;
+  logic [RemainderWidth-1:0] remainder_q;
 
-  assign aligned = {value, LogFracWidth'(0)} << (LogIntWidth'(Width - 1) - msb);
-  assign table_index = aligned[AlignedWidth-2-:TableIndexWidth];
-  assign remainder = aligned[AlignedWidth-2-TableIndexWidth-:RemainderWidth];
-  assign base = log_table({1'b0, table_index});
-  assign next = log_table({1'b0, table_index} + 6'd1);
-  assign step_part = (TableWidth + RemainderWidth)'(next - base) * (TableWidth + RemainderWidth)'(remainder);
-  assign fraction = base + TableWidth'(step_part >> RemainderWidth);
+  always_ff @(posedge clk) begin
+    msb_q <= ~zeros;
+    index_q <= level[LogIntWidth][PadWidth-2-:TableIndexWidth];
+    remainder_q <= level[LogIntWidth][PadWidth-2-TableIndexWidth-:RemainderWidth];
+  end
 
-  assign result = {msb, fraction[TableFrac-1-:LogFracWidth]};
+  // table and linear interpolation
+  localparam logic [TableEntries-1:0][StepWidth-1:0] StepTable = step_values();
+
+  logic [ProductWidth-1:0] product;
+
+  assign product = ProductWidth'(StepTable[index_q]) * ProductWidth'(remainder_q);
+
+  always_ff @(posedge clk) begin
+    coarse <= {msb_q, TableFrac'(log_table({1'b0, index_q}))};
+    step   <= TableFrac'(product >> RemainderWidth);
+  end
+
+  function automatic logic [TableEntries-1:0][StepWidth-1:0] step_values();
+    for (int index = 0; index < TableEntries; index++) begin
+      step_values[index] = StepWidth'(log_table(6'(index + 1)) - log_table(6'(index)));
+    end
+  endfunction
 
   // log2(1 + index/32), 14 fraction bits
   function automatic logic [14:0] log_table(input logic [5:0] index);

@@ -2,8 +2,10 @@ module tb_weight;
   import mv_pkg::*;
 
   localparam int LaneQueues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
-  localparam int LagSlots = (LaneQueues + SlotCycles - 2) / (SlotCycles - 1) + 3;
-  localparam int AgeLagSlots = LaneQueues + 3;
+  localparam int KeyCycles = 13;
+  localparam int KeySlots = (KeyCycles + SlotCycles - 1) / SlotCycles;
+  localparam int LagSlots = (LaneQueues + SlotCycles - 2) / (SlotCycles - 1) + 1 + KeySlots;
+  localparam int AgeLagSlots = LaneQueues + 1 + KeySlots;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -93,14 +95,28 @@ module tb_weight;
   real model_rate[NumPorts][NumClasses];
   real model_backlog[NumPorts][NumClasses];
 
-  function automatic real model_log(input real numerator, input real rate);
+  // key of a queue with length l, backlog b and rate r in cells and cells per
+  // slot, with the length capped at 2^w slots of the denominator rate; a lower
+  // bound truncates the cap and the backlog to 2^-8 cells as the key does
+  function automatic real model_log(input real length, input real backlog, input real rate,
+                                    input bit lower);
     real floor_value;
+    real ceiling;
+    real numerator;
     real result;
     floor_value = real'(cfg.active.rate_floor) / 65536.0;
     if (rate < floor_value) rate = floor_value;
     if (rate < 1.0 / 65536.0) rate = 1.0 / 65536.0;
-    if (numerator < 1.0) return 0.0;
+    ceiling = rate * $pow(2.0, real'(cfg.active.length_ceiling));
+    if (lower) begin
+      ceiling = $floor(ceiling * 256.0) / 256.0;
+      if (backlog < 0.0) backlog = 0.0;
+      backlog = $floor(backlog * 256.0) / 256.0;
+    end
+    numerator = ((length < ceiling) ? length : ceiling) + backlog;
+    if (numerator < 1.0 / 256.0) return 0.0;
     result = $ln(numerator / rate) / $ln(2.0);
+    if (result < 0.0) result = 0.0;
     if (result > 32767.0 / 1024.0) result = 32767.0 / 1024.0;
     return result;
   endfunction
@@ -116,6 +132,7 @@ module tb_weight;
     cfg.active.out_enable = '1;
     for (int c = 0; c < NumClasses; c++) cfg.active.class_tier[c] = tier_t'(c);
     cfg.active.rate_shift = 4'd4;
+    cfg.active.length_ceiling = 5'd8;
     cfg.active.rate_floor = 16'h0040;
     cfg.active.age_limit = 16'd512;
     arrival.valid = 1'b0;
@@ -145,6 +162,7 @@ module tb_weight;
     test_replicator();
     test_broadcast();
     test_floor();
+    test_ceiling();
     test_decay();
     test_bias();
     test_age();

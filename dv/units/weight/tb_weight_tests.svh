@@ -227,18 +227,10 @@ task automatic broadcast_check(input int slot_index, input real tolerance);
         if (history_backlog[age][j][c] > backlog_high) backlog_high = history_backlog[age][j][c];
       end
       length = real'(weight.class_len[j][c]);
-      key_low = model_log(
-          length + $floor(
-              backlog_low * (1.0 - tolerance)
-          ),
-          rate_high * (1.0 + tolerance) + 2.0 / 65536.0
-      ) - 3.0 / 1024.0;
-      key_high = model_log(
-          length + $floor(
-              backlog_high * (1.0 + tolerance) + 0.01
-          ),
-          rate_low * (1.0 - tolerance) - 2.0 / 65536.0
-      ) + 3.0 / 1024.0;
+      key_low = model_log(length, backlog_low * (1.0 - tolerance),
+                          rate_high * (1.0 + tolerance) + 2.0 / 65536.0, 1'b1) - 3.0 / 1024.0;
+      key_high = model_log(length, backlog_high * (1.0 + tolerance) + 0.01,
+                           rate_low * (1.0 - tolerance) - 2.0 / 65536.0, 1'b0) + 3.0 / 1024.0;
       observed = key_log(weight.class_key[j][c]);
       check(observed >= key_low && observed <= key_high, $sformatf(
             "slot %0d queue (%0d,%0d) key %f outside [%f, %f]",
@@ -352,12 +344,215 @@ task automatic floor_case(input int output_index, input logic [RateWidth-1:0] ra
         "floor %h: key %f, expected %f", rate_floor, observed, expected));
 endtask
 
+// the ceiling is set out of reach, so the keys follow the rate alone
+localparam logic [CeilingWidth-1:0] NoCeiling = '1;
+
 task automatic test_floor();
+  cfg.active.length_ceiling = NoCeiling;
   floor_case(NumPorts - 1, 16'h0040);
   floor_case(NumPorts - 2, 16'h1234);
   floor_case(NumPorts - 2, 16'h0000);
   cfg.active.rate_floor = 16'h0040;
+  cfg.active.length_ceiling = 5'd8;
   $display("floor: done");
+endtask
+
+// length ceiling
+localparam int CeilingClass = 7;
+localparam int MaxLength = (1 << LenWidth) - 1;
+
+// key of a queue that never had an arrival, in units of 2^-10, from the
+// integer numerator and the denominator at the floor
+function automatic int ceiling_expected(input int ceiling, input int rate_floor, input int length);
+  longint denominator;
+  longint cap;
+  longint numerator;
+  real exact;
+  denominator = (rate_floor == 0) ? 1 : rate_floor;
+  cap = (ceiling >= 8) ? denominator << (ceiling - 8) : denominator >> (8 - ceiling);
+  numerator = (longint'(length) * 256 < cap) ? longint'(length) * 256 : cap;
+  if (numerator == 0) return 0;
+  exact = 1024.0 * $ln(real'(numerator) * 256.0 / real'(denominator)) / $ln(2.0);
+  if (exact < 0.0) return 0;
+  if (exact > 32767.0) return 32767;
+  return int'($floor(exact));
+endfunction
+
+task automatic ceiling_case(input int ceiling, input int rate_floor, input int length);
+  int expected;
+  int observed;
+  bit reached;
+  longint denominator;
+  cfg.active.length_ceiling = CeilingWidth'(ceiling);
+  cfg.active.rate_floor = RateWidth'(rate_floor);
+  weight.class_len[NumPorts-1][CeilingClass] = len_t'(length);
+  pulse_head(NumPorts - 1, CeilingClass);
+  repeat (LagSlots) next_slot();
+  expected = ceiling_expected(ceiling, rate_floor, length);
+  observed = int'(weight.class_key[NumPorts-1][CeilingClass][LogWidth-1:0]);
+  denominator = (rate_floor == 0) ? 1 : rate_floor;
+  reached = (ceiling >= 8) && (longint'(length) * 256 >= (denominator << (ceiling - 8)));
+  if (reached) begin
+    check(observed == 1024 * ceiling, $sformatf(
+          "w %0d floor %h length %0d at the ceiling: key %0d, expected exactly %0d",
+          ceiling, rate_floor, length, observed, 1024 * ceiling));
+  end else begin
+    check(observed >= expected - 3 && observed <= expected + 3, $sformatf(
+          "w %0d floor %h length %0d: key %0d, expected %0d", ceiling, rate_floor, length, observed,
+          expected));
+  end
+endtask
+
+// queues past the ceiling with no drops tie exactly, whatever their rates
+task automatic ceiling_tie(input int ceiling, output int compared);
+  int key_rated;
+  int key_idle;
+  cfg.active.length_ceiling = CeilingWidth'(ceiling);
+  compared = 0;
+  next_slot();
+  for (int slot_index = 0; slot_index < 200; slot_index++) begin
+    to_phase(PhEnqueue);
+    arrival.valid = (slot_index % 16 == 1);
+    arrival.dropped = 1'b0;
+    arrival.cls = class_t'(CeilingClass);
+    arrival.bitmap = port_mask_t'(1);
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+    to_phase(PhDequeue);
+    @(posedge clk);
+    #1;
+    if (slot_index >= 100) begin
+      key_rated = int'(weight.class_key[0][CeilingClass][LogWidth-1:0]);
+      key_idle  = int'(weight.class_key[1][CeilingClass][LogWidth-1:0]);
+      check(key_rated == 1024 * ceiling && key_idle == 1024 * ceiling, $sformatf(
+            "w %0d: keys %0d and %0d past the ceiling, expected both %0d", ceiling, key_rated,
+            key_idle, 1024 * ceiling));
+      compared++;
+    end
+  end
+endtask
+
+// drop backlog added after the cap, against the per-slot recurrences
+task automatic ceiling_backlog(output int checked);
+  localparam int Output = 2 % NumPorts;
+  real rate;
+  real backlog;
+  real decay;
+  real rates[Window];
+  real backlogs[Window];
+  rate = 0.0;
+  backlog = 0.0;
+  decay = 1.0 - 1.0 / 16.0;
+  for (int age = 0; age < Window; age++) begin
+    rates[age] = 0.0;
+    backlogs[age] = 0.0;
+  end
+  checked = 0;
+  next_slot();
+  for (int slot_index = 0; slot_index < 400; slot_index++) begin
+    logic arrived;
+    logic dropped;
+    arrived = (slot_index % 4 == 0);
+    dropped = (slot_index % 8 == 0);
+    to_phase(PhEnqueue);
+    arrival.valid = arrived;
+    arrival.dropped = dropped;
+    arrival.cls = class_t'(CeilingClass);
+    arrival.bitmap = port_mask_t'(1) << Output;
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+    to_phase(PhDequeue);
+    @(posedge clk);
+    #1;
+
+    rate = rate + ((arrived ? 1.0 : 0.0) - rate) / 16.0;
+    backlog = backlog * decay + (dropped ? 1.0 : 0.0);
+    for (int age = Window - 1; age > 0; age--) begin
+      rates[age] = rates[age-1];
+      backlogs[age] = backlogs[age-1];
+    end
+    rates[0] = rate;
+    backlogs[0] = backlog;
+
+    if (slot_index >= Window && slot_index % 5 == 0) begin
+      real rate_low;
+      real rate_high;
+      real backlog_low;
+      real backlog_high;
+      real key_low;
+      real key_high;
+      real observed;
+      rate_low = 2.0;
+      rate_high = 0.0;
+      backlog_low = 1.0e9;
+      backlog_high = 0.0;
+      for (int age = 0; age < Window; age++) begin
+        if (rates[age] < rate_low) rate_low = rates[age];
+        if (rates[age] > rate_high) rate_high = rates[age];
+        if (backlogs[age] < backlog_low) backlog_low = backlogs[age];
+        if (backlogs[age] > backlog_high) backlog_high = backlogs[age];
+      end
+      key_low = model_log(real'(MaxLength), backlog_low * 0.99, rate_high * 1.01 + 2.0 / 65536.0,
+                          1'b1) - 3.0 / 1024.0;
+      key_high = model_log(real'(MaxLength), backlog_high * 1.01 + 0.01,
+                           rate_low * 0.99 - 2.0 / 65536.0, 1'b0) + 3.0 / 1024.0;
+      observed = key_log(weight.class_key[Output][CeilingClass]);
+      check(observed >= key_low && observed <= key_high, $sformatf(
+            "w %0d slot %0d backlog queue key %f outside [%f, %f]",
+            cfg.active.length_ceiling,
+            slot_index,
+            observed,
+            key_low,
+            key_high
+            ));
+      checked++;
+    end
+  end
+endtask
+
+task automatic test_ceiling();
+  logic [3:0] saved_shift;
+  int compared;
+  int tied;
+  int checked;
+  saved_shift = cfg.active.rate_shift;
+  cfg.active.rate_shift = 4'd4;
+
+  // below, at and above the ceiling, with the rate at the floor
+  ceiling_case(8, 16'h0800, 5);
+  ceiling_case(8, 16'h0800, 8);
+  ceiling_case(8, 16'h0800, 20);
+  ceiling_case(0, 16'h8000, 3);
+  ceiling_case(0, 16'hFFFF, 1);
+  ceiling_case(4, 16'h1234, 1);
+  ceiling_case(4, 16'h1234, 2);
+  ceiling_case(12, 16'h0100, 10);
+  ceiling_case(12, 16'h0100, 16);
+  ceiling_case(20, 16'h0001, 16);
+  ceiling_case(24, 16'h0000, 31);
+  ceiling_case(31, 16'h0040, 1);
+  ceiling_case(31, 16'h0040, MaxLength);
+  ceiling_case(31, 16'h0000, MaxLength);
+  cfg.active.rate_floor = 16'h0040;
+
+  // a queue at about 1/16 cells per slot and one at the floor
+  for (int j = 0; j < 2; j++) weight.class_len[j][CeilingClass] = len_t'(MaxLength);
+  ceiling_tie(8, tied);
+  if (MaxLength > 128) begin
+    ceiling_tie(10, compared);
+    tied += compared;
+  end
+  for (int j = 0; j < 2; j++) weight.class_len[j][CeilingClass] = '0;
+
+  weight.class_len[2%NumPorts][CeilingClass] = len_t'(MaxLength);
+  cfg.active.length_ceiling = 5'd4;
+  ceiling_backlog(checked);
+  weight.class_len[2%NumPorts][CeilingClass] = '0;
+  weight.class_len[NumPorts-1][CeilingClass] = '0;
+
+  cfg.active.length_ceiling = 5'd8;
+  cfg.active.rate_shift = saved_shift;
+  $display("ceiling: %0d tied slots, %0d backlog slots checked", tied, checked);
 endtask
 
 // age override after the limit, held across the slot count wrap
@@ -451,6 +646,7 @@ task automatic test_decay();
   // a long time constant keeps the refresh-only decay visible
   saved_shift = cfg.active.rate_shift;
   cfg.active.rate_shift = 4'd8;
+  cfg.active.length_ceiling = NoCeiling;
   decay = 1.0 - 1.0 / 256.0;
   length = 12.0;
   for (int j = 0; j < NumPorts; j++) begin
@@ -499,8 +695,8 @@ task automatic test_decay();
           if (decay_history[age][j] < rate_low) rate_low = decay_history[age][j];
           if (decay_history[age][j] > rate_high) rate_high = decay_history[age][j];
         end
-        key_low = model_log(length, rate_high * 1.01 + 2.0 / 65536.0) - 3.0 / 1024.0;
-        key_high = model_log(length, rate_low * 0.99 - 2.0 / 65536.0) + 3.0 / 1024.0;
+        key_low = model_log(length, 0.0, rate_high * 1.01 + 2.0 / 65536.0, 1'b1) - 3.0 / 1024.0;
+        key_high = model_log(length, 0.0, rate_low * 0.99 - 2.0 / 65536.0, 1'b0) + 3.0 / 1024.0;
         observed = key_log(weight.class_key[j][DecayClass]);
         check(observed >= key_low && observed <= key_high, $sformatf(
               "decay slot %0d queue (%0d,%0d) key %f outside [%f, %f]",
@@ -518,6 +714,7 @@ task automatic test_decay();
 
   for (int j = 0; j < NumPorts; j++) weight.class_len[j][DecayClass] = '0;
   cfg.active.rate_shift = saved_shift;
+  cfg.active.length_ceiling = 5'd8;
   $display("decay: %0d slots checked", checked);
 endtask
 
@@ -631,8 +828,8 @@ task automatic bias_run(input logic [3:0] shift, input int measure_slots);
           if (past > rate_high) rate_high = past;
         end
         observed = key_log(weight.class_key[j][BiasClass]);
-        key_low = model_log(real'(BiasLength), rate_high * 1.01 + 2.0 / 65536.0) - 3.0 / 1024.0;
-        key_high = model_log(real'(BiasLength), rate_low * 0.99 - 2.0 / 65536.0) + 3.0 / 1024.0;
+        key_low = model_log(real'(BiasLength), 0.0, rate_high * 1.01 + 2.0 / 65536.0, 1'b1) - 3.0 / 1024.0;
+        key_high = model_log(real'(BiasLength), 0.0, rate_low * 0.99 - 2.0 / 65536.0, 1'b0) + 3.0 / 1024.0;
         check(observed >= key_low && observed <= key_high, $sformatf(
               "bias k=%0d slot %0d queue (%0d,%0d) key %f outside [%f, %f]",
               shift,
@@ -687,6 +884,7 @@ task automatic test_bias();
   saved_shift = cfg.active.rate_shift;
   saved_floor = cfg.active.rate_floor;
   cfg.active.rate_floor = 16'h0001;
+  cfg.active.length_ceiling = NoCeiling;
   for (int j = 0; j < NumPorts; j++) weight.class_len[j][BiasClass] = len_t'(BiasLength);
   bias_run(4'd4, 6000);
   bias_run(4'd6, 6000);
@@ -694,6 +892,7 @@ task automatic test_bias();
   for (int j = 0; j < NumPorts; j++) weight.class_len[j][BiasClass] = '0;
   cfg.active.rate_shift = saved_shift;
   cfg.active.rate_floor = saved_floor;
+  cfg.active.length_ceiling = 5'd8;
   $display("bias: done");
 endtask
 
