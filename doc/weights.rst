@@ -139,11 +139,23 @@ a queue held at its class limit would weigh the limit over its rate, which
 favours the queues of the lowest rate, and the noise of the rate estimate
 would move the shares of equal queues by the length times the estimate's
 error. A queue that never had an arrival has r = 0 and meets the floor, and
-a zero floor is taken as one unit. Each logarithm is a leading-one detect
-plus a 32-entry table of log2(1 + i/32) with linear interpolation, and the
-two are subtracted. The class length is sampled from ``weight.class_len``
-when the key is formed. The key of a queue is written eight cycles after its
-visit.
+a zero floor is taken as one unit.
+
+For w of 8 or more the cap is R shifted left, so a capped numerator and R
+have the same bits below their leading ones and their logarithms differ by
+exactly w - 8. With b = 0 the key is then exactly 1024 w. For w below 8 the
+cap drops the low 8 - w bits of R, and capped queues tie exactly only when
+their denominators agree above those bits.
+
+Each logarithm is a leading-one detect plus a 32-entry table of
+log2(1 + i/32) with linear interpolation, kept to 14 fraction bits. The
+difference is truncated to 10 fraction bits. The class length is sampled
+from ``weight.class_len`` seven cycles after the visit, in the cycle of the
+state write, and the key of a queue is written thirteen cycles after its
+visit. The floor, the cap, the minimum, the numerator sum, the leading-one
+detect of the numerator and its table each take one cycle from the cycle of
+the state write on, and a last cycle adds the logarithms and writes the key.
+The denominator's logarithm is taken while the cap and the sum are formed.
 
 The VOQ key ``sched.voq_key[i][j]`` is the largest class key among the
 classes of VOQ (i, j) whose exact length is nonzero, and zero when every
@@ -166,8 +178,8 @@ first event, and its key reflects every event at most
    * - large
      - 64
      - 4
-     - 25
-     - 67
+     - 27
+     - 69
    * - small
      - 64
      - 8
@@ -179,7 +191,8 @@ first event, and its key reflects every event at most
      - 8
      - 35
 
-slots old (ceil(E/(S-1)) + 3). The age lag, E + 3, bounds how long after w
+slots old (ceil(E/(S-1)) + 1 + ceil(13/S)). The age lag,
+E + 1 + ceil(13/S), bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate
 fanout-N multicast with a head change on every queue in every slot. The
@@ -187,7 +200,7 @@ refresh of a queue is skipped while a visit of the same queue is in flight,
 so a visit just before w passes the limit can put the override one refresh
 period after it. ``make test-weight`` measures the lag at every alignment
 of the head change against the refresh, with and without such a visit, and
-finds at most 67 slots in the large build and 33 in the formal build.
+finds at most 68 slots in the large build and 34 in the formal build.
 
 The head wait starts in the slot in which the head change reaches the lane.
 The queue manager registers the change, so a head left by a dequeue in
@@ -200,7 +213,7 @@ units of 2^-16) of the model rate at some slot of the last event-lag
 window, the backlog lies within 1% of the model backlog in the same window,
 and L lies within 3 units of 2^-10 of the exact logarithm of those values.
 A queue whose arrivals are further apart than the event lag is seen between
-them only by the refresh, so for it the window is the last E + 3 slots.
+them only by the refresh, so for it the window is the last age lag.
 Several arrivals that are uneven within their span are averaged over it.
 
 Between visits a key holds the rate of the last visit while the model rate
@@ -211,7 +224,7 @@ constant 2^k. The table gives the ratio of the time averages measured by
 per output in use) with 6,000 slots per case. In every case the rates
 written by the visits sum to within 0.05% of the model rates at their
 stamps. The spread between
-periodic queues of different arrival phase is below 0.1%, so the hold does
+periodic queues of different arrival phase is below 0.2%, so the hold does
 not depend on the phase of the arrivals against the refresh.
 
 .. list-table::
@@ -222,14 +235,14 @@ not depend on the phase of the arrivals against the refresh.
      - one arrival in 25 slots
      - one arrival in 31 slots
    * - 4
-     - 1.96 (queues 1.90 to 2.08)
-     - 1.82
-     - 2.02
+     - 1.95 (queues 1.85 to 2.11)
+     - 1.80
+     - 2.00
    * - 6
-     - 1.24 (queues 1.22 to 1.26)
+     - 1.24 (queues 1.22 to 1.25)
      - 1.17
      - 1.21
    * - 8
-     - 1.06 (queues 1.06 to 1.07)
+     - 1.06 (queues 1.055 to 1.065)
      - 1.04
      - 1.05
