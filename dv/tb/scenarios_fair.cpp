@@ -17,6 +17,9 @@ namespace mv {
 namespace {
 
 constexpr uint32_t kRateShiftMask = 0xFu;
+constexpr int kCeilingShift = 4;
+constexpr uint32_t kCeilingMask = 0x1F0u;
+constexpr int kFloorShift = 16;
 
 int64_t slot_of(Env& env, int64_t cycle) { return (cycle - env.slot_origin()) / kSlot; }
 
@@ -26,18 +29,44 @@ bool arrivals_known(Env& env, const std::string& arrivals) {
   return false;
 }
 
-// a negative shift keeps the reset value of RATE_CFG
-void set_rate_shift(Env& env, int shift) {
-  if (shift < 0) return;
+struct RateConfig {
+  int shift = 0;
+  int ceiling = 0;
+  int floor = 0;
+};
+
+// negative fields keep their RATE_CFG value, and every other field is written back as read
+bool set_rate_config(Env& env, int shift, int ceiling, RateConfig& active) {
+  if (shift > 15 || ceiling > 31) {
+    env.model().error("rate_k=%d or ceiling=%d does not fit RATE_CFG", shift, ceiling);
+    return false;
+  }
   uint32_t value = env.read(reg::kRateCfg);
-  env.write(reg::kRateCfg, (value & ~kRateShiftMask) | (static_cast<uint32_t>(shift) & kRateShiftMask));
+  if (shift >= 0) value = (value & ~kRateShiftMask) | static_cast<uint32_t>(shift);
+  if (ceiling >= 0) value = (value & ~kCeilingMask) | (static_cast<uint32_t>(ceiling) << kCeilingShift);
+  if (shift >= 0 || ceiling >= 0) {
+    env.write(reg::kRateCfg, value);
+    env.apply_config();
+    env.expect_read(reg::kRateCfg, value, "RATE_CFG");
+  }
+  active.shift = static_cast<int>(value & kRateShiftMask);
+  active.ceiling = static_cast<int>((value & kCeilingMask) >> kCeilingShift);
+  active.floor = static_cast<int>(value >> kFloorShift);
+  return true;
 }
 
-// class limit with the shared pool all free, from the active reserved minimums
+// BUF_USED of a class that is alone in its input's buffer and stopped by the shared rule
 int class_limit(Env& env, int cls) {
   int reserved = 0;
-  for (int index = 0; index < kClasses; ++index) reserved += env.shadow().reserved_min[index];
-  return env.shadow().reserved_min[cls] + std::max(0, kBufferCells - reserved);
+  int headroom = 0;
+  for (int index = 0; index < kClasses; ++index) {
+    reserved += env.shadow().reserved_min[index];
+    if (env.shadow().is_lossless(index)) headroom += env.shadow().headroom[index];
+  }
+  int64_t pool = std::max(0, kBufferCells - reserved - headroom);
+  int64_t shared = 0;
+  while (shared < pool && 64 * shared < ((pool - shared) << env.shadow().alpha[cls])) ++shared;
+  return env.shadow().reserved_min[cls] + static_cast<int>(shared);
 }
 
 // BUF_USED of chosen inputs, read in turn, one APB access at a time without blocking the slot
@@ -81,32 +110,38 @@ struct ShareRun {
   std::vector<double> load;
   std::string arrivals = "bernoulli";
   int warmup = 2000;
-  bool fill = false;
   int window = 10000;
+  // slots every input must have been dropping before the window, negative for no check
+  int settle = -1;
+  RateConfig rate;
 
   std::vector<uint64_t> served;
   std::vector<uint64_t> offered;
   std::vector<uint64_t> dropped;
   std::vector<int64_t> least_queued;
+  std::vector<int64_t> first_drop;
   uint64_t total = 0;
-  int warmup_slots = 0;
-  bool filled = true;
-  std::vector<bool> reached;
+  int64_t window_first = -1;
+  bool measured = false;
 };
 
-// the least number of cells provably queued at each input for the hot output in any slot of the window
+// the least number of cells provably queued at each input for the hot output in any slot of the window,
+// and the slot of each input's first admission drop
 void backlog_evidence(Env& env, ShareRun& run, int64_t window_start, int64_t window_end) {
   int64_t slots = (window_end - window_start) / kSlot;
   int64_t first_slot = slot_of(env, window_start);
   std::vector<std::vector<int64_t>> change(kPorts, std::vector<int64_t>(static_cast<size_t>(slots) + 1, 0));
   std::vector<int64_t> before(kPorts, 0);
   run.dropped.assign(kPorts, 0);
+  run.first_drop.assign(kPorts, -1);
   for (size_t tag = 0; tag < env.model().record_count(); ++tag) {
     const CellRecord& cell = env.model().record(tag);
     if (!(run.inputs & bit(cell.input)) || cell.last_cycle < 0 || cell.kind != CellKind::Good) continue;
     bool in_window = cell.last_cycle >= window_start && cell.last_cycle < window_end;
     if (cell.departed == 0) {
       if (in_window) ++run.dropped[cell.input];
+      int64_t slot = slot_of(env, cell.first_cycle) - first_slot + run.window_first;
+      if (run.first_drop[cell.input] < 0 || slot < run.first_drop[cell.input]) run.first_drop[cell.input] = slot;
       continue;
     }
     auto add = [&](int64_t cycle, int delta) {
@@ -135,7 +170,6 @@ void backlog_evidence(Env& env, ShareRun& run, int64_t window_start, int64_t win
 }
 
 void run_share(Env& env, ShareRun& run) {
-  wait_sweep(env);
   TrafficSpec spec;
   spec.pattern = "hotspot";
   spec.hot_output = run.hot;
@@ -157,39 +191,16 @@ void run_share(Env& env, ShareRun& run) {
     if (tag < env.model().record_count()) ++run.served[env.model().record(tag).input];
   };
 
-  // a queue counts as full once BUF_USED is within two cells of the class limit
-  int limit = class_limit(env, 0);
-  BufferPoll poll(env, run.inputs);
-  run.reached.assign(kPorts, false);
-  std::vector<bool>& reached = run.reached;
+  // slots count from the first slot of traffic
   int64_t first_slot = env.slot() + 1;
-  int64_t window_first = -1;
   env.per_slot = [&] {
     int64_t slot = env.slot() - first_slot;
-    if (window_start < 0) {
-      bool ready = slot >= run.warmup;
-      if (run.fill) {
-        poll.slot();
-        ready = true;
-        for (int input = 0; input < kPorts; ++input) {
-          if (!(run.inputs & bit(input))) continue;
-          if (poll.used(input) >= limit - 2) reached[input] = true;
-          ready &= reached[input];
-        }
-        ready &= slot >= 1;
-        if (slot >= run.warmup) {
-          run.filled = false;
-          ready = true;
-        }
-      }
-      if (ready) {
-        traffic.spec.input_load = run.load;
-        window_start = env.cycle();
-        window_first = slot;
-        run.warmup_slots = static_cast<int>(slot);
-        for (int input = 0; input < kPorts; ++input) offered_start[input] = traffic.offered_from(input);
-      }
-    } else if (slot == window_first + run.window) {
+    if (slot == run.warmup) {
+      traffic.spec.input_load = run.load;
+      window_start = env.cycle();
+      run.window_first = slot;
+      for (int input = 0; input < kPorts; ++input) offered_start[input] = traffic.offered_from(input);
+    } else if (slot == run.warmup + run.window) {
       window_end = env.cycle();
       for (int input = 0; input < kPorts; ++input) run.offered[input] = traffic.offered_from(input) - offered_start[input];
     }
@@ -198,12 +209,12 @@ void run_share(Env& env, ShareRun& run) {
   env.run_until([&] { return window_end >= 0; }, static_cast<int64_t>(run.warmup + run.window + 4) * kSlot,
                 "share window");
   env.per_slot = nullptr;
-  env.run_until([&] { return !env.access_busy(); }, 64, "last BUF_USED read");
   env.drain(drain_limit());
   env.on_departure = nullptr;
 
   for (uint64_t count : run.served) run.total += count;
-  if (window_start >= 0 && window_end > window_start) backlog_evidence(env, run, window_start, window_end);
+  run.measured = window_start >= 0 && window_end > window_start;
+  if (run.measured) backlog_evidence(env, run, window_start, window_end);
 }
 
 std::string share_list(const ShareRun& run, const std::vector<double>& values, const char* format) {
@@ -217,56 +228,88 @@ std::string share_list(const ShareRun& run, const std::vector<double>& values, c
   return text.str();
 }
 
-// shares against the expected fraction of each input, and the backlog and carried-load checks
+// shares against the expected fraction of each input, and the backlog, drop-onset and carried-load checks
 int judge_share(Env& env, ShareRun& run, const std::vector<double>& expected, double tolerance, const char* rule) {
+  const char* name = env.test_name.c_str();
+  if (!run.measured) {
+    env.model().error("the share window was not completed, so nothing was measured");
+    return env.finish(false);
+  }
+
   std::vector<double> share(kPorts, 0);
   std::vector<double> error(kPorts, 0);
   std::vector<double> queued(kPorts, 0);
   std::vector<double> offered(kPorts, 0);
+  std::vector<double> dropped_by_input(kPorts, 0);
+  std::vector<double> first_drop(kPorts, 0);
   double worst = 0;
   double lowest = 1;
   double highest = 0;
   int worst_input = -1;
   uint64_t dropped = 0;
   int64_t least = INT64_MAX;
+  int unbacklogged = 0;
+  int64_t settled = INT64_MAX;
+  int settled_input = -1;
   for (int input = 0; input < kPorts; ++input) {
     if (!(run.inputs & bit(input))) continue;
     share[input] = run.total ? static_cast<double>(run.served[input]) / run.total : 0;
     error[input] = 100 * (share[input] - expected[input]) / expected[input];
-    queued[input] = static_cast<double>(run.least_queued.empty() ? 0 : run.least_queued[input]);
+    queued[input] = static_cast<double>(run.least_queued[input]);
     offered[input] = static_cast<double>(run.offered[input]);
+    dropped_by_input[input] = static_cast<double>(run.dropped[input]);
+    first_drop[input] = static_cast<double>(run.first_drop[input]);
     lowest = std::min(lowest, share[input]);
     highest = std::max(highest, share[input]);
     if (std::fabs(error[input]) > worst) {
       worst = std::fabs(error[input]);
       worst_input = input;
     }
-    if (!run.dropped.empty()) dropped += run.dropped[input];
-    if (!run.least_queued.empty()) least = std::min(least, run.least_queued[input]);
+    dropped += run.dropped[input];
+    least = std::min(least, run.least_queued[input]);
+    if (run.least_queued[input] < 1) ++unbacklogged;
+    int64_t margin = run.first_drop[input] < 0 ? INT64_MIN : run.window_first - run.first_drop[input];
+    if (margin < settled) {
+      settled = margin;
+      settled_input = input;
+    }
   }
 
-  const char* name = env.test_name.c_str();
-  std::printf("RESULT %s build=%s arrivals=%s warmup=%d slots=%d served=%llu dropped_in_window=%llu min_share=%.4f "
-              "max_share=%.4f worst_error=%.1f%% (input %d) least_queued=%lld\n",
-              name, kBuildName, run.arrivals.c_str(), run.warmup_slots, run.window,
-              static_cast<unsigned long long>(run.total), static_cast<unsigned long long>(dropped), lowest, highest,
-              worst, worst_input, static_cast<long long>(least));
+  std::printf("RESULT %s build=%s arrivals=%s rate_k=%d ceiling=%d floor=%d warmup=%lld slots=%d served=%llu "
+              "dropped_in_window=%llu min_share=%.4f max_share=%.4f worst_error=%.1f%% (input %d) least_queued=%lld "
+              "backlogged=%s\n",
+              name, kBuildName, run.arrivals.c_str(), run.rate.shift, run.rate.ceiling, run.rate.floor,
+              static_cast<long long>(run.window_first), run.window, static_cast<unsigned long long>(run.total),
+              static_cast<unsigned long long>(dropped), lowest, highest, worst, worst_input,
+              static_cast<long long>(least), unbacklogged == 0 ? "every input" : "not every input");
   std::printf("RESULT %s shares %s\n", name, share_list(run, share, "%d:%.4f").c_str());
   std::printf("RESULT %s error_percent %s\n", name, share_list(run, error, "%d:%+.1f").c_str());
   std::printf("RESULT %s offered %s\n", name, share_list(run, offered, "%d:%.0f").c_str());
+  std::printf("RESULT %s dropped %s\n", name, share_list(run, dropped_by_input, "%d:%.0f").c_str());
   std::printf("RESULT %s least_queued %s\n", name, share_list(run, queued, "%d:%.0f").c_str());
+  std::printf("RESULT %s first_drop_slot %s\n", name, share_list(run, first_drop, "%d:%.0f").c_str());
+  if (settled == INT64_MIN)
+    std::printf("RESULT %s latest_first_drop=never (input %d) class_limit=%d settle=%d\n", name, settled_input,
+                class_limit(env, 0), run.settle);
+  else
+    std::printf("RESULT %s latest_first_drop=%lld (input %d) window_first_slot=%lld margin=%lld class_limit=%d "
+                "settle=%d\n",
+                name, static_cast<long long>(run.window_first - settled), settled_input,
+                static_cast<long long>(run.window_first), static_cast<long long>(settled), class_limit(env, 0),
+                run.settle);
 
-  if (run.fill) {
-    std::ostringstream full;
-    for (int input = 0; input < kPorts; ++input)
-      if ((run.inputs & bit(input)) && run.reached[input]) full << (full.tellp() > 0 ? "," : "") << input;
-    std::printf("RESULT %s inputs_at_class_limit=%s (limit %d cells, %s)\n", name, full.str().c_str(),
-                class_limit(env, 0), run.filled ? "all reached it before the window" : "window started at the warmup limit");
-  }
   for (int input = 0; input < kPorts; ++input)
-    if ((run.inputs & bit(input)) && !run.least_queued.empty() && run.least_queued[input] < 1)
+    if ((run.inputs & bit(input)) && run.least_queued[input] < 1)
       env.model().error("input %d was not shown backlogged through the window (least provably queued %lld cells)", input,
                         static_cast<long long>(run.least_queued[input]));
+  if (run.settle >= 0 && settled < run.settle) {
+    if (settled == INT64_MIN)
+      env.model().error("input %d never reached its class limit, so its drop backlog never built up", settled_input);
+    else
+      env.model().error("input %d started dropping %lld slots before the window, its drop backlog needs %d slots to "
+                        "settle, so the warmup is too short",
+                        settled_input, static_cast<long long>(settled), run.settle);
+  }
   if (run.total < static_cast<uint64_t>(run.window) * 98 / 100)
     env.model().error("output %d carried %llu cells in %d backlogged slots", run.hot,
                       static_cast<unsigned long long>(run.total), run.window);
@@ -301,15 +344,14 @@ int scenario_share(Env& env, Options& options) {
   run.arrivals = options.text("arrivals", "bernoulli");
   double tolerance = options.number("tolerance", 0.05);
   int rate_shift = options.integer("rate_k", -1);
+  int ceiling = options.integer("ceiling", -1);
+  run.settle = options.integer("settle", -1);
   if (!options.all_used() || !arrivals_known(env, run.arrivals)) return 1;
 
   run.warmup_load.assign(kPorts, warmup_load);
   run.load.assign(kPorts, load);
   wait_sweep(env);
-  if (rate_shift >= 0) {
-    set_rate_shift(env, rate_shift);
-    env.apply_config();
-  }
+  if (!set_rate_config(env, rate_shift, ceiling, run.rate)) return env.finish(false);
   run_share(env, run);
 
   std::vector<double> expected(kPorts, 1.0 / inputs);
@@ -318,7 +360,7 @@ int scenario_share(Env& env, Options& options) {
   return judge_share(env, run, expected, tolerance, rule);
 }
 
-// three groups of inputs at offered rates 1:2:4 into one output, every queue at its class limit
+// three groups of inputs at offered rates 1:2:4 into one output, every queue dropping at its class limit
 
 int scenario_share_weighted(Env& env, Options& options) {
   ShareRun run;
@@ -330,6 +372,8 @@ int scenario_share_weighted(Env& env, Options& options) {
   run.arrivals = options.text("arrivals", "bernoulli");
   double tolerance = options.number("tolerance", 0.10);
   int rate_shift = options.integer("rate_k", -1);
+  int ceiling = options.integer("ceiling", -1);
+  int settle = options.integer("settle", -1);
   if (!options.all_used() || !arrivals_known(env, run.arrivals)) return 1;
   if (rates.empty()) {
     env.model().error("no group rates given");
@@ -351,14 +395,13 @@ int scenario_share_weighted(Env& env, Options& options) {
     total_rate += run.load[input];
   }
   run.warmup_load = run.load;
-  run.fill = true;
 
   wait_sweep(env);
-  if (rate_shift >= 0) {
-    set_rate_shift(env, rate_shift);
-    env.apply_config();
-  }
+  if (!set_rate_config(env, rate_shift, ceiling, run.rate)) return env.finish(false);
+  // the drop backlog reaches 98% of its level four time constants (2^k slots) after drops start
+  run.settle = settle >= 0 ? settle : 4 << run.rate.shift;
   run_share(env, run);
+  if (!run.measured) return judge_share(env, run, {}, tolerance, "its proportional share");
 
   std::vector<double> expected(kPorts, 0);
   for (int input = 0; input < kPorts; ++input)
@@ -373,7 +416,7 @@ int scenario_share_weighted(Env& env, Options& options) {
       if (group_of[input] != group) continue;
       served += run.served[input];
       offered += run.offered[input];
-      if (!run.dropped.empty()) dropped += run.dropped[input];
+      dropped += run.dropped[input];
     }
     double share = run.total ? static_cast<double>(served) / run.total : 0;
     double ideal = members[group] * rates[group] / total_rate;
