@@ -345,9 +345,11 @@ Tests
        periodic arrivals (see Fair sharing)
      - every input provably backlogged, each input's share within 5% of
        1/(N-1)
-   * - ``target_share124_large``, ``share124_small``
+   * - ``target_share124_large``, ``target_share124_k12_large``,
+       ``share124_small``, ``share124_k12_small``
      - three interleaved input groups offering 0.25, 0.5 and 1.0 cells per
-       slot into output 0 with their queues at the class limit
+       slot into output 0, every queue dropping at its class limit for at
+       least 4 x 2^k slots before the window (k = 10 and k = 12)
      - each input's share within 10% of its offered rate over the sum of
        offered rates
    * - ``starvation_{output,class}_{small,large}``
@@ -372,8 +374,12 @@ input 0 to output 0 (the hot output, option ``hot_output``). A warmup of
 backlog, and then ``slots`` measured slots run at ``load``. Arrivals are
 Bernoulli by default. With ``arrivals=periodic`` each input sends exactly one
 cell every 1/``load`` slots, with the inputs' phases spread evenly over the
-period, so that every input offers the same rate. ``rate_k`` programs the
-rate time constant of ``RATE_CFG`` and by default the reset value is kept.
+period, so that every input offers the same rate. ``rate_k`` and
+``ceiling`` program the rate time constant k and the normalised-length
+ceiling exponent w of ``RATE_CFG``. The scenario reads the register, replaces only the fields it
+is given, writes it back, applies it and reads it again, so the rate floor
+keeps its value. Without either option the reset value (k = 10, w = 8) is
+kept. Every share case states both.
 A cell counts for its input when its first beat leaves output 0 inside the
 window, and each input's share of those cells must lie within
 ``tolerance`` (5%) of 1/(N-1).
@@ -390,14 +396,25 @@ the cells offered in the window and the least provable queue.
 
 The ``share_weighted`` scenario assigns the inputs in turn to groups with
 the offered rates of ``rates`` (by default 0.25, 0.5 and 1.0 cells per
-slot, the rates of design review case R2). The warmup lasts until
-``BUF_USED`` of every input, read in turn over APB, has come within two
-cells of the class limit (reserved minimum plus shared pool), or for at
-most ``warmup`` slots. The expected share of an input is its offered rate
-over the sum of the offered rates, counting every offered cell whether
-admitted or dropped, and each input must be within ``tolerance`` (10%) of
-it. The same backlog and carried-load checks apply, and the ``RESULT`` lines
-add the share, the offered and the dropped cells of each group.
+slot, the rates of design review case R2) and sends at those rates through
+``warmup`` slots and the window alike. Every queue fills to its class limit
+and then drops. Queues that drop are ordered by drop backlog over rate, and
+the backlog of a queue approaches its final level with the time constant
+2^k slots from the slot in which the queue starts dropping. The lightest
+group starts last. The slot of each input's first admission drop is taken
+from the records (a good cell that never left), and the test fails unless
+every input was dropping at least ``settle`` slots before the window. The
+default is 4 x 2^k slots, after which the backlog is within 2% of its
+level, so a case at k = 12 needs 12,288 slots more warmup than one at
+k = 10.
+
+The expected share of an input is its offered rate over the sum of the
+offered rates, counting every offered cell whether admitted or dropped, and
+each input must be within ``tolerance`` (10%) of it. The same backlog and
+carried-load checks apply. ``RESULT`` lines add, per input, the cells
+dropped in the window and the slot of the first drop, then the latest
+first drop and its margin before the window, the class limit given by the
+admission rules, and the share, offered and dropped cells of each group.
 
 Starvation guard
 ----------------
