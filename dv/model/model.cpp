@@ -98,6 +98,16 @@ void Model::error(const char* format, ...) {
 
 void Model::reset_begin(int64_t cycle) {
   (void)cycle;
+
+  // the output periods and fences that decided a finished cell are cleared below
+  for (CellRecord& cell : records_) {
+    if (cell.first_cycle < 0 || cell.lost || cell.closed) continue;
+    bool malformed_done = cell.kind != CellKind::Good && cell.last_cycle >= 0;
+    if (!cell.settled && !malformed_done) continue;
+    cell.closed_expectations = expectations(cell);
+    cell.closed = true;
+  }
+
   for (CellRecord& cell : records_) {
     cell.sure = false;
     cell.sure_copies = 0;
@@ -485,6 +495,7 @@ void Model::enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) c
 }
 
 std::vector<Expectation> Model::expectations(const CellRecord& cell) const {
+  if (cell.closed) return cell.closed_expectations;
   std::vector<Expectation> result;
   if (cell.kind != CellKind::Good || cell.last_cycle < 0) return result;
   int64_t from = 0;
@@ -626,8 +637,8 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), kind_name(cell.kind), cell.input);
     return;
   }
-  if (cell.lost) {
-    error("output %d cycle %lld: cell %llu from input %d held across a reset was transmitted", output,
+  if (cell.lost || cell.closed) {
+    error("output %d cycle %lld: cell %llu from input %d received before a reset was transmitted after it", output,
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input);
     return;
   }

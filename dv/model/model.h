@@ -27,6 +27,13 @@ struct Departure {
   int64_t end;
 };
 
+// destination expectation of one cell for one group bitmap it may have read
+struct Expectation {
+  uint64_t must = 0;
+  uint64_t may = 0;
+  uint64_t queued = 0;
+};
+
 struct CellRecord {
   uint64_t tag = 0;
   int input = 0;
@@ -44,6 +51,9 @@ struct CellRecord {
   uint64_t sure_copies = 0;
   bool lost = false;
   bool settled = false;
+  // a reset ends the record, and its expectations are kept as they stood before the reset
+  bool closed = false;
+  std::vector<Expectation> closed_expectations;
   uint64_t departed = 0;
   std::vector<Departure> departures;
 };
@@ -58,13 +68,6 @@ struct ActiveConfig {
 
   ActiveConfig();
   bool is_lossless(int cls) const { return (lossless >> cls) & 1; }
-};
-
-// destination expectation of one cell for one group bitmap it may have read
-struct Expectation {
-  uint64_t must = 0;
-  uint64_t may = 0;
-  uint64_t queued = 0;
 };
 
 // one period in which an output is out of service
