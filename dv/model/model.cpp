@@ -779,16 +779,26 @@ CounterExpectation Model::counters() const {
       determinate &= expectation.must == expectation.may && expectation.must != 0;
     if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
 
+    // only a flush of the output removes a copy, also at a fenced input
+    int64_t from = 0;
+    int64_t to = 0;
+    enqueue_window(cell, from, to);
+    uint64_t removable = 0;
+    uint64_t removed = 0;
+    for (int output = 0; output < kPorts; ++output) {
+      if (flushable(output, from)) removable |= bit(output);
+      if (resolved(output, from, to)) removed |= bit(output);
+    }
     int definite_copies = INT32_MAX;
     int possible_copies = 0;
     uint64_t possible_outputs = 0;
     for (const Expectation& expectation : options) {
       if (cell.departed & ~expectation.may) continue;
-      int definite = queued_definite ? popcount(expectation.queued & ~cell.departed) : 0;
-      int possible = queued_possible ? popcount(expectation.may & ~cell.departed) : 0;
+      int definite = queued_definite ? popcount(expectation.queued & removed & ~cell.departed) : 0;
+      int possible = queued_possible ? popcount(expectation.may & removable & ~cell.departed) : 0;
       definite_copies = std::min(definite_copies, definite);
       possible_copies = std::max(possible_copies, possible);
-      if (queued_possible) possible_outputs |= expectation.may & ~cell.departed;
+      if (queued_possible) possible_outputs |= expectation.may & removable & ~cell.departed;
     }
     if (definite_copies == INT32_MAX) definite_copies = 0;
     result.flushed[input][cls].high += possible_copies;
