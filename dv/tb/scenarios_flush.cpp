@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "Vmv_switch.h"
@@ -474,6 +475,116 @@ int scenario_flush_mask_enqueue(Env& env, Options& options) {
     change_outputs(env, 0, bit(victim));
   }
   env.per_slot = nullptr;
+  return finish_checked(env, false);
+}
+
+// applies written in every phase of a slot, and cells ending in every cycle of the slots ahead of a disable and an enable
+
+int scenario_flush_enqueue_edge(Env& env, Options& options) {
+  int slots_before = options.integer("slots_before", 4);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int input = 0;
+  const int victim = kPorts - 1;
+  env.set_rx_gap(0.0);
+
+  // the copy of an apply written in each phase of a slot waits for the next slot start
+  std::string pending;
+  for (int phase = 0; phase < kSlot; ++phase) {
+    env.run_until([&] { return (env.cycle() + 2 - env.slot_origin()) % kSlot == phase; }, 2 * kSlot, "the write phase");
+    ApbResult write = env.access(true, reg::kCtrl, reg::kCtrlApply);
+    env.model().apply(env.shadow(), write.done_cycle);
+    int64_t copy_at = env.model().next_slot_start(write.done_cycle + 1);
+    ApbResult read = env.access(false, reg::kCtrl, 0);
+    bool seen = read.data & reg::kCtrlApply;
+    pending += seen ? '1' : '0';
+    // a read in the cycle of the copy still sees it pending
+    if (seen != (read.done_cycle <= copy_at))
+      env.model().error("CTRL.APPLY written in cycle %lld (phase %lld) reads %d in cycle %lld, the copy is due at slot "
+                        "start %lld",
+                        static_cast<long long>(write.done_cycle),
+                        static_cast<long long>((write.done_cycle - env.slot_origin()) % kSlot), seen,
+                        static_cast<long long>(read.done_cycle), static_cast<long long>(copy_at));
+    env.run(2 * kSlot);
+  }
+  std::printf("RESULT %s CTRL.APPLY read 3 cycles after the write, by write phase: %s\n", env.test_name.c_str(),
+              pending.c_str());
+
+  // a cell whose last beat lands distance cycles ahead of the slot start that an apply takes
+  struct Edge {
+    uint64_t tag = 0;
+    int64_t last = 0;
+    int slots = 0;
+    int phase = 0;
+  };
+  auto timed_apply = [&](uint64_t enable, int distance, int cls) {
+    Edge edge;
+    env.set_out_enable(enable);
+    int64_t apply_at = env.model().next_slot_start(env.cycle() + static_cast<int64_t>(slots_before + 4) * kSlot);
+    env.run(apply_at - distance - (kSlot - 1) - env.cycle());
+    edge.tag = env.send(input, unicast(victim, cls));
+    env.run(apply_at - kSlot + 1 - env.cycle());
+    ApbResult write = env.access(true, reg::kCtrl, reg::kCtrlApply);
+    if (write.error) env.model().error("CTRL write returned pslverr");
+    env.model().apply(env.shadow(), write.done_cycle);
+    env.run(apply_at + 1 - env.cycle());
+    edge.last = env.model().record(edge.tag).last_cycle;
+    if (edge.last != apply_at - distance || env.model().next_slot_start(write.done_cycle + 1) != apply_at)
+      env.model().error("cell %d cycles ahead of the apply missed its timing: last beat at cycle %lld, CTRL write done "
+                        "at cycle %lld, slot start %lld",
+                        distance, static_cast<long long>(edge.last), static_cast<long long>(write.done_cycle),
+                        static_cast<long long>(apply_at));
+    edge.slots = static_cast<int>((apply_at - env.slot_origin()) / kSlot - (edge.last - env.slot_origin()) / kSlot);
+    edge.phase = static_cast<int>((edge.last - env.slot_origin()) % kSlot);
+    env.run_until([&] { return !(env.read(reg::kCtrl) & reg::kCtrlApply); }, 4 * kSlot + 64, "CTRL.APPLY to clear");
+    return edge;
+  };
+
+  // "queued one slot after its last beat" leaves the enqueue slot open only for a cell ending two slots ahead
+  auto judge = [&](const Edge& edge, int cls, uint64_t accepted_before, uint64_t dropped_before, bool disable,
+                   std::vector<std::string>& rows) {
+    uint64_t accepted = env.read_counter(reg::kSetAccepted, input, cls) - accepted_before;
+    uint64_t dropped = env.read_counter(reg::kSetDropped, input, cls) - dropped_before;
+    const char* what = disable ? "disable" : "enable";
+    if (accepted + dropped != 1) {
+      env.model().error("cell %llu ending ahead of the %s counted %llu accepted and %llu dropped",
+                        static_cast<unsigned long long>(edge.tag), what, static_cast<unsigned long long>(accepted),
+                        static_cast<unsigned long long>(dropped));
+      return;
+    }
+    bool queued = accepted == 1;
+    rows[edge.slots][edge.phase] = queued ? 'q' : 'm';
+    if (edge.slots == 2) return;
+    bool expected = (edge.slots > 2) == disable;
+    if (queued != expected)
+      env.model().error("cell with its last beat in phase %d of the slot %d slots before the %s (cycle %lld) was %s, "
+                        "expected %s",
+                        edge.phase, edge.slots, what, static_cast<long long>(edge.last), queued ? "queued" : "masked",
+                        expected ? "queued" : "masked");
+  };
+
+  const int disable_class = 3;
+  const int enable_class = 4;
+  std::vector<std::string> disable_rows(slots_before + 1, std::string(kSlot, '.'));
+  std::vector<std::string> enable_rows(slots_before + 1, std::string(kSlot, '.'));
+  for (int distance = 1; distance <= slots_before * kSlot; ++distance) {
+    uint64_t disable_accepted = env.read_counter(reg::kSetAccepted, input, disable_class);
+    uint64_t disable_dropped = env.read_counter(reg::kSetDropped, input, disable_class);
+    uint64_t enable_accepted = env.read_counter(reg::kSetAccepted, input, enable_class);
+    uint64_t enable_dropped = env.read_counter(reg::kSetDropped, input, enable_class);
+    Edge down = timed_apply(kPortMask & ~bit(victim), distance, disable_class);
+    env.wait_flush_done(flush_limit());
+    Edge up = timed_apply(kPortMask, distance, enable_class);
+    env.run(16 * kSlot + 4);
+    judge(down, disable_class, disable_accepted, disable_dropped, true, disable_rows);
+    judge(up, enable_class, enable_accepted, enable_dropped, false, enable_rows);
+  }
+  std::string table;
+  for (int slots = 1; slots <= slots_before; ++slots)
+    table += " " + std::to_string(slots) + ":" + disable_rows[slots] + "/" + enable_rows[slots];
+  std::printf("RESULT %s last-beat phases by slots before the disable/enable (q queued, m masked):%s\n",
+              env.test_name.c_str(), table.c_str());
   return finish_checked(env, false);
 }
 
