@@ -55,6 +55,7 @@ int main(int argc, char** argv) {
       {"flush_fenced", scenario_flush_fenced},
       {"flush_tx_stalled", scenario_flush_tx_stalled},
       {"flush_mask_enqueue", scenario_flush_mask_enqueue},
+      {"flush_enqueue_edge", scenario_flush_enqueue_edge},
       {"flush_random", scenario_flush_random},
       {"flow_flood", scenario_flow_flood},
       {"flow_drain_xon", scenario_flow_drain_xon},

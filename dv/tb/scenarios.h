@@ -26,6 +26,7 @@ int scenario_flush_reenable(Env& env, Options& options);
 int scenario_flush_fenced(Env& env, Options& options);
 int scenario_flush_tx_stalled(Env& env, Options& options);
 int scenario_flush_mask_enqueue(Env& env, Options& options);
+int scenario_flush_enqueue_edge(Env& env, Options& options);
 int scenario_flush_random(Env& env, Options& options);
 int scenario_flow_flood(Env& env, Options& options);
 int scenario_flow_drain_xon(Env& env, Options& options);
