@@ -75,7 +75,8 @@ per cell offered:
   after the first beat, both bitmaps are accepted;
 * the output enables active around the enqueue slot. A cell is expected on
   its destination set masked by these enables. An empty set means the cell
-  is dropped and freed;
+  is dropped and freed. The enqueue window is the slot of the last beat and
+  the two slots after it;
 * an admission verdict. Every admission rule is monotone in the buffer
   counts, so the model keeps bounds on them and decides a cell only where
   the bounds decide the rule for every configuration that may be active at
@@ -98,6 +99,11 @@ per cell offered:
 * the inputs that may be fenced, from the ``ERR_INJECT`` write of a
   double-bit error. Their cells are no longer required, and a cell that
   arrives after ``FENCED`` shows the input must not leave.
+
+A reset ends every record. A cell that was still held is lost and must not
+leave afterwards. A cell that had finished keeps the expectation it had just
+before the reset, because the reset clears the output periods and fences
+that decided it.
 
 Every departure is checked against the record:
 
@@ -154,7 +160,11 @@ cells found malformed after the first beat (the Admission and Statistics
 sections leave open whether such a cell also counts as dropped).
 ``flushed`` and ``discarded`` are bounded per port and class by the copies
 that may have been removed, and their sum per class over all ports must lie
-between the copies certainly and possibly removed. ``corrected`` and
+between the copies certainly and possibly removed. Only a flush removes a
+copy, also at a fenced input, so a copy counts as possibly removed when its
+output left service after the start of its enqueue window, and as certainly
+removed when the copy was certainly queued, did not leave, and that flush
+was seen to end. ``corrected`` and
 ``uncorrectable`` must equal the errors injected. Selections outside the
 table must read zero.
 
@@ -275,6 +285,17 @@ Tests
      - eight disables at every phase of the slot with cells for the output
        ending back to back on every input
      - ``FLUSH_BUSY`` stays low after the flush, no buffer leaks
+   * - ``flush_enqueue_edge_small``
+     - ``CTRL.APPLY`` written in every phase of a slot, then one cell ending
+       in every cycle of the four slots before a disable of its output and
+       one before the enable that follows the flush
+     - ``CTRL.APPLY`` reads 1 up to the slot start after the write and 0
+       after it. From the accepted and dropped counters, a cell that ends
+       in the slot before the disable is dropped and one that ends three or
+       more slots before it is queued, and the reverse for the enable. A
+       cell that ends two slots before is only reported, because the
+       specification's "one slot after its last beat" does not say whether
+       that is the next slot or the first slot at least S cycles later
    * - ``flush_random_small``
      - ON-OFF traffic with 30% multicast, twelve random sets of outputs
        taken down and up, 90% ``tx_tready``
@@ -495,6 +516,8 @@ The tests are built to reach these points. Each is observed at the ports.
      - ``flush_tx_stalled``
    * - disable applied at every phase of the slot under back-to-back cells
      - ``flush_mask_enqueue``
+   * - cell ending in every cycle of the slots before a disable and an enable
+     - ``flush_enqueue_edge``
    * - ``xoff`` asserted, and released by the half-reserve term of the XON
        point
      - ``flow_*``, ``flow_drain_xon``
@@ -674,39 +697,57 @@ Measured by ``make test-top-large``'s binary, one case at a time.
 Flush, flow-control, counter and error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the output flush, the dynamic threshold and ``xoff`` merged, the
-flush, flow-control, counter, error and shadow-register cases pass every
-check except the counter reads, and are listed in ``dv/known_issues.txt``
-with their reasons. Measured on the small build:
+Every flush, flow-control, counter, error and shadow-register case of the
+small build passes. Measured by ``make test-top``:
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - measured
+   * - ``flush_same_slot_small``
+     - 4,352 cells through the flushed inputs afterwards, none missing
+   * - ``flush_multicast_partial_small``
+     - 176 cells held for the stalled output before its flush,
+       ``BUF_USED`` zero after it
+   * - ``flush_reenable_small``
+     - the enable seen held in 48 reads, then ``OUT_ACTIVE`` set
+   * - ``flush_random_small``
+     - 19 flushes under 2,923 offered cells, no counter outside the model's
+       bounds
+   * - ``flush_enqueue_edge_small``
+     - a cell ending in the slot before a disable is dropped in every
+       phase, one ending two slots before is queued only when it ends in
+       phase 0, and one ending three or four slots before is queued. The enable gives
+       the mirror image. ``CTRL.APPLY`` read three cycles after the write
+       is pending for write phases 0 to 5 and copied for 6 and 7, where the
+       read falls after the slot start
    * - ``flow_alpha_small``
      - lossy class at its limit exactly (30 cells at ALPHA 0, 911 at
        ALPHA 15)
    * - ``flow_fanout8_small``
      - ``BUF_USED`` 456 when ``xoff`` rose, the limit of the Admission
        rules
-   * - ``flush_same_slot_small``
-     - 4,352 cells through the flushed inputs afterwards, none missing
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
-     - fence, ``ECC_FIRST``, ``irq``, dropped later arrivals and recovery
-       after reset
+     - fenced 8,350, 108 and 159 cycles after the injection, later arrivals
+       dropped, recovery after reset. No output is flushed, so the fenced
+       input's queued copies count neither as flushed nor as discarded
    * - ``ecc_single_small``
      - ``ECC_CORRECTED`` 9 for 9 injected single-bit errors, no cell lost
+   * - ``counters_mixed_small``, ``counters_full_load_small``
+     - every counter inside the model's bounds, 13,123 and 16,893 cells
+       accepted
 
-``flush_reenable_small`` also finds a flush that does not end after an
-enable written during it, ``reset_flush_xoff_small`` finds ``xoff`` high
-during reset, and in ``flow_lossy_lossless_small`` and
-``target_lossless_small`` the lossless class never reached its limit, so
-those cases do not yet exercise ``xoff``.
+In the small build a cell is queued in the first slot that starts at least
+S cycles after its last beat. The model allows the slot of the last beat
+and the two after it, so the small build stays inside that window in every
+phase.
 
-The register table of the interface specification places ``HEADROOM[c]``
-at 0x0A0 + 4c for eight classes, which puts ``HEADROOM[4]`` to
-``HEADROOM[6]`` on ``STAT_SELECT``, ``STAT_LOW`` and ``STAT_HIGH``. The
-design follows the ``HEADROOM`` rows, so no counter can be read, and every
-test that checks counters fails until the table is changed. The flow-control
-tests use lossless class 3 to stay clear of the overlap.
+``flush_tx_stalled_large`` and ``flush_mask_enqueue_large`` were run alone
+on a large model built before ``flush_enqueue_edge`` was added. They fail
+from both sides of the same window. A cell that ended at least three slots
+before a disable is counted dropped, and copies of cells that ended while
+the output was out of service, at least three slots before its enable,
+leave on it. The large build therefore masks a cell by the
+enables of a slot later than the model allows. Both cases are listed in
+``dv/known_issues.txt``, and ``flush_enqueue_edge_large`` has not been run.
