@@ -98,6 +98,16 @@ void Model::error(const char* format, ...) {
 
 void Model::reset_begin(int64_t cycle) {
   (void)cycle;
+
+  // the output periods and fences that decided a finished cell are cleared below
+  for (CellRecord& cell : records_) {
+    if (cell.first_cycle < 0 || cell.lost || cell.closed) continue;
+    bool malformed_done = cell.kind != CellKind::Good && cell.last_cycle >= 0;
+    if (!cell.settled && !malformed_done) continue;
+    cell.closed_expectations = expectations(cell);
+    cell.closed = true;
+  }
+
   for (CellRecord& cell : records_) {
     cell.sure = false;
     cell.sure_copies = 0;
@@ -485,6 +495,7 @@ void Model::enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) c
 }
 
 std::vector<Expectation> Model::expectations(const CellRecord& cell) const {
+  if (cell.closed) return cell.closed_expectations;
   std::vector<Expectation> result;
   if (cell.kind != CellKind::Good || cell.last_cycle < 0) return result;
   int64_t from = 0;
@@ -626,8 +637,8 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), kind_name(cell.kind), cell.input);
     return;
   }
-  if (cell.lost) {
-    error("output %d cycle %lld: cell %llu from input %d held across a reset was transmitted", output,
+  if (cell.lost || cell.closed) {
+    error("output %d cycle %lld: cell %llu from input %d received before a reset was transmitted after it", output,
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input);
     return;
   }
@@ -768,16 +779,26 @@ CounterExpectation Model::counters() const {
       determinate &= expectation.must == expectation.may && expectation.must != 0;
     if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
 
+    // only a flush of the output removes a copy, also at a fenced input
+    int64_t from = 0;
+    int64_t to = 0;
+    enqueue_window(cell, from, to);
+    uint64_t removable = 0;
+    uint64_t removed = 0;
+    for (int output = 0; output < kPorts; ++output) {
+      if (flushable(output, from)) removable |= bit(output);
+      if (resolved(output, from, to)) removed |= bit(output);
+    }
     int definite_copies = INT32_MAX;
     int possible_copies = 0;
     uint64_t possible_outputs = 0;
     for (const Expectation& expectation : options) {
       if (cell.departed & ~expectation.may) continue;
-      int definite = queued_definite ? popcount(expectation.queued & ~cell.departed) : 0;
-      int possible = queued_possible ? popcount(expectation.may & ~cell.departed) : 0;
+      int definite = queued_definite ? popcount(expectation.queued & removed & ~cell.departed) : 0;
+      int possible = queued_possible ? popcount(expectation.may & removable & ~cell.departed) : 0;
       definite_copies = std::min(definite_copies, definite);
       possible_copies = std::max(possible_copies, possible);
-      if (queued_possible) possible_outputs |= expectation.may & ~cell.departed;
+      if (queued_possible) possible_outputs |= expectation.may & removable & ~cell.departed;
     }
     if (definite_copies == INT32_MAX) definite_copies = 0;
     result.flushed[input][cls].high += possible_copies;
