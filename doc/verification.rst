@@ -611,11 +611,11 @@ tests 16 minutes wall on two workers (377 CPU seconds).
        over 10,000 slots
      - ``target_share31_large``
      - each input's share within 5% of 1/31
-     - not met, see the large-build results
+     - not run with the normalised-length ceiling
    * - large build, three input groups at rates 1:2:4 into one output
      - ``target_share124_large``
      - each input's share within 10% of proportional
-     - not met, see the large-build results
+     - not run with the normalised-length ceiling
 
 The directed and diagnostic figures of the same run are listed below.
 
@@ -631,56 +631,74 @@ The directed and diagnostic figures of the same run are listed below.
      - first cell after reset accepted 1,024 cycles after ``rst_n`` rose
    * - ``multicast_same_slot_small``
      - both copies of six fanout-2 cells started in the same cycle
-   * - ``share7_small``
-     - fails: shares 0.1326 to 0.1484 against 1/7 (0.1429), worst error
-       7.2%, at least 201 cells provably queued at every input
-   * - ``share7_periodic_small``
-     - shares 0.1409 to 0.1442, worst error 1.4%
-   * - ``share124_small``
-     - fails: group shares 0.759, 0.222 and 0.019 against 0.200, 0.267 and
-       0.533, worst input error 293%. The 0.25 group is served at its full
-       offered rate and never reaches its class limit.
    * - ``starvation_output_small``
-     - probes left their input 357 and 360 slots after reaching the head
-       (bound 380). The first probe, at a queue empty for 333 slots, left
-       after 5 slots.
+     - probes left their input 323, 360 and 360 slots after reaching the
+       head (bound 380)
    * - ``starvation_class_small``
-     - probes started on output 0 after 323, 361 and 359 slots (bound 380)
+     - probes started on output 0 after 324, 361 and 360 slots (bound 380)
    * - ``age_idle_queue_small``
-     - fails: the probe at a queue empty for 333 slots left after 5 slots,
-       ahead of the saturating tier-7 class
+     - the probe at a queue empty since reset left its input 323 slots
+       after reaching the head, behind the saturating tier-7 class
 
-``share7_small`` and ``share124_small`` were also run by hand with a longer
-rate time constant (``rate_k``). With k = 8 the equal shares of
-``share7_small`` came within 4.4%. With k = 12 the groups of
-``share124_small`` got 0.554, 0.295 and 0.151, still far from
-proportional.
+Fair-sharing results
+~~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make test-top`` with the normalised-length ceiling in the
+weight at w = 8. In every case output 0 carried 10,000 cells in the 10,000
+measured slots, and every input was provably backlogged through the whole
+window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - k
+     - shares
+     - worst error
+     - least provably queued
+   * - ``share7_small``
+     - 10
+     - 0.1396 to 0.1469 against 1/7 (0.1429)
+     - 2.8% (input 6)
+     - 233 cells
+   * - ``share7_periodic_small``
+     - 10
+     - 0.1405 to 0.1467 against 1/7
+     - 2.7% (input 7)
+     - 245 cells
+   * - ``share124_small``
+     - 10
+     - groups 0.208, 0.264 and 0.528 against 0.200, 0.267 and 0.533
+     - 7.2% (input 1)
+     - 374 cells
+   * - ``share124_k12_small``
+     - 12
+     - groups 0.191, 0.257 and 0.553 against 0.200, 0.267 and 0.533
+     - 5.7% (input 2)
+     - 368 cells
+
+The queues of both equal-share cases reach the class limit of 464 cells
+between slots 7,100 and 7,500, inside the window, and drop from then on
+(905 and 1,006 cells dropped in the window), so the drop backlogs order
+them for the rest of the window. In the 1:2:4 cases the lightest group
+started dropping at slot 2,237 (k = 10) and 2,238 (k = 12), which is 5,763
+and 18,762 slots before the window against the 4,096 and 16,384 that the
+settle check requires.
 
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make test-top-large``'s binary, one case at a time.
+Measured by ``make test-top-large``'s binary, one case at a time, on the
+design before the normalised-length ceiling. The share cases
+(``target_share31_large``, ``share31_periodic_large``,
+``target_share124_large`` and ``target_share124_k12_large``) have not been
+run on the large build with the ceiling.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - measured
-   * - ``target_share31_large``
-     - fails: output 0 carried 10,000 cells in the 10,000 measured slots,
-       every input had at least 80 cells provably queued throughout, and
-       the shares ranged from 0.0227 to 0.0405 against 1/31 (0.0323), a
-       worst error of 29.6%
-   * - ``target_share124_large``
-     - fails: the groups offering 0.25, 0.5 and 1.0 cells per slot got
-       0.713, 0.157 and 0.130 of the output against 0.155, 0.282 and 0.563,
-       a worst input error of 463%. Every input of the two heavier groups
-       reached its class limit of 1,824 cells, and the test took 35 CPU
-       minutes.
-   * - ``share31_periodic_large``
-     - fails: with periodic arrivals at exactly 0.04 cells per slot and at
-       least 162 cells provably queued at every input, the shares ranged
-       from 0.0309 to 0.0340, a worst error of 5.4%
    * - ``starvation_output_large``
      - probes left their input 363 and 359 slots after reaching the head
        (bound 380). The first probe, at a queue empty for 1,233 slots, left
