@@ -340,9 +340,10 @@ Tests
        the first cycle after reset
      - reset values, ``xoff`` low, counters zero, cells flow after the sweep
    * - ``target_share31_large``, ``share31_periodic_large``,
-       ``share7_small``, ``share7_periodic_small``
+       ``share7_small``, ``share7_periodic_small``, ``share7_nodrop_small``
      - every other input into output 0 at equal rates, Bernoulli or
-       periodic arrivals (see Fair sharing)
+       periodic arrivals, with or without admission drops (see Fair
+       sharing)
      - every input provably backlogged, each input's share within 5% of
        1/(N-1)
    * - ``target_share124_large``, ``target_share124_k12_large``,
@@ -379,7 +380,12 @@ period, so that every input offers the same rate. ``rate_k`` and
 ceiling exponent w of ``RATE_CFG``. The scenario reads the register, replaces only the fields it
 is given, writes it back, applies it and reads it again, so the rate floor
 keeps its value. Without either option the reset value (k = 10, w = 8) is
-kept. Every share case states both.
+kept. Every share case states both. With ``drop_free=1`` the test fails
+when any input drops a cell, which keeps a case in the state where every
+queue is past the ceiling and none drops, so that the keys tie. This is the
+state of ``target_share31_large``, whose queues held 250 to 330 cells
+against a class limit of 928 in the run of design review case S6, and
+``share7_nodrop_small`` is its small-build twin.
 A cell counts for its input when its first beat leaves output 0 inside the
 window, and each input's share of those cells must lie within
 ``tolerance`` (5%) of 1/(N-1).
@@ -666,6 +672,11 @@ window.
      - 0.1405 to 0.1467 against 1/7
      - 2.7% (input 7)
      - 245 cells
+   * - ``share7_nodrop_small``
+     - 10
+     - 0.1428 to 0.1429 against 1/7, no cell dropped
+     - 0.0% (input 1)
+     - 104 cells
    * - ``share124_small``
      - 10
      - groups 0.208, 0.264 and 0.528 against 0.200, 0.267 and 0.533
@@ -677,10 +688,13 @@ window.
      - 5.7% (input 2)
      - 368 cells
 
-The queues of both equal-share cases reach the class limit of 464 cells
-between slots 7,100 and 7,500, inside the window, and drop from then on
-(905 and 1,006 cells dropped in the window), so the drop backlogs order
-them for the rest of the window. In the 1:2:4 cases the lightest group
+``share7_nodrop_small`` was measured on the same build by
+``dv/run_tests.py --builds small --only share7_nodrop_small``. Its keys
+tie, and the rotating pointers split the output exactly. The queues of the
+other two equal-share cases reach the class limit of 464 cells between
+slots 7,100 and 7,500, inside the window, and drop from then on (905 and
+1,006 cells dropped in the window), so the drop backlogs order them for the
+rest of the window. In the 1:2:4 cases the lightest group
 started dropping at slot 2,237 (k = 10) and 2,238 (k = 12), which is 5,763
 and 18,762 slots before the window against the 4,096 and 16,384 that the
 settle check requires.

@@ -113,6 +113,7 @@ struct ShareRun {
   int window = 10000;
   // slots every input must have been dropping before the window, negative for no check
   int settle = -1;
+  bool drop_free = false;
   RateConfig rate;
 
   std::vector<uint64_t> served;
@@ -310,6 +311,10 @@ int judge_share(Env& env, ShareRun& run, const std::vector<double>& expected, do
                         "settle, so the warmup is too short",
                         settled_input, static_cast<long long>(settled), run.settle);
   }
+  for (int input = 0; input < kPorts; ++input)
+    if (run.drop_free && (run.inputs & bit(input)) && run.first_drop[input] >= 0)
+      env.model().error("input %d dropped a cell at slot %lld in a case meant to stay below the class limit", input,
+                        static_cast<long long>(run.first_drop[input]));
   if (run.total < static_cast<uint64_t>(run.window) * 98 / 100)
     env.model().error("output %d carried %llu cells in %d backlogged slots", run.hot,
                       static_cast<unsigned long long>(run.total), run.window);
@@ -346,6 +351,7 @@ int scenario_share(Env& env, Options& options) {
   int rate_shift = options.integer("rate_k", -1);
   int ceiling = options.integer("ceiling", -1);
   run.settle = options.integer("settle", -1);
+  run.drop_free = options.integer("drop_free", 0) != 0;
   if (!options.all_used() || !arrivals_known(env, run.arrivals)) return 1;
 
   run.warmup_load.assign(kPorts, warmup_load);
