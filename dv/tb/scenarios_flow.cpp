@@ -35,6 +35,24 @@ int default_pool(bool lossless, int headroom) {
   return kBufferCells - kClasses * (kBufferCells / 64) - (lossless ? headroom : 0);
 }
 
+// the six idle classes reserve what the pool must not hold, so the flood reaches its limits sooner
+void shrink_pool(Env& env, int pool, int headroom) {
+  int spare = std::max(0, kBufferCells - 2 * (kBufferCells / 64) - headroom - pool);
+  int idle = 0;
+  for (int cls = 0; cls < kClasses; ++cls) {
+    if (cls == kLossless || cls == kLossy) continue;
+    int share = spare / (kClasses - 2) + (idle == 0 ? spare % (kClasses - 2) : 0);
+    env.set_reserved_min(cls, share);
+    ++idle;
+  }
+}
+
+int pool_cells(Env& env, int headroom) {
+  int reserved = 0;
+  for (int cls = 0; cls < kClasses; ++cls) reserved += env.shadow().reserved_min[cls];
+  return std::max(0, kBufferCells - reserved - headroom);
+}
+
 void configure_lossless(Env& env, int headroom, int alpha_lossless, int alpha_lossy) {
   env.set_lossless(bit(kLossless));
   env.set_headroom(kLossless, headroom);
@@ -94,30 +112,42 @@ int finish_flow(Env& env, bool no_drops) {
 int scenario_flow_flood(Env& env, Options& options) {
   int slots = options.integer("slots", 3000);
   int delay_slots = options.integer("delay_slots", 8);
+  int delay_cycles = options.integer("delay_cycles", delay_slots * kSlot);
   int headroom = options.integer("headroom", kBufferCells / 64);
   int alpha_lossless = options.integer("alpha_lossless", 6);
   int alpha_lossy = options.integer("alpha_lossy", 6);
+  int pool = options.integer("pool", -1);
   double lossless_load = options.number("lossless_load", 0.2);
   std::string lossless_dest = options.text("lossless_dest", "hot");
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
+  if (pool >= 0) shrink_pool(env, pool, headroom);
   configure_lossless(env, headroom, alpha_lossless, alpha_lossy);
-  for (int input = 0; input < kPorts; ++input) env.rx(input).xoff_delay = delay_slots * kSlot;
+  for (int input = 0; input < kPorts; ++input) env.rx(input).xoff_delay = delay_cycles;
   env.set_rx_gap(0.0);
   const int hot = 0;
 
   std::vector<uint64_t> lossless;
   std::vector<uint64_t> lossy;
   int64_t xoff_slots = 0;
+  int64_t xoff_rises = 0;
+  std::vector<int> xoff_before(kPorts, 0);
+  std::vector<std::vector<uint8_t>> xoff_at(kPorts);
+  int64_t first_slot = -1;
   env.per_slot = [&] {
+    if (first_slot < 0) first_slot = env.slot();
     for (int input = 0; input < kPorts; ++input) {
+      xoff_at[input].push_back(static_cast<uint8_t>((env.xoff_bits(input) >> kLossless) & 1));
       if (queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(hot, kLossy)));
       if (env.random().chance(lossless_load)) {
         int output = lossless_dest == "hot" ? hot : env.random().below(kPorts);
         lossless.push_back(env.send(input, unicast(output, kLossless)));
       }
-      xoff_slots += (env.xoff_bits(input) >> kLossless) & 1;
+      int high = (env.xoff_bits(input) >> kLossless) & 1;
+      xoff_slots += high;
+      xoff_rises += high && !xoff_before[input];
+      xoff_before[input] = high;
     }
   };
   env.run(static_cast<int64_t>(slots) * kSlot);
@@ -134,13 +164,40 @@ int scenario_flow_flood(Env& env, Options& options) {
   }
   env.drain(drain_limit());
 
+  // lossless cells started in a slot that began with xoff high, in all and in the worst pause of any input
+  int64_t started_paused = 0;
+  int64_t worst_pause = 0;
+  std::vector<std::vector<int>> starts(kPorts);
+  for (int input = 0; input < kPorts; ++input) starts[input].assign(xoff_at[input].size(), 0);
+  for (uint64_t tag : lossless) {
+    const CellRecord& cell = env.model().record(tag);
+    if (cell.first_cycle < 0) continue;
+    int64_t index = (cell.first_cycle - env.slot_origin()) / kSlot - first_slot;
+    if (index >= 0 && index < static_cast<int64_t>(starts[cell.input].size())) ++starts[cell.input][index];
+  }
+  for (int input = 0; input < kPorts; ++input) {
+    int64_t pause = 0;
+    for (size_t index = 0; index < starts[input].size(); ++index) {
+      if (!xoff_at[input][index]) {
+        pause = 0;
+        continue;
+      }
+      pause += starts[input][index];
+      started_paused += starts[input][index];
+      worst_pause = std::max(worst_pause, pause);
+    }
+  }
+
   LosslessTally result = tally(env, lossless, lossy);
   std::printf(
-      "RESULT %s build=%s slots=%d delay_slots=%d headroom=%d lossless_offered=%llu lossless_lost=%llu "
-      "lossy_offered=%llu lossy_dropped=%llu xoff_input_slots=%lld xoff_checks=%llu xoff_must_high=%llu\n",
-      env.test_name.c_str(), kBuildName, slots, delay_slots, headroom, static_cast<unsigned long long>(result.offered),
-      static_cast<unsigned long long>(result.lost), static_cast<unsigned long long>(result.lossy_offered),
-      static_cast<unsigned long long>(result.lossy_dropped), static_cast<long long>(xoff_slots),
+      "RESULT %s build=%s slots=%d delay_cycles=%d headroom=%d pool=%d alpha=%d,%d lossless_offered=%llu "
+      "lossless_lost=%llu lossy_offered=%llu lossy_dropped=%llu xoff_input_slots=%lld xoff_rises=%lld "
+      "started_paused=%lld worst_pause=%lld xoff_checks=%llu xoff_must_high=%llu\n",
+      env.test_name.c_str(), kBuildName, slots, delay_cycles, headroom, pool_cells(env, headroom), alpha_lossless,
+      alpha_lossy, static_cast<unsigned long long>(result.offered), static_cast<unsigned long long>(result.lost),
+      static_cast<unsigned long long>(result.lossy_offered), static_cast<unsigned long long>(result.lossy_dropped),
+      static_cast<long long>(xoff_slots), static_cast<long long>(xoff_rises), static_cast<long long>(started_paused),
+      static_cast<long long>(worst_pause),
       static_cast<unsigned long long>(env.model().xoff_checks()),
       static_cast<unsigned long long>(env.model().xoff_must_high()));
   if (result.lossy_dropped == 0) env.model().error("the lossy flood lost nothing, so the buffer never filled");
