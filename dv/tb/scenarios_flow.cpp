@@ -135,12 +135,13 @@ int scenario_flow_flood(Env& env, Options& options) {
   std::vector<int> xoff_before(kPorts, 0);
   std::vector<std::vector<uint8_t>> xoff_at(kPorts);
   int64_t first_slot = -1;
+  bool flooding = true;
   env.per_slot = [&] {
     if (first_slot < 0) first_slot = env.slot();
     for (int input = 0; input < kPorts; ++input) {
       xoff_at[input].push_back(static_cast<uint8_t>((env.xoff_bits(input) >> kLossless) & 1));
-      if (queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(hot, kLossy)));
-      if (env.random().chance(lossless_load)) {
+      if (flooding && queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(hot, kLossy)));
+      if (flooding && env.random().chance(lossless_load)) {
         int output = lossless_dest == "hot" ? hot : env.random().below(kPorts);
         lossless.push_back(env.send(input, unicast(output, kLossless)));
       }
@@ -151,7 +152,8 @@ int scenario_flow_flood(Env& env, Options& options) {
     }
   };
   env.run(static_cast<int64_t>(slots) * kSlot);
-  env.per_slot = nullptr;
+  flooding = false;
+  const int64_t flood_end = env.cycle();
   for (int input = 0; input < kPorts; ++input) {
     // unstarted lossy cells are withdrawn, lossless ones stay to be sent when xoff falls
     RxSource& source = env.rx(input);
@@ -162,7 +164,16 @@ int scenario_flow_flood(Env& env, Options& options) {
         kept.push_back(source.queue[index]);
     source.queue.swap(kept);
   }
+
+  // xoff is still followed until the last lossless cell has started
+  env.run_until([&] { return env.sources_idle(); }, drain_limit(), "the held lossless cells to start");
+  env.per_slot = nullptr;
   env.drain(drain_limit());
+  int64_t lost_after_flood = 0;
+  for (uint64_t tag : lossless) {
+    const CellRecord& cell = env.model().record(tag);
+    lost_after_flood += cell.first_cycle >= flood_end && cell.departed == 0;
+  }
 
   // lossless cells started in a slot that began with xoff high, in all and in the worst pause of any input
   int64_t started_paused = 0;
@@ -191,11 +202,11 @@ int scenario_flow_flood(Env& env, Options& options) {
   LosslessTally result = tally(env, lossless, lossy);
   std::printf(
       "RESULT %s build=%s slots=%d delay_cycles=%d headroom=%d pool=%d alpha=%d,%d lossless_offered=%llu "
-      "lossless_lost=%llu lossy_offered=%llu lossy_dropped=%llu xoff_input_slots=%lld xoff_rises=%lld "
-      "started_paused=%lld worst_pause=%lld xoff_checks=%llu xoff_must_high=%llu\n",
+      "lossless_lost=%llu lost_after_flood=%lld lossy_offered=%llu lossy_dropped=%llu xoff_input_slots=%lld "
+      "xoff_rises=%lld started_paused=%lld worst_pause=%lld xoff_checks=%llu xoff_must_high=%llu\n",
       env.test_name.c_str(), kBuildName, slots, delay_cycles, headroom, pool_cells(env, headroom), alpha_lossless,
       alpha_lossy, static_cast<unsigned long long>(result.offered), static_cast<unsigned long long>(result.lost),
-      static_cast<unsigned long long>(result.lossy_offered), static_cast<unsigned long long>(result.lossy_dropped),
+      static_cast<long long>(lost_after_flood), static_cast<unsigned long long>(result.lossy_offered), static_cast<unsigned long long>(result.lossy_dropped),
       static_cast<long long>(xoff_slots), static_cast<long long>(xoff_rises), static_cast<long long>(started_paused),
       static_cast<long long>(worst_pause),
       static_cast<unsigned long long>(env.model().xoff_checks()),
