@@ -65,9 +65,14 @@ Review of the plan
      - A lossless cell arriving at or over the limit is charged to a
        headroom reserved outside the shared pool.
      - ``test-admission`` (headroom charge, alpha extremes, XOFF and XON
-       edges, headroom overflow). Top level: ``flow_fanout8_small``,
-       ``flow_lossy_lossless_small`` and ``target_lossless_small`` in
-       ``test-top``, and ``target_lossless_large`` in ``test-top-large``.
+       edges, headroom overflow). Top level: ``flow_fanout8``,
+       ``flow_lossy_lossless`` and ``target_lossless`` in both builds.
+       ``flow_reaction_max_small`` runs the flood with the line card at the
+       longest reaction time that ``HEADROOM`` covers and ALPHA 15 on the
+       lossless class, and fails (listed in ``dv/known_issues.txt``).
+       ``xoff`` falls whenever a freed flood cell raises the limit, while
+       ``head[c]`` stays, so the headroom fills over several pauses.
+       ``flow_reaction_max_large`` has not been run.
    * - R6
      - Output 5 was re-enabled in mid-flush. Service and the flush walk took
        the same multicast head and the merged decrement freed a cell that
@@ -185,7 +190,9 @@ Second set of cases
      - XON at the larger of the limit minus the hysteresis and half the
        reserved minimum, and every lossless class has a reserved minimum.
      - ``test-admission`` (a lossless class drained under a lossy flood)
-       and ``flow_drain_xon_small`` in ``test-top``.
+       and ``flow_drain_xon_{small,large}``, which pass. The class is
+       paused at ``BUF_USED`` 911 (small) and 1,821 (large) with
+       ``XON_HYST`` 100 and ``xoff`` falls once it has drained.
    * - S5
      - A fenced input can never empty its lists for a flushed output, so
        the output can never be re-enabled.

@@ -280,31 +280,46 @@ Tests
        taken down and up, 90% ``tx_tready``
      - counters, drained state and a probe cell through every input and
        output at the end
-   * - ``flow_lossy_lossless_small``
+   * - ``flow_lossy_lossless_{small,large}``
      - lossy class 7 (the highest tier) floods output 0 from every input
-       beside lossless class 3 at 5% load to the same output, the line card
-       acting on ``xoff`` after 8 slots
+       beside lossless class 3 at ALPHA 0 and 5% load to the same output,
+       the line card acting on ``xoff`` after 8 slots, 3,000 slots (see
+       Flow control)
      - every lossless cell leaves, ``xoff`` rose, lossy cells dropped
-   * - ``flow_drain_xon_small``
+   * - ``flow_drain_xon_{small,large}``
      - lossless class 3 paused under a lossy flood with ALPHA 15 and
        ``XON_HYST`` 100, then its output released
      - ``xoff`` falls once the class drains, while the flood holds the free
        pool near zero
-   * - ``flow_fanout8_small``
+   * - ``flow_fanout8_{small,large}``
      - a lossless fanout-8 class filled to its limit on stalled outputs,
        then one more fanout-8 cell from a line card that misses the pause
      - ``BUF_USED`` at the limit of the Admission rules, one headroom cell
        for the late cell, which leaves on all eight outputs
-   * - ``flow_alpha_small``
+   * - ``flow_alpha_{small,large}``
      - a lossy class and then the lossless class at ALPHA 0 and 15 on a
        stalled output
      - lossy ``BUF_USED`` exactly at the limit, lossless within its
        headroom of the limit and no loss
-   * - ``target_lossless_small``, ``target_lossless_large``
-     - every input floods output 0 with lossy class 7 while lossless class
-       3 goes to random outputs at 10% load, ``xoff`` acted on after 12
+   * - ``target_lossless_small``
+     - the flood of ``flow_lossy_lossless`` for 10,000 slots with class 3
+       at ALPHA 2 and 10% load to random outputs, ``xoff`` acted on after
+       12 slots
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``target_lossless_large``
+     - the flood of ``flow_lossy_lossless`` for 10,000 slots with class 3
+       at ALPHA 0 and 2% load to output 0, ``xoff`` acted on after 12
        slots
-     - no lossless cell lost
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``flow_reaction_max_{small,large}``
+     - the flood with class 3 at ALPHA 15, the line card at the longest
+       reaction time that ``HEADROOM`` covers (127 cycles), 30% load to
+       output 0 for 6,000 slots (small), 15% for 3,000 slots with a
+       256-cell pool (large)
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``flow_reaction_alpha6_small``
+     - the same at the reset ALPHA 6 of class 3
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
    * - ``counters_mixed_small``
      - Bernoulli mixed traffic with 5% malformed cells, an output stalled
        for 400 slots, a flush in mid-run
@@ -457,6 +472,84 @@ last copy out. The 99th percentile over the class of the highest tier
 such cells must be measured and every one of them must reach all of its
 outputs. A ``RESULT`` line gives the percentile of every class.
 
+Flow control
+------------
+
+The ``flow_flood`` scenario marks class 3 lossless and floods output 0 from
+every input with lossy class 7, the highest tier at the reset
+``CLASS_TIER``. In every slot each line card tops its queue up to two
+class 7 cells and adds a class 3 cell with probability ``lossless_load``,
+for output 0 or, with ``lossless_dest=uniform``, for a random output.
+While the flood lasts, class 3 cells for output 0 are served only by the
+starvation guard, one head cell per input every ``AGE_LIMIT`` slots, so
+they back up to the class limit and ``xoff`` rises. The line card acts on
+``xoff`` late by ``delay_cycles`` cycles (``delay_slots`` slots unless
+given), and a paused class starts no cell while the flood cells go ahead
+of it. After ``slots`` slots the flood cells that have not started are
+withdrawn. The line card goes on following ``xoff`` until every class 3
+cell has started, and then the switch is drained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - default
+     - meaning
+   * - ``slots``
+     - 3000
+     - slots of flood
+   * - ``lossless_load``, ``lossless_dest``
+     - 0.2, ``hot``
+     - class 3 cells per slot per input, and their outputs
+   * - ``delay_slots``, ``delay_cycles``
+     - 8, 8S
+     - cycles between ``xoff`` at the port and the line card reading it
+   * - ``alpha_lossless``, ``alpha_lossy``
+     - 6, 6
+     - ``ALPHA`` of classes 3 and 7
+   * - ``headroom``
+     - C/64
+     - ``HEADROOM[3]``
+   * - ``pool``
+     - reset
+     - shared pool P in cells, set through ``RESERVED_MIN`` of the six
+       idle classes
+
+The test fails when a class 3 cell does not leave on its output, when
+``xoff`` of class 3 never rose, when the flood lost no cell, and on any
+scoreboard, ``xoff``, interrupt or counter error. The ``RESULT`` line gives
+the class 3 cells offered and lost, and of the lost ones those that started
+after the flood ended (``lost_after_flood``), the flood cells offered and
+dropped, and up to the start of the last class 3 cell the input slots that
+began with ``xoff`` high, the number of rises, and the class 3 cells that
+started in such a slot, in all (``started_paused``) and in the worst single
+pause of one input (``worst_pause``).
+
+The longest reaction time that the headroom covers follows from the Flow
+control rules. ``xoff`` follows the admission that reaches the limit
+within one slot, and first beats are at least S cycles apart, so a line
+card that starts no cell of a paused class from R cycles after ``xoff``
+rises has started at most R/S cells of it since the limit was reached.
+Each of these may be charged to the headroom, so R may be as long as
+``HEADROOM`` slots. The testbench line card reads ``xoff`` one cycle after
+the port shows it, so ``delay_cycles=127`` is that limit for the reset
+``HEADROOM`` of C/64 in both builds (32 slots of 4 cycles, 16 slots of 8).
+
+``flow_reaction_max`` runs the flood at this limit with ``ALPHA`` 15 on
+the lossless class. Its limit then moves by 512 cells for every cell that
+the free pool gains or loses. Each flood cell freed at the input raises
+the limit, so ``xoff`` falls, and the next admission lowers it again with
+the class over its limit, so every cell in flight goes to the headroom.
+``head[c]`` falls only as class 3 cells are freed, which under the flood
+happens once per ``AGE_LIMIT`` slots. With ``ALPHA`` 15 on the flood class
+instead, the free pool stays near zero while the flood lasts and the
+lossless limit near its reserved minimum, so ``xoff`` falls only after the
+class has freed its headroom cells and ``XON_HYST`` more.
+``flow_reaction_alpha6_small`` repeats the case at the reset ``ALPHA``.
+The small build runs at the reset pool. The large build uses a pool of 256
+cells, because at the reset pool class 3 would hold about 1,750 cells per
+input and the drain through output 0 would take about 60,000 slots.
+
 Cover points
 ------------
 
@@ -502,6 +595,9 @@ The tests are built to reach these points. Each is observed at the ports.
      - ``flow_fanout8``
    * - ALPHA 0 and 15
      - ``flow_alpha``
+   * - line card at the longest reaction time that the headroom covers,
+       with the limit moving 512 cells per free-pool cell
+     - ``flow_reaction_max``
    * - double-bit error in the free list, the counts and the next pointers
      - ``ecc_double_*``
    * - refused ``DRR_QUANTUM`` write and refused apply
@@ -684,12 +780,6 @@ with their reasons. Measured on the small build:
 
    * - test
      - measured
-   * - ``flow_alpha_small``
-     - lossy class at its limit exactly (30 cells at ALPHA 0, 911 at
-       ALPHA 15)
-   * - ``flow_fanout8_small``
-     - ``BUF_USED`` 456 when ``xoff`` rose, the limit of the Admission
-       rules
    * - ``flush_same_slot_small``
      - 4,352 cells through the flushed inputs afterwards, none missing
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
@@ -699,14 +789,68 @@ with their reasons. Measured on the small build:
      - ``ECC_CORRECTED`` 9 for 9 injected single-bit errors, no cell lost
 
 ``flush_reenable_small`` also finds a flush that does not end after an
-enable written during it, ``reset_flush_xoff_small`` finds ``xoff`` high
-during reset, and in ``flow_lossy_lossless_small`` and
-``target_lossless_small`` the lossless class never reached its limit, so
-those cases do not yet exercise ``xoff``.
+enable written during it, and ``reset_flush_xoff_small`` finds ``xoff``
+high during reset.
 
-The register table of the interface specification places ``HEADROOM[c]``
-at 0x0A0 + 4c for eight classes, which puts ``HEADROOM[4]`` to
-``HEADROOM[6]`` on ``STAT_SELECT``, ``STAT_LOW`` and ``STAT_HIGH``. The
-design follows the ``HEADROOM`` rows, so no counter can be read, and every
-test that checks counters fails until the table is changed. The flow-control
-tests use lossless class 3 to stay clear of the overlap.
+Flow-control results
+~~~~~~~~~~~~~~~~~~~~
+
+Measured with ``dv/run_tests.py --only NAME`` one case at a time, on the
+small model of this testbench and on the large model of the same flow
+scenarios without the ``delay_cycles`` and ``pool`` options. The ``flow_flood``
+columns are those of its ``RESULT`` line (see Flow control).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - lossless offered, lost
+     - lossy dropped of offered
+     - ``xoff`` input slots, rises, worst pause
+     - result
+   * - ``flow_lossy_lossless_small``
+     - 1,153, none
+     - 17,164 of 23,680
+     - 55,114, 58, 8
+     - passes
+   * - ``target_lossless_small``
+     - 7,972, none
+     - 61,317 of 74,487
+     - 61,509, 129, 12
+     - passes
+   * - ``flow_reaction_max_small``
+     - 14,379, 1,257 (all while the flood lasted)
+     - 33,421 of 39,303
+     - 66,701, 552, 15
+     - fails
+   * - ``flow_reaction_alpha6_small``
+     - 14,366, 1,043 (1,039 after the flood stopped)
+     - 37,009 of 45,274
+     - 124,720, 370, 16
+     - fails
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+   * - ``flow_alpha_small``
+     - lossy class at its limit exactly (30 cells at ALPHA 0, 911 at
+       ALPHA 15), lossless class at 38 (limit 30) and 903 (limit 895)
+       cells while paused
+   * - ``flow_alpha_large``
+     - lossy class at its limit exactly (60 cells at ALPHA 0, 1,821 at
+       ALPHA 15), lossless class at 69 (limit 60) and 1,798 (limit 1,789)
+       cells while paused, 869 s
+   * - ``flow_fanout8_small``
+     - ``BUF_USED`` 456 when ``xoff`` rose, the limit of the Admission
+       rules
+   * - ``flow_fanout8_large``
+     - ``BUF_USED`` 913 when ``xoff`` rose against the limit of 912, within
+       the two cells allowed, 1,230 s
+   * - ``flow_drain_xon_small``
+     - ``BUF_USED`` 911 while paused, ``xoff`` fell after the drain, no
+       lossless cell lost
+   * - ``flow_drain_xon_large``
+     - ``BUF_USED`` 1,821 while paused, ``xoff`` fell after the drain, no
+       lossless cell lost, 816 s
