@@ -813,6 +813,11 @@ columns are those of its ``RESULT`` line (see Flow control).
      - 17,164 of 23,680
      - 55,114, 58, 8
      - passes
+   * - ``flow_lossy_lossless_large``
+     - 4,830, none
+     - 62,313 of 93,733
+     - 62,595, not reported
+     - passes, 2,478 s
    * - ``target_lossless_small``
      - 7,972, none
      - 61,317 of 74,487
