@@ -695,6 +695,14 @@ tests 16 minutes wall on two workers (377 CPU seconds).
      - ``target_share124_large``
      - each input's share within 10% of proportional
      - not met, see the large-build results
+   * - large build, a lossless class while a lossy class floods the same
+       inputs into one output over 10,000 slots
+     - ``target_lossless_large``
+     - no lossless cell lost
+     - met with the lossless class at ALPHA 0 and a reaction time of 12
+       slots, 6,293 cells and none lost (see Flow-control results). Not
+       met at the longest reaction time that the headroom covers, see
+       ``flow_reaction_max_small``.
 
 The directed and diagnostic figures of the same run are listed below.
 
@@ -796,9 +804,11 @@ Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
 
 Measured with ``dv/run_tests.py --only NAME`` one case at a time, on the
-small model of this testbench and on the large model of the same flow
-scenarios without the ``delay_cycles`` and ``pool`` options. The ``flow_flood``
-columns are those of its ``RESULT`` line (see Flow control).
+small model of this testbench and on a large model of the same flow
+scenarios that lacks the ``delay_cycles`` and ``pool`` options and the
+rise and pause counts. The ``flow_flood`` columns are those of its
+``RESULT`` line (see Flow control). The large cases ran beside other jobs
+on a loaded machine, so their wall times are long.
 
 .. list-table::
    :header-rows: 1
@@ -823,6 +833,11 @@ columns are those of its ``RESULT`` line (see Flow control).
      - 61,317 of 74,487
      - 61,509, 129, 12
      - passes
+   * - ``target_lossless_large``
+     - 6,293, none
+     - 279,479 of 316,411
+     - 209,365, not reported
+     - passes, 2,714 s
    * - ``flow_reaction_max_small``
      - 14,379, 1,257 (all while the flood lasted)
      - 33,421 of 39,303
