@@ -66,12 +66,16 @@ Review of the plan
        headroom reserved outside the shared pool.
      - ``test-admission`` (headroom charge, alpha extremes, XOFF and XON
        edges, headroom overflow). Top level: ``flow_fanout8``,
-       ``flow_lossy_lossless`` and ``target_lossless`` in both builds.
+       ``flow_lossy_lossless`` and ``target_lossless`` pass in both builds,
+       with ``xoff`` high and no lossless cell lost.
        ``flow_reaction_max_small`` runs the flood with the line card at the
        longest reaction time that ``HEADROOM`` covers and ALPHA 15 on the
-       lossless class, and fails (listed in ``dv/known_issues.txt``).
-       ``xoff`` falls whenever a freed flood cell raises the limit, while
-       ``head[c]`` stays, so the headroom fills over several pauses.
+       lossless class, and fails (listed in ``dv/known_issues.txt``): 1,257
+       of 14,379 lossless cells are dropped, although no single pause
+       started more than 15 cells against a headroom of 16. ``xoff`` falls
+       when the limit rises while ``head[c]`` is above zero, so the
+       headroom fills over several pauses. ``flow_reaction_alpha6_small``
+       loses cells the same way at ALPHA 6.
        ``flow_reaction_max_large`` has not been run.
    * - R6
      - Output 5 was re-enabled in mid-flush. Service and the flush walk took
