@@ -206,9 +206,9 @@ int scenario_flow_flood(Env& env, Options& options) {
       "xoff_rises=%lld started_paused=%lld worst_pause=%lld xoff_checks=%llu xoff_must_high=%llu\n",
       env.test_name.c_str(), kBuildName, slots, delay_cycles, headroom, pool_cells(env, headroom), alpha_lossless,
       alpha_lossy, static_cast<unsigned long long>(result.offered), static_cast<unsigned long long>(result.lost),
-      static_cast<long long>(lost_after_flood), static_cast<unsigned long long>(result.lossy_offered), static_cast<unsigned long long>(result.lossy_dropped),
-      static_cast<long long>(xoff_slots), static_cast<long long>(xoff_rises), static_cast<long long>(started_paused),
-      static_cast<long long>(worst_pause),
+      static_cast<long long>(lost_after_flood), static_cast<unsigned long long>(result.lossy_offered),
+      static_cast<unsigned long long>(result.lossy_dropped), static_cast<long long>(xoff_slots),
+      static_cast<long long>(xoff_rises), static_cast<long long>(started_paused), static_cast<long long>(worst_pause),
       static_cast<unsigned long long>(env.model().xoff_checks()),
       static_cast<unsigned long long>(env.model().xoff_must_high()));
   if (result.lossy_dropped == 0) env.model().error("the lossy flood lost nothing, so the buffer never filled");
