@@ -808,7 +808,8 @@ small model of this testbench and on a large model of the same flow
 scenarios that lacks the ``delay_cycles`` and ``pool`` options and the
 rise and pause counts. The ``flow_flood`` columns are those of its
 ``RESULT`` line (see Flow control). The large cases ran beside other jobs
-on a loaded machine, so their wall times are long.
+on a loaded machine, so their wall times are long. ``flow_reaction_max_large``
+has not been run, because no large model with those options has been built.
 
 .. list-table::
    :header-rows: 1
