@@ -529,7 +529,8 @@ The longest reaction time that the headroom covers follows from the Flow
 control rules. ``xoff`` follows the admission that reaches the limit
 within one slot, and first beats are at least S cycles apart, so a line
 card that starts no cell of a paused class from R cycles after ``xoff``
-rises has started at most R/S cells of it since the limit was reached.
+rises has started at most R/S cells of it (rounded up) since the limit was
+reached.
 Each of these may be charged to the headroom, so R may be as long as
 ``HEADROOM`` slots. The testbench line card reads ``xoff`` one cycle after
 the port shows it, so ``delay_cycles=127`` is that limit for the reset
@@ -806,7 +807,8 @@ Flow-control results
 Measured with ``dv/run_tests.py --only NAME`` one case at a time, on the
 small model of this testbench and on a large model of the same flow
 scenarios that lacks the ``delay_cycles`` and ``pool`` options and the
-rise and pause counts. The ``flow_flood`` columns are those of its
+rise and pause counts, and counts ``xoff`` input slots during the flood
+only. The ``flow_flood`` columns are those of its
 ``RESULT`` line (see Flow control). The large cases ran beside other jobs
 on a loaded machine, so their wall times are long. ``flow_reaction_max_large``
 has not been run, because no large model with those options has been built.
