@@ -104,7 +104,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.20% (worst matrix 83.81%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: 0.0260 to 0.0409 against 1/31, worst error 26.8%, every input backlogged (Bernoulli arrivals at 0.04, k = 10). With periodic arrivals at the same rate: met, worst error 3.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
 | large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563, measured at k = 4 before the reset value changed | `make test-top-large` (`target_share124_large`) |
-| large build, a lossless class loses nothing while a lossy class floods the same inputs | not exercised: no lossless cell was lost of 12,950, but at the lossless `ALPHA` of 2 the class never reached its limit and `xoff` never rose; the case now runs at `ALPHA` 0 and has not been rerun | `make test-top-large` (`target_lossless_large`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 209,365 input slots, 279,479 of 316,411 flood cells dropped. Not met at the longest reaction time that `HEADROOM` covers: 1,257 of 14,379 lossless cells lost in the small build (`flow_reaction_max_small`, listed in `dv/known_issues.txt`) | `make test-top-large` (`target_lossless_large`), `make test-top` (`flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2) | `make test-top` (`target_mcast_latency_small`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met (+311.9 ps, 459,777 cells, 53,036 um2); egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator); crossbar no result. See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
 
@@ -169,9 +169,10 @@ survivors and nothing else.
   cases of a unicast output, a partly served multicast cell, a group
   rewrite and a flush beside service of one cell. `flush_tx_stalled_large`
   fails on its counters (accepted 3 and dropped 1 where the model expects 4
-  and 0, cause not settled), and `flow_lossy_lossless_large` never reached
-  the lossless limit, so `xoff` was not exercised. Both are listed in
-  `dv/known_issues.txt`. Its other flush, flow-control, error and
+  and 0, cause not settled), and is listed in `dv/known_issues.txt`.
+  `flow_lossy_lossless_large`, run again at a lossless load that reaches
+  the class limit, passes with `xoff` high on 62,595 input slots and no
+  lossless cell lost. Its other flush, flow-control, error and
   starvation cases had not finished when these results were taken.
 - The input tile misses 480 MHz before placement. The worst path (-734.7 ps)
   runs from the rate floor through `max(rate, floor)` and the logarithm of a
