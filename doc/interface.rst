@@ -401,17 +401,17 @@ Registers
 
 All registers are 32 bits. Unlisted addresses return ``pslverr`` and read as
 zero. A write to a read-only register returns ``pslverr`` and changes
-nothing, and so does a refused write (a zero ``DRR_QUANTUM``, or an apply
-refused under Flow control). Every access completes with ``pready`` in the
-cycle after ``penable`` rises, except the group-table accesses and
-``STAT_LOW`` reads noted below. Bits outside the listed fields read as zero
-and are ignored on writes.
+nothing, and so does a refused write (a zero ``DRR_QUANTUM``, or an apply or
+a ``LOSSLESS`` or ``RESERVED_MIN`` write refused under Flow control). Every
+access completes with ``pready`` in the cycle after ``penable`` rises, except
+the group-table accesses and ``STAT_LOW`` reads noted below. Bits outside the
+listed fields read as zero and are ignored on writes.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
-active set in the next cycle in which a slot starts. ``CTRL.APPLY`` reads 1
-until the copy is made. The active set is what the datapath uses. Reset sets
-both copies to the reset values.
+active set in the first cycle after the write completes in which a slot
+starts. ``CTRL.APPLY`` reads 1 until the copy is made. The active set is what
+the datapath uses. Reset sets both copies to the reset values.
 
 .. list-table::
    :header-rows: 1
@@ -634,7 +634,13 @@ on every output of its set.
 
 A write of 1 to ``CTRL.APPLY`` is refused with ``pslverr``, and no copy is
 made, while the shadow ``LOSSLESS`` marks a class whose shadow
-``RESERVED_MIN`` is zero.
+``RESERVED_MIN`` is zero. While an apply is pending (``STATUS[1]`` is set in
+the cycle in which the access phase begins), a write to ``LOSSLESS`` or
+``RESERVED_MIN[c]`` that would leave a class marked lossless with a zero
+reserved minimum in the shadow set is refused with ``pslverr`` and changes
+nothing. The same write is accepted when no apply is pending, and every
+apply is then refused until the rule holds again. A lossless class without a
+reserved minimum never reaches the active set.
 
 Output flush
 ------------
@@ -769,6 +775,11 @@ Where requests meet
      - the later write is copied
    * - ``CTRL.APPLY`` written while an apply is pending
      - one copy is made
+   * - a shadow write while an apply is pending
+     - copied by that apply if ``pready`` comes before the slot start of the
+       copy, otherwise left for the next apply, and a ``LOSSLESS`` or
+       ``RESERVED_MIN`` write that would leave a lossless class without a
+       reserved minimum is refused
    * - a group write completing fewer than S + 4 cycles after a cell's first
        beat
      - either bitmap may be used for that cell

@@ -179,6 +179,9 @@ module mv_csr
   logic stat_low;
   logic stat_selected;
   logic lossless_unreserved;
+  logic reserve_write;
+  logic [NumClasses-1:0] lossless_after;
+  logic [NumClasses-1:0] unreserved_after;
 
   assign addr = paddr;
   assign access = psel && penable && (state_q == StIdle);
@@ -193,6 +196,19 @@ module mv_csr
     lossless_unreserved = 1'b0;
     for (int c = 0; c < NumClasses; c++) begin
       if (lossless_q[c] && reserved_min_q[c] == '0) lossless_unreserved = 1'b1;
+    end
+  end
+
+  // shadow marks as this write would leave them
+  always_comb begin
+    reserve_write  = 1'b0;
+    lossless_after = (addr == AddrLossless) ? pwdata[NumClasses-1:0] : lossless_q;
+    for (int c = 0; c < NumClasses; c++) begin
+      unreserved_after[c] = reserved_min_q[c] == '0;
+      if (addr == AddrReservedMin + addr_t'(4 * c)) begin
+        reserve_write = 1'b1;
+        unreserved_after[c] = pwdata[FieldWidth-1:0] == '0;
+      end
     end
   end
 
@@ -288,10 +304,16 @@ module mv_csr
     endcase
   end
 
-  // a zero quantum, or an apply while a lossless class has no reserved minimum, is refused whole
+  // A zero quantum, or an apply while a lossless class has no reserved minimum,
+  // is refused whole. While an apply waits for its slot start, a LOSSLESS or
+  // RESERVED_MIN write that would break the same rule is refused too, because
+  // the copy takes the shadows as they stand at that slot start.
   always_comb begin
     refused = 1'b0;
     if (addr == AddrCtrl && pwdata[CtrlApply] && lossless_unreserved) refused = 1'b1;
+    if (apply_pending_q && (addr == AddrLossless || reserve_write) &&
+        (lossless_after & unreserved_after) != '0)
+      refused = 1'b1;
     for (int c = 0; c < NumClasses; c++) begin
       if (addr == AddrDrrQuantum + addr_t'(4 * c) && pwdata[QuantumWidth-1:0] == '0) refused = 1'b1;
     end

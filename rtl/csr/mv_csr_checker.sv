@@ -36,6 +36,14 @@ module mv_csr_checker
 
   logic access;
   logic access_q;
+  logic active_unreserved;
+
+  always_comb begin
+    active_unreserved = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (active_q.lossless[c] && active_q.reserved_min[c] == '0) active_unreserved = 1'b1;
+    end
+  end
 
   assign access = psel && penable;
 
@@ -90,6 +98,14 @@ module mv_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     write && paddr == AddrCtrl && pwdata_apply |-> !lossless_unreserved)
   else $error("csr: apply accepted with a lossless class lacking a reserved minimum");
+
+  a_pending_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_pending_q |-> !lossless_unreserved)
+  else $error("csr: shadow lossless class without a reserved minimum while an apply waits");
+
+  a_active_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) !active_unreserved)
+  else $error("csr: active lossless class without a reserved minimum");
 
   // apply
   a_apply_copies :

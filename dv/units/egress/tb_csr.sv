@@ -485,6 +485,76 @@ module tb_csr;
     active_q <= cfg.active;
   end
 
+  // reference of the reserve rule: shadow and active marks, the pending apply,
+  // and the outcome of every access as the specification gives it
+  bit rule_model_on = 1'b0;
+  logic [7:0] model_lossless;
+  logic [11:0] model_reserved[8];
+  logic [7:0] model_active_lossless;
+  logic [11:0] model_active_reserved[8];
+  bit model_pending;
+  bit model_refused;
+  bit model_read_pending;
+  longint model_access_cycle;
+  longint model_copy_cycle;
+  longint rule_cycle = 0;
+  bit penable_last = 1'b0;
+
+  function automatic bit breaks_reserve(logic [7:0] lossless, logic [11:0] reserved[8]);
+    for (int c = 0; c < 8; c++) if (lossless[c] && reserved[c] == 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rule_model_on) begin
+      bit copy;
+      bit pending_next;
+      for (int c = 0; c < 8; c++) begin
+        len_t reserved;
+        reserved = clip(32'(model_active_reserved[c]));
+        if (cfg.active.lossless[c] !== model_active_lossless[c] ||
+            cfg.active.reserved_min[c] !== reserved)
+          fail($sformatf("active class %0d differs from the reserve rule model", c));
+      end
+
+      // the copy takes the shadows before a write in the same cycle
+      copy = model_pending && slot.phase == phase_t'(BuildS - 1);
+      if (copy) begin
+        model_active_lossless = model_lossless;
+        model_active_reserved = model_reserved;
+        model_copy_cycle = rule_cycle;
+      end
+      pending_next = model_pending && !copy;
+
+      if (psel && penable && !penable_last) begin
+        model_access_cycle = rule_cycle;
+        model_read_pending = model_pending;
+        model_refused = 1'b0;
+        if (pwrite && paddr == AddrCtrl && pwdata[0]) begin
+          model_refused = breaks_reserve(model_lossless, model_reserved);
+          if (!model_refused && !copy) pending_next = 1'b1;
+        end else if (pwrite && (paddr == AddrLossless ||
+                                (paddr >= AddrReservedMin && paddr < AddrReservedMin + 12'h20 &&
+                                 paddr[1:0] == 2'b00))) begin
+          logic [ 7:0] lossless_after;
+          logic [11:0] reserved_after [8];
+          lossless_after = model_lossless;
+          reserved_after = model_reserved;
+          if (paddr == AddrLossless) lossless_after = pwdata[7:0];
+          else reserved_after[(paddr-AddrReservedMin)>>2] = pwdata[11:0];
+          model_refused = model_pending && breaks_reserve(lossless_after, reserved_after);
+          if (!model_refused) begin
+            model_lossless = lossless_after;
+            model_reserved = reserved_after;
+          end
+        end
+      end
+      model_pending = pending_next;
+    end
+    penable_last = penable;
+    rule_cycle++;
+  end
+
   // counters
   function automatic logic [31:0] select_value(int set, int port, int sub);
     return 32'(set) | (32'(port) << 8) | (32'(sub) << 16);
@@ -721,6 +791,123 @@ module tb_csr;
       expect_write(AddrCtrl, 32'h1, 0);
       repeat (2 * BuildS) @(negedge clk);
       if (cfg.active !== expected_cfg(values)) fail("apply after the refusal");
+    end
+
+    // LOSSLESS and RESERVED_MIN writes at every offset from an accepted apply
+    // to its slot start and past it, against the reserve rule model
+    begin
+      int u;
+      int v;
+      int w;
+      int refused_count;
+      int accepted_count;
+      bit covered[6][int];
+      u = $urandom_range(0, 7);
+      v = (u + 1 + $urandom_range(0, 6)) % 8;
+      do w = $urandom_range(0, 7); while (w == u || w == v);
+      model_lossless = values.lossless[7:0];
+      model_active_lossless = values.lossless[7:0];
+      for (int c = 0; c < 8; c++) begin
+        model_reserved[c] = values.reserved[c][11:0];
+        model_active_reserved[c] = values.reserved[c][11:0];
+      end
+      model_pending  = 1'b0;
+      rule_model_on  = 1'b1;
+      refused_count  = 0;
+      accepted_count = 0;
+      for (int kind = 0; kind < 6; kind++) begin
+        for (int start = 0; start < BuildS; start++) begin
+          for (int gap = 0; gap < BuildS + 2; gap++) begin
+            logic [31:0] base;
+            logic [11:0] addr;
+            logic [31:0] value;
+            bit breaks;
+            bit written;
+            longint write_cycle;
+            longint offset;
+
+            // u lossy without a reserve, v lossless and w lossy with one
+            base = (values.lossless & 32'hFF & ~(32'h1 << u) & ~(32'h1 << w)) | (32'h1 << v);
+            expect_write(AddrLossless, base, 0);
+            expect_write(AddrReservedMin + 12'(4 * v), $urandom_range(1, 32'hFFF), 0);
+            expect_write(AddrReservedMin + 12'(4 * w), $urandom_range(1, 32'hFFF), 0);
+            expect_write(AddrReservedMin + 12'(4 * u), 0, 0);
+
+            unique case (kind)
+              0: begin
+                addr  = AddrLossless;
+                value = base | (32'h1 << u);
+              end
+              1: begin
+                addr  = AddrReservedMin + 12'(4 * v);
+                value = 0;
+              end
+              2: begin
+                addr  = AddrReservedMin + 12'(4 * v);
+                value = 32'hFFFF_F000;
+              end
+              3: begin
+                addr  = AddrLossless;
+                value = (base & ~(32'h1 << v)) | (32'h1 << w);
+              end
+              4: begin
+                addr  = AddrReservedMin + 12'(4 * w);
+                value = 0;
+              end
+              default: begin
+                addr  = AddrReservedMin + 12'(4 * v);
+                value = $urandom_range(1, 32'hFFF);
+              end
+            endcase
+            breaks = kind < 3;
+
+            while (slot.phase != phase_t'(start)) @(negedge clk);
+            reg_write(AddrCtrl, 1, error);
+            if (error !== model_refused || error) fail("apply refused with every class reserved");
+            repeat (gap) @(negedge clk);
+            reg_write(addr, value, error);
+            if (error !== model_refused)
+              fail($sformatf(
+                   "write %03h %08h: err %0d, model %0d", addr, value, error, model_refused));
+            written = !error;
+            write_cycle = model_access_cycle;
+            reg_read(AddrStatus, data, error);
+            if (data[1] !== model_read_pending) fail("STATUS[1] differs from the model");
+            repeat (2 * BuildS) @(negedge clk);
+            if (model_pending) fail("model apply still pending after two slots");
+
+            // a write in the copy cycle is refused too, and one after it is accepted
+            offset = model_copy_cycle - write_cycle;
+            if (written == (breaks && offset >= 0))
+              fail($sformatf(
+                   "write %03h %08h at offset %0d: written %0d", addr, value, offset, written));
+            covered[kind][int'(offset)] = 1'b1;
+            if (written) accepted_count++;
+            else refused_count++;
+            if (addr == AddrLossless) expect_read(addr, 32'(model_lossless), 0);
+            else expect_read(addr, 32'(model_reserved[(addr-AddrReservedMin)>>2]), 0);
+
+            // an apply now copies the shadows, or is refused when the write broke the rule
+            reg_write(AddrCtrl, 1, error);
+            if (error !== model_refused) fail("second apply differs from the reserve rule model");
+            repeat (2 * BuildS) @(negedge clk);
+          end
+        end
+        for (int offset = -1; offset <= BuildS - 3; offset++) begin
+          if (!covered[kind].exists(offset))
+            fail($sformatf("write kind %0d never met offset %0d", kind, offset));
+        end
+      end
+      rule_model_on = 1'b0;
+      $display("[tb_csr] reserve rule: %0d writes refused, %0d accepted", refused_count,
+               accepted_count);
+
+      // leave the shadows and the active set as the apply test left them
+      expect_write(AddrLossless, values.lossless, 0);
+      for (int c = 0; c < 8; c++) expect_write(AddrReservedMin + 12'(4 * c), values.reserved[c], 0);
+      expect_write(AddrCtrl, 32'h1, 0);
+      repeat (2 * BuildS) @(negedge clk);
+      if (cfg.active !== expected_cfg(values)) fail("active set after the reserve rule test");
     end
 
     // group table waits for the sweep, then writes and reads
