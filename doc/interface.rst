@@ -602,7 +602,8 @@ SECDED check bits. A single-bit error is corrected, counted in
 Every corrected word counts once, also when several are read in one cycle. A double-bit error sets
 ``INT_STATUS[0]``, records the first such error in ``ECC_FIRST`` and fences
 its input until reset. A fenced input accepts and drops every cell, its
-queues are no longer scheduled, and no buffer of it is freed again. Every
+queues are no longer scheduled, and no buffer of it is freed again. It holds
+``xoff`` high for its lossless classes (Flow control). Every
 other input and every output go on as before. Cells of the fenced input that
 were queued are never transmitted, except those already committed in the
 slot the error was found. Recovery is by reset.
@@ -631,6 +632,15 @@ and the headroom after that. A lossless cell is lost only when the headroom
 of its class is full, which sets ``INT_STATUS[3]``. A multicast lossless cell
 that arrives while its class is paused takes one headroom cell and is queued
 on every output of its set.
+
+While input i is fenced (Memory errors), ``xoff[i][c]`` is high for every
+class c that is lossless in the active set and low for every other class,
+whatever the counts. A fenced input drops every cell and frees none, so its
+counts would otherwise hold ``xoff`` wherever the fence found it. ``xoff[i]``
+shows the lossless marks from the first cycle in which ``FENCED[i]`` is set
+until reset. After an apply that changes ``LOSSLESS`` while the input is
+fenced, each bit holds its old or its new mark until the last cycle of the
+slot that starts with the copy, and the new mark from that cycle on.
 
 A write of 1 to ``CTRL.APPLY`` is refused with ``pslverr``, and no copy is
 made, while the shadow ``LOSSLESS`` marks a class whose shadow
@@ -804,6 +814,11 @@ Where requests meet
      - the input's remaining copies for the output count as flushed then
    * - the conditions for ``xoff`` to rise and to fall in the same cycle
      - ``xoff`` stays high
+   * - a fence on an input with a lossless class paused or not paused
+     - ``xoff`` of the input shows the active lossless marks until reset
+   * - an apply that changes ``LOSSLESS`` while an input is fenced
+     - ``xoff`` of the input takes the new marks by the last cycle of the
+       slot of the copy
    * - a ``STAT_LOW`` read while counters are being updated
      - every event at least 16 slots old is included
    * - events during a ``STAT_CLEAR``

@@ -363,7 +363,9 @@ module mv_admission
     end
   end
 
-  // reaching the limit wins over the xon point when both hold
+  // Reaching the limit wins over the xon point when both hold. A fenced input
+  // drops every cell and never frees one, so it pauses each lossless class
+  // until reset instead of following its frozen counts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       below_q <= '0;
@@ -376,7 +378,7 @@ module mv_admission
       room_q <= room;
       headroom_room_q <= headroom_room_b_q;
       lossless_q <= lossless_b_q;
-      xoff_q <= lossless_b_q & ((~below_b_q & ~room) | (xoff_q & ~xon));
+      xoff_q <= lossless_b_q & ({NumClasses{fence_q}} | (~below_b_q & ~room) | (xoff_q & ~xon));
     end
   end
 

@@ -35,7 +35,10 @@ module mv_admission_checker
     input logic flush_overflow,
 
     input logic fenced,
-    input logic dbe
+    input logic dbe,
+
+    input logic [NumClasses-1:0] lossless,
+    input logic [NumClasses-1:0] xoff
 );
 
   // free set, every pointer free after reset, taken at a pop and given back at a push
@@ -149,6 +152,10 @@ module mv_admission_checker
   a_no_grant_when_fenced :
   assert property (disable iff (!rst_n) $past(fenced) && rsp_valid |-> !rsp_ok);
 
+  // the active lossless marks take three cycles to reach xoff
+  a_fenced_xoff :
+  assert property (disable iff (!rst_n) rst_n [* 3] ##0 fenced |=> xoff == $past(lossless, 3));
+
 `endif
 
 endmodule
@@ -183,5 +190,7 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .underflow      (rc_underflow),
     .flush_overflow (rc_flush_overflow),
     .fenced         (fence_q),
-    .dbe            (dbe_q)
+    .dbe            (dbe_q),
+    .lossless       (cfg.active.lossless),
+    .xoff           (xoff)
 );

@@ -429,7 +429,8 @@ module tb_admission;
     applied.push_back(entry);
   endfunction
 
-  // xoff of the specification on the counts after this cycle
+  // xoff of the specification on the counts after this cycle, or the lossless
+  // marks on a fenced input
   function automatic void step_xoff();
     bit [NumClasses-1:0] now;
     for (int c = 0; c < NumClasses; c++) begin
@@ -437,7 +438,7 @@ module tb_admission;
       bit low;
       reached = limit_reached(limits, c, net_count);
       low = longint'(net_count[c] + head_count[c]) <= xon_point(limits, c, net_count);
-      xoff_model[c] = limits.lossless[c] && (reached || (xoff_model[c] && !low));
+      xoff_model[c] = limits.lossless[c] && (fence_seen || reached || (xoff_model[c] && !low));
       now[c] = xoff_model[c];
     end
     xoff_history.push_back(now);
@@ -1504,6 +1505,138 @@ module tb_admission;
     check_fenced();
   endtask
 
+  function automatic bit [NumClasses-1:0] lossless_marks();
+    bit [NumClasses-1:0] marks;
+    for (int c = 0; c < NumClasses; c++) marks[c] = limits.lossless[c];
+    return marks;
+  endfunction
+
+  // xoff against the lossless marks while fenced, for a number of slots
+  task automatic expect_fenced_xoff(int slots, string label);
+    repeat (slots * SlotCycles) begin
+      tick();
+      if (xoff !== lossless_marks())
+        fail($sformatf(
+             "%s: xoff %b on a fenced input, lossless marks %b", label, xoff, lossless_marks()));
+    end
+  endtask
+
+  // new lossless marks at a slot start, followed by the last cycle of that slot
+  task automatic change_marks_fenced(bit [NumClasses-1:0] marks, string label);
+    limits_t next;
+    bit [NumClasses-1:0] previous;
+    next = limits;
+    previous = lossless_marks();
+    for (int c = 0; c < NumClasses; c++) begin
+      next.lossless[c] = marks[c];
+      if (marks[c] && next.reserved[c] == 0) next.reserved[c] = 1;
+    end
+    while (slot.phase != '0) tick();
+    drive_limits(next);
+    for (int phase = 0; phase < SlotCycles - 1; phase++) begin
+      if (((xoff ^ previous) & (xoff ^ marks)) != '0)
+        fail($sformatf("%s: xoff %b between marks %b and %b", label, xoff, previous, marks));
+      tick();
+    end
+    if (xoff !== marks)
+      fail($sformatf("%s: xoff %b in the last cycle of the slot, marks %b", label, xoff, marks));
+    expect_fenced_xoff(3, label);
+  endtask
+
+  // A fence pauses every lossless class of the active set, paused or not
+  // before, and xoff follows later changes of the marks until reset. Class 1
+  // is paused when the fence rises, classes 3 and 6 are lossless and not
+  // paused, and the others are lossy.
+  task automatic fenced_xoff_cases();
+    limits_t next;
+    bit [NumClasses-1:0] paused;
+    int held;
+    bit ok;
+    int ptr;
+
+    $display("xoff on a fenced input");
+    apply_reset(4);
+    next = quiet_limits();
+    next.reserved[1] = 2;
+    next.headroom[1] = 2;
+    next.alpha[1] = 0;
+    next.lossless[1] = 1'b1;
+    next.reserved[3] = Cells / 8;
+    next.headroom[3] = 1;
+    next.lossless[3] = 1'b1;
+    next.reserved[5] = 2;
+    next.reserved[6] = 1;
+    next.lossless[6] = 1'b1;
+    drive_limits(next);
+    quiet(Settle);
+    held = 0;
+    while (!xoff[1] && held < Cells) begin
+      allocate(1, ok, ptr);
+      if (!ok) break;
+      held++;
+      quiet(XoffLag + 2);
+    end
+    allocate(3, ok, ptr);
+    allocate(5, ok, ptr);
+    quiet(XoffLag + 2);
+    paused = '0;
+    paused[1] = 1'b1;
+    if (xoff !== paused) fail($sformatf("fenced xoff: xoff %b before the fence", xoff));
+
+    // FENCED is set in the cycle after the unit reports the error
+    tick();
+    ecc_link.dbe = 1'b1;
+    ecc_link.dbe_addr = ptr_t'(Cells - 1);
+    tick();
+    if (!err.dbe[Index]) fail("fenced xoff: error not reported in the next cycle");
+    if (xoff !== paused) fail("fenced xoff: xoff changed before FENCED");
+    expect_fenced_xoff(1, "fence");
+
+    // requests of every kind are dropped, and a release frees nothing
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      allocate(cls, ok, ptr);
+      if (ok) fail("fenced xoff: allocation granted while fenced");
+      if (xoff !== lossless_marks()) fail("fenced xoff: xoff changed by a dropped cell");
+    end
+    tick();
+    release_cell(waiting.pop_front());
+    expect_fenced_xoff(FreeWindow, "release while fenced");
+
+    // marks changed by an apply while fenced, the paused class turns lossy
+    change_marks_fenced(8'b0110_1000, "class 5 lossless, class 1 lossy");
+    change_marks_fenced(8'b0000_0000, "every class lossy");
+    change_marks_fenced(8'b1000_0010, "classes 1 and 7 lossless");
+
+    // xoff is low from the first cycle of a reset, and follows the counts after it
+    rst_n = 1'b0;
+    #1;
+    if (xoff !== '0) fail("fenced xoff: xoff high in the first cycle of a reset");
+    wait_cycles(4);
+    reset_model();
+    rst_n = 1'b1;
+    wait_cycles(ResetSettle);
+    if (sched.fenced[Index]) fail("fenced xoff: fence survived reset");
+    repeat (2 * SlotCycles) begin
+      tick();
+      if (xoff !== '0) fail($sformatf("fenced xoff: xoff %b after reset", xoff));
+    end
+    allocate(1, ok, ptr);
+    if (!ok) fail("fenced xoff: lossless class refused after reset");
+
+    // a fence with no class paused, beside the request of a lossless cell
+    quiet(Settle);
+    if (xoff !== '0) fail("fenced xoff: xoff high before the second fence");
+    while (cycle - last_request < SlotCycles) tick();
+    request(7);
+    ecc_link.dbe = 1'b1;
+    ecc_link.dbe_addr = ptr_t'(0);
+    tick();
+    if (xoff !== '0) fail("fenced xoff: xoff changed before FENCED");
+    expect_fenced_xoff(2, "fence with no class paused");
+    change_marks_fenced(8'b0000_0100, "class 2 lossless");
+    quiet(AllocLatency + 1);
+  endtask
+
   initial begin
     int seed;
     int modes[5] = '{0, 1, 3, 2, 0};
@@ -1540,6 +1673,7 @@ module tb_admission;
         free_list_errors();
         count_errors();
         next_pointer_errors();
+        fenced_xoff_cases();
         apply_reset(3);
       end
       tick();
