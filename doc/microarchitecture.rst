@@ -219,7 +219,9 @@ Errors and the fence
 
 A double-bit error in any of the tile's three protected memories raises the
 fence: allocation answers are refused, no pointer is pushed to the free list
-again, and ``sched.fenced[i]`` removes the input from scheduling.
+again, and ``sched.fenced[i]`` removes the input from scheduling. From the
+cycle after the fence the xoff register of each class copies its lossless
+bit from stage b instead of following the frozen counts.
 ``err.sbe_count[i]`` carries the corrections of the cycle per memory, the
 next-pointer count coming from the queue manager.
 
@@ -444,7 +446,9 @@ The refusals are decided in the access cycle from the write data and the
 shadow registers. A write with ``DRR_QUANTUM`` field 0, or a ``CTRL`` write
 with ``APPLY`` set while a class is marked in the shadow ``LOSSLESS`` with a
 shadow ``RESERVED_MIN`` of 0, returns ``pslverr`` and writes nothing, so a
-``STAT_CLEAR`` in the same refused write is not started either.
+``STAT_CLEAR`` in the same refused write is not started either. While
+``apply_pending_q`` is set, a ``LOSSLESS`` or ``RESERVED_MIN`` write is refused
+the same way when the marks and minimums it would leave break that rule.
 
 ``INT_STATUS`` takes its five events straight from the interfaces:
 ``err.dbe``, any nonzero ``err.sbe_count``, ``stats.malformed``,
