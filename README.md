@@ -201,9 +201,8 @@ survivors and nothing else.
 - Engines already in flight keep granting an output that has just left
   service until they commit, and the pair is then dropped, so a disable can
   waste one match per engine.
-- A `LOSSLESS` or `RESERVED_MIN` shadow write that lands after an accepted
-  apply and before its slot start is still copied, so a lossless class
-  without a reserved minimum can become active that way.
 - The spec leaves open whether a cell found malformed after its first beat
-  also counts as dropped, and what `xoff` does on a fenced input. The
-  testbench accepts either.
+  also counts as dropped. The testbench accepts either.
+- The top-level testbench does not check `xoff` on a fenced input, which
+  shows the active lossless marks until reset (Flow control in
+  `doc/interface.rst`). Only `test-admission` checks it.
