@@ -401,17 +401,17 @@ Registers
 
 All registers are 32 bits. Unlisted addresses return ``pslverr`` and read as
 zero. A write to a read-only register returns ``pslverr`` and changes
-nothing, and so does a refused write (a zero ``DRR_QUANTUM``, or an apply
-refused under Flow control). Every access completes with ``pready`` in the
-cycle after ``penable`` rises, except the group-table accesses and
-``STAT_LOW`` reads noted below. Bits outside the listed fields read as zero
-and are ignored on writes.
+nothing, and so does a refused write (a zero ``DRR_QUANTUM``, or an apply or
+a ``LOSSLESS`` or ``RESERVED_MIN`` write refused under Flow control). Every
+access completes with ``pready`` in the cycle after ``penable`` rises, except
+the group-table accesses and ``STAT_LOW`` reads noted below. Bits outside the
+listed fields read as zero and are ignored on writes.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
-active set in the next cycle in which a slot starts. ``CTRL.APPLY`` reads 1
-until the copy is made. The active set is what the datapath uses. Reset sets
-both copies to the reset values.
+active set in the first cycle after the write completes in which a slot
+starts. ``CTRL.APPLY`` reads 1 until the copy is made. The active set is what
+the datapath uses. Reset sets both copies to the reset values.
 
 .. list-table::
    :header-rows: 1
@@ -602,7 +602,8 @@ SECDED check bits. A single-bit error is corrected, counted in
 Every corrected word counts once, also when several are read in one cycle. A double-bit error sets
 ``INT_STATUS[0]``, records the first such error in ``ECC_FIRST`` and fences
 its input until reset. A fenced input accepts and drops every cell, its
-queues are no longer scheduled, and no buffer of it is freed again. Every
+queues are no longer scheduled, and no buffer of it is freed again. It holds
+``xoff`` high for its lossless classes (Flow control). Every
 other input and every output go on as before. Cells of the fenced input that
 were queued are never transmitted, except those already committed in the
 slot the error was found. Recovery is by reset.
@@ -632,9 +633,24 @@ of its class is full, which sets ``INT_STATUS[3]``. A multicast lossless cell
 that arrives while its class is paused takes one headroom cell and is queued
 on every output of its set.
 
+While input i is fenced (Memory errors), ``xoff[i][c]`` is high for every
+class c that is lossless in the active set and low for every other class,
+whatever the counts. A fenced input drops every cell and frees none, so its
+counts would otherwise hold ``xoff`` wherever the fence found it. ``xoff[i]``
+shows the lossless marks from the first cycle in which ``FENCED[i]`` is set
+until reset. After an apply that changes ``LOSSLESS`` while the input is
+fenced, each bit holds its old or its new mark until the last cycle of the
+slot that starts with the copy, and the new mark from that cycle on.
+
 A write of 1 to ``CTRL.APPLY`` is refused with ``pslverr``, and no copy is
 made, while the shadow ``LOSSLESS`` marks a class whose shadow
-``RESERVED_MIN`` is zero.
+``RESERVED_MIN`` is zero. While an apply is pending (``STATUS[1]`` is set in
+the cycle in which the access phase begins), a write to ``LOSSLESS`` or
+``RESERVED_MIN[c]`` that would leave a class marked lossless with a zero
+reserved minimum in the shadow set is refused with ``pslverr`` and changes
+nothing. The same write is accepted when no apply is pending, and every
+apply is then refused until the rule holds again. A lossless class without a
+reserved minimum never reaches the active set.
 
 Output flush
 ------------
@@ -769,6 +785,11 @@ Where requests meet
      - the later write is copied
    * - ``CTRL.APPLY`` written while an apply is pending
      - one copy is made
+   * - a shadow write while an apply is pending
+     - copied by that apply if ``pready`` comes before the slot start of the
+       copy, otherwise left for the next apply, and a ``LOSSLESS`` or
+       ``RESERVED_MIN`` write that would leave a lossless class without a
+       reserved minimum is refused
    * - a group write completing fewer than S + 4 cycles after a cell's first
        beat
      - either bitmap may be used for that cell
@@ -793,6 +814,11 @@ Where requests meet
      - the input's remaining copies for the output count as flushed then
    * - the conditions for ``xoff`` to rise and to fall in the same cycle
      - ``xoff`` stays high
+   * - a fence on an input with a lossless class paused or not paused
+     - ``xoff`` of the input shows the active lossless marks until reset
+   * - an apply that changes ``LOSSLESS`` while an input is fenced
+     - ``xoff`` of the input takes the new marks by the last cycle of the
+       slot of the copy
    * - a ``STAT_LOW`` read while counters are being updated
      - every event at least 16 slots old is included
    * - events during a ``STAT_CLEAR``
