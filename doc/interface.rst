@@ -619,9 +619,13 @@ headroom. ``xoff[i][c]`` falls when ``use[c]`` is at or below
 
 ``max(RESERVED_MIN[c] + floor(F x 2^ALPHA[c] / 64) - XON_HYST, floor(RESERVED_MIN[c] / 2))``
 
-and stays low until the limit is reached again. When both conditions hold
-at once, the limit wins and ``xoff`` stays high. The second term keeps a
-drained class from staying paused when the free pool is empty. ``xoff``
+and ``head[c]`` is zero, and stays low until the limit is reached again.
+When both conditions hold at once, the limit wins and ``xoff`` stays high.
+The second term keeps a drained class from staying paused when the free pool
+is empty. The headroom condition makes every pause start with the whole
+headroom of the class free. Without it, a rising free pool could lower
+``xoff`` while cells from the last pause were still charged to the headroom,
+and the cells in flight after the next rise could find it short. ``xoff``
 follows an admission within one slot and a free within two slots, and is low
 for every lossy class.
 

@@ -94,6 +94,7 @@ module mv_admission
 
   // limit pipeline, stage a
   logic [NumClasses-1:0] headroom_room_a_q;
+  logic [NumClasses-1:0] headroom_empty_a_q;
   len_t shared_a_q[NumClasses];
   margin_t margin_a_q[NumClasses];
   logic [NumClasses-1:0] drained_a_q;
@@ -110,6 +111,7 @@ module mv_admission
   logic [NumClasses-1:0] lossless_b_q;
   logic [NumClasses-1:0] below_b_q;
   logic [NumClasses-1:0] headroom_room_b_q;
+  logic [NumClasses-1:0] headroom_empty_b_q;
   len_t pool_b_q;
 
   // stage c
@@ -288,6 +290,7 @@ module mv_admission
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       headroom_room_a_q <= '0;
+      headroom_empty_a_q <= '0;
       drained_a_q <= '0;
       lossless_a_q <= '0;
       below_a_q <= '0;
@@ -307,6 +310,7 @@ module mv_admission
         use_now  = net_q[c] + head_q[c];
         below_a_q[c] <= net_q[c] < reserved;
         headroom_room_a_q[c] <= head_q[c] < cfg.active.headroom[c];
+        headroom_empty_a_q[c] <= head_q[c] == '0;
         shared_a_q[c] <= (net_q[c] > reserved) ? net_q[c] - reserved : '0;
         margin_a_q[c] <= margin_t'(use_now) + margin_t'(cfg.active.xon_hysteresis)
             - margin_t'(reserved) - margin_t'(1);
@@ -328,6 +332,7 @@ module mv_admission
       lossless_b_q <= '0;
       below_b_q <= '0;
       headroom_room_b_q <= '0;
+      headroom_empty_b_q <= '0;
       pool_b_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         room_scaled_b_q[c] <= '0;
@@ -350,6 +355,7 @@ module mv_admission
       lossless_b_q <= lossless_a_q;
       below_b_q <= below_a_q;
       headroom_room_b_q <= headroom_room_a_q;
+      headroom_empty_b_q <= headroom_empty_a_q;
       pool_b_q <= (reserve_a_q >= reserve_t'(CellsPerInput)) ? '0 :
           len_t'(reserve_t'(CellsPerInput) - reserve_a_q);
     end
@@ -359,11 +365,14 @@ module mv_admission
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       room[c] = below_free_pool(room_scaled_b_q[c], shared_sum_b_q, pool_b_q);
-      xon[c]  = xon_any_b_q[c] || below_free_pool(xon_scaled_b_q[c], shared_sum_b_q, pool_b_q);
+      xon[c]  = headroom_empty_b_q[c]
+          && (xon_any_b_q[c] || below_free_pool(xon_scaled_b_q[c], shared_sum_b_q, pool_b_q));
     end
   end
 
-  // Reaching the limit wins over the xon point when both hold. A fenced input
+  // Reaching the limit wins over the xon point when both hold. A class with
+  // headroom cells still charged stays paused, so that every pause starts with
+  // its whole headroom. A fenced input
   // drops every cell and never frees one, so it pauses each lossless class
   // until reset instead of following its frozen counts.
   always_ff @(posedge clk) begin

@@ -437,7 +437,8 @@ module tb_admission;
       bit reached;
       bit low;
       reached = limit_reached(limits, c, net_count);
-      low = longint'(net_count[c] + head_count[c]) <= xon_point(limits, c, net_count);
+      low = longint'(net_count[c] + head_count[c]) <= xon_point(limits, c, net_count)
+          && head_count[c] == 0;
       xoff_model[c] = limits.lossless[c] && (fence_seen || reached || (xoff_model[c] && !low));
       now[c] = xoff_model[c];
     end
@@ -876,8 +877,9 @@ module tb_admission;
     free_cells = (pool > shared_now) ? pool - shared_now : 0;
     point = reserved + ((free_cells << alpha) >> 6) - hysteresis;
     if (point < reserved / 2) point = reserved / 2;
-    // the limit still reached holds xoff, whatever the xon point
+    // the limit still reached, or a headroom cell still charged, holds xoff
     if (net >= reserved && 64 * shared_now >= (free_cells << alpha)) return 1'b0;
+    if (use_now > limit_cells) return 1'b0;
     return use_now <= point;
   endfunction
 
