@@ -29,8 +29,18 @@ module mv_ingress
   localparam int HoldWidth = $clog2(SlotCycles);
   localparam beat_t LastBeat = beat_t'(SlotCycles - 1);
 
+  // A cell retires exactly QueueDelay - 1 cycles after its last beat, or after the cycle in which
+  // a cell of S beats would have ended, whichever is later. The worst case of the final beat's
+  // drain is six cycles after the last beat, so every record is ready by then, and the replicator
+  // queues the cell in the first slot that starts at least QueueDelay cycles after its last beat.
+  localparam int QueueDelay = 8;
+  localparam int OpenWait = SlotCycles + QueueDelay - 4;
+  localparam int EndWait = QueueDelay - 3;
+  localparam int WaitWidth = $clog2(OpenWait + 1);
+
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [HoldWidth-1:0] hold_t;
+  typedef logic [WaitWidth-1:0] wait_t;
 
   typedef struct packed {
     data_t data;
@@ -256,6 +266,7 @@ module mv_ingress
   class_t rec_class_q[Records];
   ptr_t rec_ptr_q[Records];
   port_mask_t rec_bitmap_q[Records];
+  wait_t rec_wait_q[Records];
 
   // bank writes, kept out of each bank's read phase
   phase_t write_phase;
@@ -291,16 +302,19 @@ module mv_ingress
   assign cbuf.wr_ptr  = write_ptr_q;
   assign cbuf.wr_data = write_data_q;
 
-  // retirement in arrival order, one cell per slot
-  tag_t  retire_tag_q;
-  hold_t retire_hold_q;
-  logic  retire;
-  logic  retire_enqueue;
-  logic  retire_malformed;
+  // retirement in arrival order at a fixed delay, so retirements are at least S cycles apart
+  tag_t retire_tag_q;
+  logic retire_ready;
+  logic retire_due;
+  logic retire;
+  logic retire_enqueue;
+  logic retire_malformed;
 
-  assign retire = rec_busy_q[retire_tag_q] && rec_decided_q[retire_tag_q]
-      && rec_mapped_q[retire_tag_q] && rec_ended_q[retire_tag_q]
-      && rec_drained_q[retire_tag_q] && retire_hold_q == '0;
+  assign retire_ready = rec_decided_q[retire_tag_q] && rec_mapped_q[retire_tag_q]
+      && rec_ended_q[retire_tag_q] && rec_drained_q[retire_tag_q];
+  assign retire_due = rec_busy_q[retire_tag_q] && rec_ended_q[retire_tag_q]
+      && rec_wait_q[retire_tag_q] == '0;
+  assign retire = retire_due && retire_ready;
   assign retire_malformed = !rec_header_ok_q[retire_tag_q] || rec_bad_q[retire_tag_q];
   assign retire_enqueue = rec_header_ok_q[retire_tag_q]
       && (rec_admitted_q[retire_tag_q] || !rec_bad_q[retire_tag_q]);
@@ -319,8 +333,17 @@ module mv_ingress
         rec_class_q[record] <= '0;
         rec_ptr_q[record] <= '0;
         rec_bitmap_q[record] <= '0;
+        rec_wait_q[record] <= '0;
       end
     end else begin
+      for (int record = 0; record < Records; record++) begin
+        if (rec_wait_q[record] != '0) rec_wait_q[record] <= rec_wait_q[record] - wait_t'(1);
+      end
+
+      // the last beat sets the wait to at least EndWait, the first beat to OpenWait
+      if (beat_valid_q && beat_end_q && !beat_first_q && rec_wait_q[beat_tag_q] <= wait_t'(EndWait))
+        rec_wait_q[beat_tag_q] <= wait_t'(EndWait);
+
       // open at the first beat, before any update of the same cycle
       if (beat_valid_q && beat_first_q) begin
         rec_busy_q[beat_tag_q] <= 1'b1;
@@ -331,6 +354,7 @@ module mv_ingress
         rec_ended_q[beat_tag_q] <= 1'b0;
         rec_drained_q[beat_tag_q] <= 1'b0;
         rec_bad_q[beat_tag_q] <= 1'b0;
+        rec_wait_q[beat_tag_q] <= wait_t'(OpenWait);
       end
 
       if (beat_valid_q && beat_bad_q) rec_bad_q[beat_tag_q] <= 1'b1;
@@ -372,7 +396,6 @@ module mv_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_tag_q <= '0;
-      retire_hold_q <= '0;
       enq_valid_q <= 1'b0;
       enq_kind_q <= EnqAdmit;
       enq_ptr_q <= '0;
@@ -384,7 +407,6 @@ module mv_ingress
       malformed_q <= retire && retire_malformed;
       if (retire) begin
         retire_tag_q <= retire_tag_q + tag_t'(1);
-        retire_hold_q <= hold_t'(SlotCycles - 1);
         enq_ptr_q <= rec_ptr_q[retire_tag_q];
         enq_class_q <= rec_class_q[retire_tag_q];
         if (!rec_admitted_q[retire_tag_q]) begin
@@ -397,8 +419,6 @@ module mv_ingress
           enq_kind_q   <= EnqAdmit;
           enq_bitmap_q <= rec_bitmap_q[retire_tag_q];
         end
-      end else if (retire_hold_q != '0) begin
-        retire_hold_q <= retire_hold_q - hold_t'(1);
       end
     end
   end

@@ -24,6 +24,8 @@ module mv_ingress_checker
     input beat_t  write_beat,
     input logic   record_open,
     input logic   record_busy,
+    input logic   retire_due,
+    input logic   retire_ready,
     input logic   enq_valid,
     input logic   malformed
 );
@@ -103,6 +105,9 @@ module mv_ingress_checker
   a_record_reuse :
   assert property (disable iff (!rst_n) record_open |-> !record_busy);
 
+  a_ready_when_due :
+  assert property (disable iff (!rst_n) retire_due |-> retire_ready);
+
   a_enq_spacing :
   assert property (disable iff (!rst_n) enq_valid |=> !enq_valid [* SlotCycles - 1]);
 
@@ -137,6 +142,8 @@ bind mv_ingress mv_ingress_checker u_ingress_checker (
     .write_beat      (cbuf.wr_beat),
     .record_open     (beat_valid_q && beat_first_q),
     .record_busy     (rec_busy_q[beat_tag_q]),
+    .retire_due      (retire_due),
+    .retire_ready    (retire_ready),
     .enq_valid       (enq.valid),
     .malformed       (stats.malformed[Index])
 );

@@ -3,10 +3,9 @@ module mv_replicator_checker
 (
     input logic clk,
     input logic rst_n,
-    input logic slot_start,
     input phase_t phase,
     input logic request_valid,
-    input logic received_valid,
+    input logic pending_valid,
     input port_mask_t out_enable,
     input logic enq_valid,
     input port_mask_t enq_bitmap,
@@ -17,10 +16,10 @@ module mv_replicator_checker
     input port_mask_t arrival_bitmap
 );
 
-  // one request per slot
+  // a request never replaces one that has not been issued
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_valid && !slot_start |-> !received_valid)
-  else $error("second enqueue request in one slot");
+      request_valid && pending_valid |-> phase == phase_t'(PhEnqueue))
+  else $error("second enqueue request before the enqueue phase");
 
   // enqueue only in its phase, never empty, never to a disabled output
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -49,10 +48,9 @@ endmodule
 bind mv_replicator mv_replicator_checker u_replicator_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .slot_start    (slot.slot_start),
     .phase         (slot.phase),
     .request_valid (enq_req.valid),
-    .received_valid(received_valid_q),
+    .pending_valid (pending_valid_q),
     .out_enable    (cfg.out_active),
     .enq_valid     (voq_enq.valid),
     .enq_bitmap    (voq_enq.bitmap),
