@@ -4,6 +4,9 @@ module mv_ingress_tb;
   localparam int Lane = (NumPorts > 1) ? 1 : 0;
   localparam int S = SlotCycles;
 
+  // a cell is queued in the first slot that starts at least QueueDelay cycles after its last beat
+  localparam int QueueDelay = 8;
+
   logic  clk = 1'b0;
   logic  rst_n = 1'b0;
   logic  sweep_done = 1'b0;
@@ -27,6 +30,10 @@ module mv_ingress_tb;
   mv_xbar_if xbar_in ();
   mv_sched_if sched ();
   mv_cell_stream_if cells ();
+  mv_cfg_if cfg ();
+  mv_voq_enq_if voq_enq ();
+  mv_refcnt_if refcnt ();
+  mv_arrival_if arrival ();
 
   mv_slot_timer u_slot_timer (
       .clk  (clk),
@@ -52,6 +59,20 @@ module mv_ingress_tb;
       .enq       (enq.ingress),
       .cbuf      (cbuf.ingress),
       .stats     (stats.ingress)
+  );
+
+  mv_replicator #(
+      .Index(Lane)
+  ) u_replicator (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slot   (slot.unit),
+      .cfg    (cfg.unit),
+      .enq_req(enq.replicator),
+      .voq_enq(voq_enq.replicator),
+      .refcnt (refcnt.replicator),
+      .arrival(arrival.replicator),
+      .stats  (stats.replicator)
   );
 
   mv_cell_buffer u_cell_buffer (
@@ -137,6 +158,9 @@ module mv_ingress_tb;
     int ptr;
     bit mapped;
     port_mask_t bitmap;
+    int first_cycle;
+    int last_cycle;
+    int last_phase;
   endclass
 
   // scoreboard state
@@ -154,6 +178,15 @@ module mv_ingress_tb;
   int count_xbar_beats = 0;
   int count_stalls = 0;
   int max_level = 0;
+  int count_queued = 0;
+  int count_masked = 0;
+  int count_emptied = 0;
+  int count_by_phase[SlotCycles];
+  int slots_by_phase[SlotCycles];
+
+  // replicator expectations, and the outputs in service by slot start
+  cell_c queue_wait_q[$];
+  port_mask_t active_at[int];
 
   cell_c sent_q[$];
   cell_c alloc_wait_q[$];
@@ -300,6 +333,8 @@ module mv_ingress_tb;
     reset_at.push_back(cell_target / 3 + rand_range(0, 50));
     reset_at.push_back(2 * cell_target / 3 + rand_range(0, 50));
 
+    cfg.active = '0;
+    cfg.out_active = '1;
     read.valid = 1'b0;
     read.ptr = '0;
     alloc.rsp_valid = 1'b0;
@@ -342,11 +377,13 @@ module mv_ingress_tb;
 
   // one cycle: observe this cycle's outputs, then drive this cycle's inputs
   task automatic step();
+    observe_queue();
     observe_enqueue();
     observe_requests();
     observe_readback();
     observe_crossbar();
     observe_level();
+    drive_active();
     if (drive_reset()) begin
       drive_crossbar(1'b1);
     end else begin
@@ -393,6 +430,7 @@ module mv_ingress_tb;
       return;
     end
     if (!enq.valid) return;
+    queue_wait_q.push_back(item);
 
     if (item.admitted && item.body_bad) begin
       count_release++;
@@ -436,6 +474,122 @@ module mv_ingress_tb;
       count_drop++;
       if (enq.kind != EnqDrop)
         fail($sformatf("cell %0d: expected drop, got %s", item.id, enq.kind.name()));
+    end
+  endtask
+
+  // The replicator acts in PhEnqueue of the first slot starting QueueDelay or more cycles after
+  // the last beat, and masks the set with the outputs in service in that same slot. A cell
+  // released after a short final beat counts from the cycle in which S beats would have ended.
+  function automatic int queue_cycle(input cell_c item);
+    int last;
+    int start;
+    last = item.last_cycle;
+    if (item.first_cycle + S - 1 > last) last = item.first_cycle + S - 1;
+    start = item.last_cycle - item.last_phase;
+    start += S * ((last - start + QueueDelay + S - 1) / S);
+    return start + PhEnqueue;
+  endfunction
+
+  task automatic observe_queue();
+    cell_c item;
+    port_mask_t expect_mask;
+    int expect_cycle;
+    bit release_kind;
+    bit any;
+
+    any = voq_enq.valid || refcnt.init_valid || refcnt.release_valid || arrival.valid
+        || stats.accepted[Lane] || stats.dropped[Lane];
+    if (queue_wait_q.size() != 0 && cycle > queue_cycle(queue_wait_q[0])) begin
+      fail($sformatf(
+           "cell %0d not queued in cycle %0d", queue_wait_q[0].id, queue_cycle(queue_wait_q[0])));
+      void'(queue_wait_q.pop_front());
+    end
+    if (!any) return;
+    if (queue_wait_q.size() == 0) begin
+      fail("replicator output without a request");
+      return;
+    end
+    item = queue_wait_q.pop_front();
+    expect_cycle = queue_cycle(item);
+    if (cycle != expect_cycle) begin
+      fail($sformatf(
+           "cell %0d, last beat in cycle %0d phase %0d: queued in cycle %0d, expected %0d",
+           item.id,
+           item.last_cycle,
+           item.last_phase,
+           cycle,
+           expect_cycle
+           ));
+      return;
+    end
+    if (!item.body_bad) begin
+      count_by_phase[item.last_phase]++;
+      slots_by_phase[item.last_phase] =
+          (expect_cycle - PhEnqueue - (item.last_cycle - item.last_phase)) / S;
+    end
+
+    release_kind = item.admitted && item.body_bad;
+    expect_mask  = release_kind ? '0 : item.bitmap & active_at[cycle-PhEnqueue];
+    if (!release_kind && expect_mask != item.bitmap) count_masked++;
+
+    if (release_kind || (item.admitted && expect_mask == '0)) begin
+      if (!release_kind) count_emptied++;
+      if (!refcnt.release_valid || int'(refcnt.release_ptr) != item.ptr || voq_enq.valid
+          || refcnt.init_valid || arrival.valid || stats.accepted[Lane]
+          || stats.dropped[Lane] == release_kind) begin
+        fail($sformatf("cell %0d: expected release of %0d", item.id, item.ptr));
+      end
+    end else if (item.admitted) begin
+      count_queued++;
+      if (!voq_enq.valid || voq_enq.bitmap != expect_mask || int'(voq_enq.ptr) != item.ptr
+          || int'(voq_enq.cls) != item.cls) begin
+        fail($sformatf(
+             "cell %0d: queued ptr %0d class %0d bitmap %h, expected %0d %0d %h",
+             item.id,
+             voq_enq.ptr,
+             voq_enq.cls,
+             voq_enq.bitmap,
+             item.ptr,
+             item.cls,
+             expect_mask
+             ));
+      end
+      if (!refcnt.init_valid || int'(refcnt.init_ptr) != item.ptr
+          || int'(refcnt.init_count) != $countones(
+              expect_mask
+          )) begin
+        fail($sformatf(
+             "cell %0d: reference count %0d, expected %0d",
+             item.id,
+             refcnt.init_count,
+             $countones(
+                 expect_mask
+             )
+             ));
+      end
+      if (!arrival.valid || arrival.dropped || arrival.bitmap != expect_mask
+          || !stats.accepted[Lane] || stats.dropped[Lane] || refcnt.release_valid) begin
+        fail($sformatf("cell %0d: arrival or counters of a queued cell", item.id));
+      end
+    end else begin
+      if (!arrival.valid || !arrival.dropped || arrival.bitmap != expect_mask
+          || int'(arrival.cls) != item.cls || voq_enq.valid || refcnt.init_valid
+          || refcnt.release_valid || stats.accepted[Lane] || !stats.dropped[Lane]) begin
+        fail($sformatf("cell %0d: dropped arrival expected", item.id));
+      end
+    end
+  endtask
+
+  // outputs in service, redrawn at every slot start, mostly all enabled
+  task automatic drive_active();
+    if (slot.phase == phase_t'(0)) begin
+      port_mask_t drawn;
+      drawn = '1;
+      if (rand_range(0, 2) == 0) drawn = port_mask_t'({$urandom, $urandom});
+      if (rand_range(0, 19) == 0) drawn = '0;
+      cfg.out_active   = drawn;
+      active_at[cycle] = drawn;
+      if (active_at.exists(cycle - 64 * S)) active_at.delete(cycle - 64 * S);
     end
   endtask
 
@@ -539,6 +693,7 @@ module mv_ingress_tb;
       alloc_answer_cell.delete();
       lookup_answer_cell.delete();
       readback_q.delete();
+      queue_wait_q.delete();
       reading_q.delete();
       reading_issue_q.delete();
       reading_beat = 0;
@@ -631,6 +786,7 @@ module mv_ingress_tb;
 
   task automatic take_beat();
     if (tx_beat == 0) begin
+      tx_cell.first_cycle = cycle;
       sent_q.push_back(tx_cell);
       if (!tx_cell.header_fail) begin
         alloc_wait_q.push_back(tx_cell);
@@ -645,6 +801,8 @@ module mv_ingress_tb;
     end
     tx_beat++;
     if (tx_beat == tx_cell.beats.size()) begin
+      tx_cell.last_cycle = cycle;
+      tx_cell.last_phase = int'(slot.phase);
       tx_cell = null;
       tx_beat = 0;
     end
@@ -698,6 +856,12 @@ module mv_ingress_tb;
              count_admit, count_drop, count_release, count_malformed, count_multicast);
     $display("read back %0d cells, crossbar beats %0d, resets %0d, elastic peak %0d",
              count_readback, count_xbar_beats, count_resets, max_level);
+    $display("queued %0d (masked %0d), emptied by the mask %0d", count_queued, count_masked,
+             count_emptied);
+    for (int phase = 0; phase < S; phase++) begin
+      $display("  last beat in phase %0d: %0d cells, queued %0d slots later", phase,
+               count_by_phase[phase], slots_by_phase[phase]);
+    end
     for (int kind = 0; kind < KindCount; kind++) begin
       kind_e name;
       name = kind_e'(kind);
@@ -705,7 +869,8 @@ module mv_ingress_tb;
       if (kind_count[kind] < minimum) fail($sformatf("too few cells of kind %s", name.name()));
     end
     if (count_admit < minimum || count_drop < minimum || count_release < minimum
-        || count_readback < minimum || count_resets < 2 || count_xbar_beats < minimum) begin
+        || count_readback < minimum || count_resets < 2 || count_xbar_beats < minimum
+        || count_queued < minimum || count_masked < minimum || count_emptied < minimum) begin
       fail("scenario coverage too low");
     end
     if (errors == 0) $display("PASS ingress");

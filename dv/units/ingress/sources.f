@@ -9,11 +9,18 @@ rtl/if/mv_group_lookup_if.sv
 rtl/if/mv_xbar_if.sv
 rtl/if/mv_cell_stream_if.sv
 rtl/if/mv_stats_if.sv
+rtl/if/mv_cfg_if.sv
+rtl/if/mv_voq_enq_if.sv
+rtl/if/mv_refcnt_if.sv
+rtl/if/mv_arrival_if.sv
 rtl/common/mv_ram_sp.sv
 rtl/common/mv_fifo.sv
+rtl/common/mv_popcount.sv
 rtl/top/mv_slot_timer.sv
 rtl/ingress/mv_ingress.sv
 rtl/ingress/mv_ingress_checker.sv
+rtl/replicator/mv_replicator.sv
+rtl/replicator/mv_replicator_checker.sv
 rtl/xbar/mv_cell_buffer.sv
 rtl/xbar/mv_cell_read.sv
 rtl/xbar/mv_crossbar.sv
