@@ -328,11 +328,16 @@ Destinations
 
 A unicast cell's destination set is its output. A multicast cell's
 destination set is the group bitmap held in the group table when its first
-beat was accepted. The set is then masked by the outputs enabled in the slot
-in which the cell is queued, one slot after its last beat. A cell whose
-masked set is empty is dropped, counted as dropped and its buffer is
-released. Otherwise the cell is queued once on every output in the set and
-its buffer is released after the last copy has been served.
+beat was accepted. A cell is queued in the first slot that starts at least D
+cycles after its last beat (D = 8 in the large build, 8 in the small build
+and 8 in the formal build), and its destination set is masked by the outputs
+enabled in that slot. A cell whose last beat is accepted in phase p of slot t
+is therefore queued in slot t + 2 when p = 0 and in slot t + 3 otherwise in
+the large build, and in slot t + 1 when p = 0 and in slot t + 2 otherwise in
+the small build. A cell whose masked set is empty is dropped, counted as
+dropped and its buffer is released. Otherwise the cell is queued once on
+every output in the set and its buffer is released after the last copy has
+been served.
 
 A group rewritten while cells for it are queued changes no queued cell. The
 group table is shared by several inputs in turn, so the bitmap is read up to
@@ -368,8 +373,10 @@ of its queue passes ``AGE_LIMIT`` leaves its input no later than
 while its output is enabled, the egress buffer of the output has at least L
 free cells, and no other queue of the same output or the same input has had
 an aged head cell in the last 30 slots. An aged cell of a low tier can then
-still wait in the egress buffer behind cells of higher tiers. A cell reaches the head when it is queued behind an empty
-queue, one slot after its last beat, or when the cell ahead of it leaves.
+still wait in the egress buffer behind cells of higher tiers. A cell reaches
+the head in the slot in which it is queued (see Destinations) when its queue
+is empty in that slot, and otherwise in the slot in which the cell ahead of
+it leaves.
 
 A queued cell leaves its input no earlier than L slots after it was queued.
 While its output transmits with ``tx_tready`` held high and carries less than

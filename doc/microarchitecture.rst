@@ -73,18 +73,22 @@ of bank b happens only in phase ``read_phase(b)``, so the ingress never
 writes bank b in that phase. Read data returns one cycle after the read.
 
 ``mv_enq_req_if`` (ingress to replicator). One pulse per finished cell that
-passed the header checks, at most one per S cycles: ``EnqAdmit`` with the
-pointer, class and destination bitmap of a well-formed admitted cell,
-``EnqDrop`` with class and bitmap of a well-formed cell that admission
-refused, or ``EnqRelease`` with the pointer of an admitted cell found
-malformed after its header. A malformed cell without a pointer sends nothing.
+passed the header checks, 8 cycles after its last beat or, for a cell that
+ended early, 8 cycles after the cycle in which its beat S-1 would have been
+accepted. Pulses are therefore at least S cycles apart. The pulse carries
+``EnqAdmit`` with the pointer, class and destination bitmap of a well-formed
+admitted cell, ``EnqDrop`` with class and bitmap of a well-formed cell that
+admission refused, or ``EnqRelease`` with the pointer of an admitted cell
+found malformed after its header. A malformed cell without a pointer sends
+nothing.
 
 ``mv_voq_enq_if``, ``mv_refcnt_if``, ``mv_arrival_if`` (replicator out). A
-request received in slot t is handled in phase ``PhEnqueue`` of slot t+1.
-The bitmap is masked by the active ``out_enable``. An admitted cell with a
-non-empty masked bitmap is appended to every output's list (``voq_enq``), its
-reference count is initialised to the popcount (``refcnt.init``), and an
-arrival is reported to the weight generator. An admitted cell with an empty
+request is handled in the first ``PhEnqueue`` cycle after its pulse, so a
+cell is queued in the first slot that starts at least 8 cycles after its
+last beat. The bitmap is masked by ``out_active`` in that same cycle. An
+admitted cell with a non-empty masked bitmap is appended to every output's
+list (``voq_enq``), its reference count is initialised to the popcount
+(``refcnt.init``), and an arrival is reported to the weight generator. An admitted cell with an empty
 bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
 reported as a dropped arrival with its masked bitmap.
 
