@@ -86,8 +86,10 @@ Review of the plan
      - high
      - The enabled-output mask is applied again in the enqueue slot, and the
        reference count comes from that bitmap.
-     - ``test-weight`` (replicator masking), and ``disable_mid_rx_small``
-       and ``flush_mask_enqueue_small`` in ``test-top``.
+     - ``test-weight`` (replicator masking), ``test-ingress`` (enqueue
+       cycle, mask and reference count of every cell against the enables of
+       its enqueue slot), and ``disable_mid_rx_small`` and
+       ``flush_mask_enqueue_small`` in ``test-top``.
    * - R8
      - A double-bit error in a next pointer let a cell be freed,
        reallocated and sent twice while traffic went on.
