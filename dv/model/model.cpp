@@ -488,10 +488,12 @@ void Model::drop_sure(CellRecord& cell) {
   cell.sure_copies = 0;
 }
 
+// queued in the first slot that starts at least kEnqueueDelay cycles after the last beat
 void Model::enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) const {
-  int64_t slot = (cell.last_cycle - slot_origin_) / kSlot;
+  int64_t due = cell.last_cycle + kEnqueueDelay - slot_origin_;
+  int64_t slot = (due + kSlot - 1) / kSlot;
   from = slot_origin_ + slot * kSlot;
-  to = from + 3 * kSlot - 1;
+  to = from + kSlot - 1;
 }
 
 std::vector<Expectation> Model::expectations(const CellRecord& cell) const {

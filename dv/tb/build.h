@@ -31,6 +31,8 @@ constexpr int kPayloadMax = kCellBytes - kHeaderBytes;
 constexpr int kBeatBytes = kDataWidth / 8;
 constexpr int kBeats = kCellBytes / kBeatBytes;
 constexpr int kSlot = kBeats;
+// cycles from a cell's last beat to the earliest slot start that queues it
+constexpr int kEnqueueDelay = 8;
 constexpr uint64_t kPortMask = kPorts == 64 ? ~0ull : ((1ull << kPorts) - 1);
 
 }  // namespace mv
