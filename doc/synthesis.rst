@@ -90,11 +90,10 @@ Input tile
 ----------
 
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
-the macros listed above. The tile holds 402,199 cells and 358,528 um2, of
-which the 144 macros take 310,183 um2 and the logic 48,345 um2.
-
-Every one of the 932 failing endpoints is in the weight generator. Two paths
-fail:
+the macros listed above. The last completed run was made before the weight
+key was pipelined. It held 402,199 cells and 358,528 um2, of which the 144
+macros took 310,183 um2 and the logic 48,345 um2, and every one of its 932
+failing endpoints was in the weight generator, on two paths:
 
 .. list-table::
    :header-rows: 1
@@ -109,24 +108,26 @@ fail:
      - -693.8
      - 53
      - The VOQ key is the largest of eight class keys among the non-empty
-       classes, written as a loop that compares and selects one class after
-       the other, so the eight 19-bit comparisons form one chain. A tree of
-       three comparison levels, or a register after four classes, removes
-       it.
+       classes, and the comparisons were one ripple chain.
    * - ``cfg_active.rate_floor`` (input, 417 ps)
      - ``g_lane[l].u_lane`` ``denominator_log_q`` (flop)
      - -734.7
      - 51
      - ``max(rate, floor)`` (a 16-bit ripple comparison of 15 majority
-       cells, 630 ps) feeds the leading-one detect and table of
-       ``u_denominator_log`` in the same cycle. Launched from the
-       configuration register (about 100 ps) instead of the 417 ps input
-       delay, the path still fails by about 410 ps. A register between the
-       floor selection and the logarithm removes it.
+       cells, 630 ps) fed the leading-one detect and table of
+       ``u_denominator_log`` in the same cycle.
 
-The register-to-output paths pass with 1,250 ps or more under the base
-constraints. The read data of the cell buffer (``xbar_data``) leaves the
-tile through the bank multiplexer with 1,342 ps of slack.
+The key is now formed in its own register stages (see the weight
+document): the floor selection, the cap, the minimum, the numerator sum,
+the leading-one detect and the table of each logarithm, and the final sum.
+The VOQ key is a tree of three levels of prefix comparisons. The run of
+``make synth-tile`` on this RTL had not finished when this was written, so
+the tile's slack, cell count and area are not yet measured on it.
+
+In the last completed run the register-to-output paths passed with 1,250 ps
+or more under the base constraints, and the read data of the cell buffer
+(``xbar_data``) left the tile through the bank multiplexer with 1,342 ps of
+slack.
 
 Scheduler and tile crossing
 ---------------------------
@@ -210,6 +211,8 @@ Not run
   identical, so a crossbar built from one slice module per output could be
   mapped hierarchically and folded like the scheduler's arbiters.
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
+* ``make synth-tile`` on the RTL with the pipelined weight key had not
+  finished when this was written.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``) and
