@@ -47,6 +47,7 @@ sched/mv_sched_reserve.sv
 sched/mv_scheduler.sv
 xbar/mv_cell_buffer.sv
 xbar/mv_cell_read.sv
+xbar/mv_xbar_slice.sv
 xbar/mv_crossbar.sv
 egress/mv_egress.sv
 egress/mv_egress_drr.sv
