@@ -16,6 +16,7 @@ rtl/ingress/mv_ingress.sv
 rtl/ingress/mv_ingress_checker.sv
 rtl/xbar/mv_cell_buffer.sv
 rtl/xbar/mv_cell_read.sv
+rtl/xbar/mv_xbar_slice.sv
 rtl/xbar/mv_crossbar.sv
 rtl/xbar/mv_xbar_checker.sv
 dv/units/ingress/mv_ingress_tb.sv
