@@ -9,13 +9,15 @@ export VERILOG_FILES = \
 	$(MV_ROOT)/rtl/if/mv_sched_if.sv \
 	$(MV_ROOT)/rtl/if/mv_xbar_if.sv \
 	$(MV_ROOT)/rtl/if/mv_cell_stream_if.sv \
+	$(MV_ROOT)/rtl/xbar/mv_xbar_slice.sv \
 	$(MV_ROOT)/rtl/xbar/mv_crossbar.sv \
 	$(MV_ROOT)/syn/xbar/mv_xbar_synth_top.sv
 export VERILOG_DEFINES = -DMV_BUILD_LARGE
 export SDC_FILE = $(MV_ROOT)/syn/xbar/constraints.sdc
 
-# the first-stage beat registers are indexed by bundle, so yosys takes them
-# for a 65,536-bit memory, but they are pipeline flops by design
-export SYNTH_MEMORY_MAX_BITS = 65536
+# the 32 output slices are identical, so one is mapped and shared by all
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(MV_ROOT)/syn/fold.tcl
+export MV_FOLD_MODULES = mv_xbar_slice
 
 include $(MV_ROOT)/syn/asap7.mk
