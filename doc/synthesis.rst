@@ -23,9 +23,24 @@ and a false path from ``rst_n``. Synthesis output stays in ``build/``.
    * - ``synth``
      - ``mv_scheduler``
      - ``syn/sched/mv_sched_synth_top.sv``
+   * - ``synth-tile``
+     - ``mv_input_tile``
+     - ``syn/tile/mv_tile_synth_top.sv``
+   * - ``synth-xbar``
+     - ``mv_crossbar``
+     - ``syn/xbar/mv_xbar_synth_top.sv``
+   * - ``synth-egress``
+     - ``mv_egress``
+     - ``syn/egress/mv_egress_synth_top.sv``
+
+The scheduler and the crossbar are mapped module by module
+(``SYNTH_HIERARCHICAL``). Identical instances are folded into one module by
+``syn/fold.tcl`` before mapping, so the 64 key arbiters, the 5 engines and
+the 32 crossbar slices are each mapped once. The fold stops with an error if
+two instances differ.
 
 Synthesis times were taken on a machine shared with other builds. The timing
-step takes from 1 minute (egress) to over 30 minutes (scheduler).
+step takes from 1 minute (egress) to over 110 minutes (scheduler).
 
 Scheduler
 ---------
@@ -69,22 +84,46 @@ two-stage key arbiters of 20-bit ranked keys). It holds 459,777 cells and
 The 64 key arbiters with their ranked-key logic take 33,902 um2 (64%) and
 the rest of the scheduler 19,134 um2 (36%).
 
-The scheduler meets timing on the synthesized netlist. Its worst
-register-to-register path has +348.3 ps over 34 cells. It starts at the
-engine step counter (``u_scheduler/step``), decodes the grant issue cycle,
-selects the issuing engine's requests and runs the first stage of a grant
-arbiter (an 8-way maximum of ranked keys) into ``u_grant`` ``group_q``.
-About 860 ps of it are spent before the arbiter. With the base port delays
-the worst path overall is ``out_enable`` to the crossbar source ``src``
-through the fanout-extension arbiters, with +311.9 ps over 21 cells. The
-keys from the tiles (``voq_key``) reach the first stage of the grant and
-accept arbiters with +486.0 ps over 26 cells at the base input delay of
-417 ps. The tile's keys leave their registers after 98 ps.
+The scheduler was synthesized again on the design with the output flush,
+flow control and counters (scheduler input ``cfg.out_active``). Synthesis
+took 905 s and gave the same netlist size and area as the run before, and
+the two path classes that the timing step finished gave the same slack.
 
-The architecture's budget holds on this figure: a 32-way key arbiter in two
-register stages fits the 2,083 ps cycle with margin, so an iteration of 5
-cycles, a matching of 17 cycles and 5 engines in flight stand. The margin
-is taken before placement, and wires across 64 arbiters will use part of it.
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - +348.3
+     - 34
+     - engine step counter (``u_scheduler/step``) through the decode of the
+       grant issue cycle and the issuing engine's requests into the first
+       stage of a grant arbiter (``u_grant`` ``group_q``)
+   * - input to register
+     - +486.0
+     - 26
+     - ``voq_key`` (417 ps input delay) into the first stage of the grant
+       and accept arbiters
+
+About 860 ps of the register-to-register path are spent before the arbiter.
+The tile's keys leave their registers after 98 ps, so the key paths have
+about 300 ps more in the design than the input delay gives them. The
+register-to-output and input-to-output classes had not finished after
+110 minutes of timing on the shared machine when this document was written.
+The run before gave +311.9 ps over 21 cells for the worst of them, from
+``out_enable`` to the crossbar source ``src`` through the fanout-extension
+arbiters.
+
+The engine count stands. A 32-way key arbiter in two register stages fits
+the 2,083 ps cycle with 348 ps to spare, so an iteration takes 5 cycles and
+a matching 17 (``EngineCycles``). With one matching started every slot,
+5 are in flight in the large build (4-cycle slot) and 3 in the small build
+(8-cycle slot), which is ``NumEngines``. The small build was not synthesized, but its
+arbiters are 8-way and its cycle budget is the same. The margin is taken
+before placement, and wires across 64 arbiters will use part of it.
 
 Input tile
 ----------
@@ -184,11 +223,57 @@ The scheduler must therefore deliver ``match_out`` within 1,186 ps of the
 clock edge and ``commit_bitmap`` within 1,303 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
-Steps 2 and 3 had not finished when this document was written, so the
-slack of the crossings themselves is not yet measured.
+The tile figures above were taken on the tile before the output flush and
+flow control were added. Steps 1 to 3 were not run on the current design,
+so the slack of the crossings themselves is not measured. Each step is one
+timing run of a netlist of 400,000 to 460,000 cells, and ``syn/report.tcl``
+separates its path classes by false paths on the ports, so that every class
+times the whole netlist again. On the shared machine the timing step of
+``make synth`` alone ran for over 110 minutes, and a synthesis of the tile
+for over 90 minutes, so the three steps did not fit the time available.
 
-Crossbar and egress
--------------------
+Crossbar
+--------
+
+``mv_crossbar`` is built from 32 identical output slices
+(``mv_xbar_slice``). A slice holds its own committed and selected source,
+the 4 first-stage beats of 512 bits (one 8-to-1 selection per bundle of
+8 inputs) and the output beat. ``make synth-xbar`` maps one slice and uses it
+for all 32. The slice holds 43,656 cells and 4,567 um2, of which 2,580
+flip-flops take 940 um2. The crossbar holds 1,396,992 cells and
+146,145 um2, nearly three times the area of the scheduler. Synthesis took
+394 s with a peak of 3.3 GB.
+
+The crossbar meets timing with wide margin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - +1,633.6
+     - 10
+     - ``select_src_q`` through its fanout tree and the 8-to-1 selection
+       into ``stage_data_q``
+   * - input to register
+     - +1,447.6
+     - 6
+     - ``phase`` (417 ps input delay) to ``select_src_q``
+   * - register to output
+     - +1,567.1
+     - 0
+     - ``out_data_q`` straight to ``out_data``
+
+No path runs from an input to an output. Before placement the select
+register of a slice drives 2,048 selections through a buffer tree of six
+levels without wire load, so this margin will shrink with layout. The
+selection itself is four cells deep.
+
+Egress
+------
 
 ``make synth-egress`` maps egress unit 0 of the large build with its
 256-by-512-bit beat buffer on 16 ``fakeregfile_128x64``. It holds 36,881
@@ -196,19 +281,14 @@ cells and 8,663 um2 (4,403 um2 of macros) and meets timing. The worst path
 runs from the configured DRR quantum (``cfg_active``, 417 ps input delay) to
 the deficit counters of ``u_drr`` with +135.6 ps over 33 cells. The worst
 register-to-register path, from the class cell count ``count_q`` to the same
-deficit counters, has +451.5 ps over 34 cells.
+deficit counters, has +451.5 ps over 34 cells. This run was taken before the
+output flush, flow control and counters were added and has not been
+repeated.
 
 Not run
 -------
 
-* ``make synth-xbar`` gave no result. ``mv_crossbar`` is one module of
-  about 500,000 multiplexer gates, so it is mapped flat. The first run used
-  the flow's speed script, finished abc after 50 minutes and was killed for
-  memory in the check that follows (peak 3.8 GB). A second run with the area
-  script (``ABC_AREA=1``) was killed inside abc at 8.3 GB. Both ran on a
-  machine shared with other builds. The 32 output slices of the crossbar are
-  identical, so a crossbar built from one slice module per output could be
-  mapped hierarchically and folded like the scheduler's arbiters.
+* The crossing steps of ``make synth-crossing`` (see above).
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.
