@@ -244,7 +244,11 @@ flip-flops take 940 um2. The crossbar holds 1,396,992 cells and
 146,145 um2, nearly three times the area of the scheduler. Synthesis took
 394 s with a peak of 3.3 GB.
 
-The crossbar meets timing with wide margin:
+The timing step reported the worst paths of all four path classes with
+wide margin, and was then killed for memory (4.3 GB, on a machine with no
+memory left) before it listed failing endpoints and printed the worst slack
+and total negative slack. The crossbar is therefore not signed off by this
+run, although every class it reported has positive slack:
 
 .. list-table::
    :header-rows: 1

@@ -106,7 +106,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563, measured at k = 4 before the reset value changed | `make test-top-large` (`target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | not exercised: no lossless cell was lost of 12,950, but at the lossless `ALPHA` of 2 the class never reached its limit and `xoff` never rose; the case now runs at `ALPHA` 0 and has not been rerun | `make test-top-large` (`target_lossless_large`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2) | `make test-top` (`target_mcast_latency_small`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met on the paths timed again (+348.3 ps register to register, +486.0 ps from the inputs, output paths not timed again, 459,777 cells, 53,036 um2); crossbar met (+1,447.6 ps, 1,396,992 cells, 146,145 um2); egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator). See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met on the paths timed again (+348.3 ps register to register, +486.0 ps from the inputs, output paths not timed again, 459,777 cells, 53,036 um2); crossbar: every path class reported positive slack (worst +1,447.6 ps, 1,396,992 cells, 146,145 um2), but the timing step was killed for memory before its summary; egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator). See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 2.8% with Bernoulli
