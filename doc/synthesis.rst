@@ -241,8 +241,9 @@ the 4 first-stage beats of 512 bits (one 8-to-1 selection per bundle of
 8 inputs) and the output beat. ``make synth-xbar`` maps one slice and uses it
 for all 32. The slice holds 43,656 cells and 4,567 um2, of which 2,580
 flip-flops take 940 um2. The crossbar holds 1,396,992 cells and
-146,145 um2, nearly three times the area of the scheduler. Synthesis took
-394 s with a peak of 3.3 GB.
+146,145 um2, nearly three times the area of the scheduler. Yosys took
+150 s and 0.3 GB. The synthesis step took 394 s in all, with a peak of
+3.3 GB when OpenROAD reads the netlist.
 
 The timing step reported the worst paths of all four path classes with
 wide margin, and was then killed for memory (4.3 GB, on a machine with no
