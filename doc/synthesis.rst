@@ -108,7 +108,8 @@ the two path classes that the timing step finished gave the same slack.
      - ``voq_key`` (417 ps input delay) into the first stage of the grant
        and accept arbiters
 
-About 860 ps of the register-to-register path are spent before the arbiter.
+The register-to-register path reaches the first cell of the arbiter at
+580 ps.
 The tile's keys leave their registers after 98 ps, so the key paths have
 about 300 ps more in the design than the input delay gives them. The
 register-to-output and input-to-output classes had not finished after
@@ -121,8 +122,8 @@ The engine count stands. A 32-way key arbiter in two register stages fits
 the 2,083 ps cycle with 348 ps to spare, so an iteration takes 5 cycles and
 a matching 17 (``EngineCycles``). With one matching started every slot,
 5 are in flight in the large build (4-cycle slot) and 3 in the small build
-(8-cycle slot), which is ``NumEngines``. The small build was not synthesized, but its
-arbiters are 8-way and its cycle budget is the same. The margin is taken
+(8-cycle slot), which is ``NumEngines``. The small build was not
+synthesized, but its arbiters are 8-way and its cycle budget is the same. The margin is taken
 before placement, and wires across 64 arbiters will use part of it.
 
 Input tile
