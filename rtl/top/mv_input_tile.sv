@@ -1,34 +1,85 @@
 module mv_input_tile
   import mv_pkg::*;
-#(
-    parameter int Index = 0
-) (
+(
     input logic clk,
     input logic rst_n,
-    mv_slot_if.unit slot,
-    mv_cfg_if.unit cfg,
-    input logic sweep_done,
 
-    input  logic   rx_tvalid,
-    output logic   rx_tready,
-    input  data_t  rx_tdata,
-    input  keep_t  rx_tkeep,
-    input  logic   rx_tlast,
-    input  logic   rx_tuser,
-    output logic [NumClasses-1:0] xoff,
+    // slot timing and configuration
+    input logic        slot_start,
+    input phase_t      phase,
+    input slot_count_t slot_count,
+    input cfg_t        cfg_active,
+    input port_mask_t  out_active,
+    input logic        sweep_done,
 
-    mv_group_lookup_if.ingress lookup,
-    mv_sched_if.voq sched_voq,
-    mv_sched_if.weight sched_weight,
-    mv_sched_if.admission sched_admission,
-    mv_xbar_if.reader xbar,
-    mv_err_if.admission err,
-    mv_flush_if.tile flush,
-    mv_stats_if.ingress stats_ingress,
-    mv_stats_if.replicator stats_replicator,
-    mv_stats_if.admission stats_admission,
-    mv_stats_if.voq stats_voq
+    // receive
+    input  logic                   rx_tvalid,
+    output logic                   rx_tready,
+    input  data_t                  rx_tdata,
+    input  keep_t                  rx_tkeep,
+    input  logic                   rx_tlast,
+    input  logic                   rx_tuser,
+    output logic  [NumClasses-1:0] xoff,
+
+    // group table
+    output logic       lookup_req,
+    output group_t     lookup_group,
+    input  logic       lookup_rsp_valid,
+    input  port_mask_t lookup_rsp_bitmap,
+
+    // scheduler
+    output len_t       voq_len      [NumPorts],
+    output key_t       voq_key      [NumPorts],
+    output logic       tile_fenced,
+    input  logic       match_valid,
+    input  port_t      match_out,
+    output port_mask_t ext_cand,
+    input  logic       commit_valid,
+    input  port_mask_t commit_bitmap,
+
+    // crossbar
+    output logic  xbar_valid,
+    output data_t xbar_data,
+
+    // memory errors, inject_valid already decoded for this input
+    output sbe_count_t sbe_count    [NumMems],
+    output logic       dbe,
+    output mem_id_t    dbe_mem,
+    output ptr_t       dbe_addr,
+    input  logic       inject_valid,
+    input  mem_id_t    inject_mem,
+    input  logic       inject_double,
+
+    // output flush
+    input  port_mask_t flushing,
+    output port_mask_t tile_busy,
+
+    // statistics events
+    output logic   stat_malformed,
+    output logic   stat_accepted,
+    output logic   stat_dropped,
+    output class_t stat_in_class,
+    output logic   stat_flushed,
+    output class_t stat_flush_class,
+    output len_t   stat_flush_count,
+    output len_t   stat_buf_used,
+    output logic   stat_lossless_drop
 );
+
+  // Units index the shared bundles by their Index. Inside the tile they get
+  // local bundles in which row 0 is this input, so every tile is the same
+  // module and the testbench model can compile the tile once for all inputs.
+  localparam int Row = 0;
+
+  // local copies of the shared bundles
+  mv_slot_if slot ();
+  mv_cfg_if cfg ();
+  mv_group_lookup_if lookup ();
+  mv_sched_if sched ();
+  mv_xbar_if xbar ();
+  mv_err_if err ();
+  mv_flush_if flush ();
+  mv_stats_if stats ();
 
   // tile links
   mv_alloc_if alloc ();
@@ -41,12 +92,63 @@ module mv_input_tile
   mv_read_if read ();
   mv_ecc_link_if ecc_link ();
 
+  // inputs to the local bundles
+  assign slot.slot_start = slot_start;
+  assign slot.phase = phase;
+  assign slot.slot_count = slot_count;
+  assign cfg.active = cfg_active;
+  assign cfg.out_active = out_active;
+
+  assign lookup.rsp_valid = port_mask_t'(lookup_rsp_valid);
+  assign lookup.rsp_bitmap = '{default: lookup_rsp_bitmap};
+
+  assign sched.match_valid = port_mask_t'(match_valid);
+  assign sched.match_out = '{default: match_out};
+  assign sched.commit_valid = port_mask_t'(commit_valid);
+  assign sched.commit_bitmap = '{default: commit_bitmap};
+
+  assign err.inject_valid = inject_valid;
+  assign err.inject_input = port_t'(Row);
+  assign err.inject_mem = inject_mem;
+  assign err.inject_double = inject_double;
+
+  assign flush.flushing = flushing;
+
+  // outputs from row 0
+  assign lookup_req = lookup.req[Row];
+  assign lookup_group = lookup.group[Row];
+
+  assign voq_len = sched.voq_len[Row];
+  assign voq_key = sched.voq_key[Row];
+  assign tile_fenced = sched.fenced[Row];
+  assign ext_cand = sched.ext_cand[Row];
+
+  assign xbar_valid = xbar.in_valid[Row];
+  assign xbar_data = xbar.in_data[Row];
+
+  assign sbe_count = err.sbe_count[Row];
+  assign dbe = err.dbe[Row];
+  assign dbe_mem = err.dbe_mem[Row];
+  assign dbe_addr = err.dbe_addr[Row];
+
+  assign tile_busy = flush.tile_busy[Row];
+
+  assign stat_malformed = stats.malformed[Row];
+  assign stat_accepted = stats.accepted[Row];
+  assign stat_dropped = stats.dropped[Row];
+  assign stat_in_class = stats.in_class[Row];
+  assign stat_flushed = stats.flushed[Row];
+  assign stat_flush_class = stats.flush_class[Row];
+  assign stat_flush_count = stats.flush_count[Row];
+  assign stat_buf_used = stats.buf_used[Row];
+  assign stat_lossless_drop = stats.lossless_drop[Row];
+
   mv_ingress #(
-      .Index(Index)
+      .Index(Row)
   ) u_ingress (
       .clk       (clk),
       .rst_n     (rst_n),
-      .slot      (slot),
+      .slot      (slot.unit),
       .sweep_done(sweep_done),
       .rx_tvalid (rx_tvalid),
       .rx_tready (rx_tready),
@@ -55,69 +157,69 @@ module mv_input_tile
       .rx_tlast  (rx_tlast),
       .rx_tuser  (rx_tuser),
       .alloc     (alloc.ingress),
-      .lookup    (lookup),
+      .lookup    (lookup.ingress),
       .enq       (enq_req.ingress),
       .cbuf      (cbuf.ingress),
-      .stats     (stats_ingress)
+      .stats     (stats.ingress)
   );
 
   mv_admission #(
-      .Index(Index)
+      .Index(Row)
   ) u_admission (
       .clk     (clk),
       .rst_n   (rst_n),
-      .slot    (slot),
-      .cfg     (cfg),
+      .slot    (slot.unit),
+      .cfg     (cfg.unit),
       .alloc   (alloc.admission),
       .refcnt  (refcnt.admission),
       .ecc_link(ecc_link.admission),
-      .err     (err),
-      .sched   (sched_admission),
-      .stats   (stats_admission),
+      .err     (err.admission),
+      .sched   (sched.admission),
+      .stats   (stats.admission),
       .xoff    (xoff)
   );
 
   mv_replicator #(
-      .Index(Index)
+      .Index(Row)
   ) u_replicator (
       .clk    (clk),
       .rst_n  (rst_n),
-      .slot   (slot),
-      .cfg    (cfg),
+      .slot   (slot.unit),
+      .cfg    (cfg.unit),
       .enq_req(enq_req.replicator),
       .voq_enq(voq_enq.replicator),
       .refcnt (refcnt.replicator),
       .arrival(arrival.replicator),
-      .stats  (stats_replicator)
+      .stats  (stats.replicator)
   );
 
   mv_voq_mgr #(
-      .Index(Index)
+      .Index(Row)
   ) u_voq_mgr (
       .clk     (clk),
       .rst_n   (rst_n),
-      .slot    (slot),
-      .cfg     (cfg),
+      .slot    (slot.unit),
+      .cfg     (cfg.unit),
       .voq_enq (voq_enq.voq),
       .refcnt  (refcnt.voq),
       .weight  (weight.voq),
-      .sched   (sched_voq),
+      .sched   (sched.voq),
       .read    (read.voq),
       .ecc_link(ecc_link.voq),
-      .flush   (flush),
-      .stats   (stats_voq)
+      .flush   (flush.tile),
+      .stats   (stats.voq)
   );
 
   mv_weight_gen #(
-      .Index(Index)
+      .Index(Row)
   ) u_weight_gen (
       .clk    (clk),
       .rst_n  (rst_n),
-      .slot   (slot),
-      .cfg    (cfg),
+      .slot   (slot.unit),
+      .cfg    (cfg.unit),
       .arrival(arrival.weight),
       .weight (weight.weight),
-      .sched  (sched_weight)
+      .sched  (sched.weight)
   );
 
   mv_cell_buffer u_cell_buffer (
@@ -126,14 +228,14 @@ module mv_input_tile
   );
 
   mv_cell_read #(
-      .Index(Index)
+      .Index(Row)
   ) u_cell_read (
       .clk  (clk),
       .rst_n(rst_n),
-      .slot (slot),
+      .slot (slot.unit),
       .read (read.reader),
       .cbuf (cbuf.reader),
-      .xbar (xbar)
+      .xbar (xbar.reader)
   );
 
 endmodule

@@ -63,32 +63,58 @@ module mv_switch
 
   // input tiles
   for (genvar input_index = 0; input_index < NumPorts; input_index++) begin : g_input
-    mv_input_tile #(
-        .Index(input_index)
-    ) u_tile (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .slot            (slot.unit),
-        .cfg             (cfg.unit),
-        .sweep_done      (group_cfg.sweep_done),
-        .rx_tvalid       (rx_tvalid[input_index]),
-        .rx_tready       (rx_tready[input_index]),
-        .rx_tdata        (rx_tdata[input_index]),
-        .rx_tkeep        (rx_tkeep[input_index]),
-        .rx_tlast        (rx_tlast[input_index]),
-        .rx_tuser        (rx_tuser[input_index]),
-        .xoff            (xoff[input_index]),
-        .lookup          (lookup.ingress),
-        .sched_voq       (sched.voq),
-        .sched_weight    (sched.weight),
-        .sched_admission (sched.admission),
-        .xbar            (xbar.reader),
-        .err             (err.admission),
-        .flush           (flush.tile),
-        .stats_ingress   (stats.ingress),
-        .stats_replicator(stats.replicator),
-        .stats_admission (stats.admission),
-        .stats_voq       (stats.voq)
+    logic inject_here;
+
+    assign inject_here = err.inject_valid && (err.inject_input == port_t'(input_index));
+
+    mv_input_tile u_tile (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .slot_start        (slot.slot_start),
+        .phase             (slot.phase),
+        .slot_count        (slot.slot_count),
+        .cfg_active        (cfg.active),
+        .out_active        (cfg.out_active),
+        .sweep_done        (group_cfg.sweep_done),
+        .rx_tvalid         (rx_tvalid[input_index]),
+        .rx_tready         (rx_tready[input_index]),
+        .rx_tdata          (rx_tdata[input_index]),
+        .rx_tkeep          (rx_tkeep[input_index]),
+        .rx_tlast          (rx_tlast[input_index]),
+        .rx_tuser          (rx_tuser[input_index]),
+        .xoff              (xoff[input_index]),
+        .lookup_req        (lookup.req[input_index]),
+        .lookup_group      (lookup.group[input_index]),
+        .lookup_rsp_valid  (lookup.rsp_valid[input_index]),
+        .lookup_rsp_bitmap (lookup.rsp_bitmap[input_index]),
+        .voq_len           (sched.voq_len[input_index]),
+        .voq_key           (sched.voq_key[input_index]),
+        .tile_fenced       (sched.fenced[input_index]),
+        .match_valid       (sched.match_valid[input_index]),
+        .match_out         (sched.match_out[input_index]),
+        .ext_cand          (sched.ext_cand[input_index]),
+        .commit_valid      (sched.commit_valid[input_index]),
+        .commit_bitmap     (sched.commit_bitmap[input_index]),
+        .xbar_valid        (xbar.in_valid[input_index]),
+        .xbar_data         (xbar.in_data[input_index]),
+        .sbe_count         (err.sbe_count[input_index]),
+        .dbe               (err.dbe[input_index]),
+        .dbe_mem           (err.dbe_mem[input_index]),
+        .dbe_addr          (err.dbe_addr[input_index]),
+        .inject_valid      (inject_here),
+        .inject_mem        (err.inject_mem),
+        .inject_double     (err.inject_double),
+        .flushing          (flush.flushing),
+        .tile_busy         (flush.tile_busy[input_index]),
+        .stat_malformed    (stats.malformed[input_index]),
+        .stat_accepted     (stats.accepted[input_index]),
+        .stat_dropped      (stats.dropped[input_index]),
+        .stat_in_class     (stats.in_class[input_index]),
+        .stat_flushed      (stats.flushed[input_index]),
+        .stat_flush_class  (stats.flush_class[input_index]),
+        .stat_flush_count  (stats.flush_count[input_index]),
+        .stat_buf_used     (stats.buf_used[input_index]),
+        .stat_lossless_drop(stats.lossless_drop[input_index])
     );
   end
 
