@@ -150,12 +150,12 @@ module mv_xbar_checker
 
 endmodule
 
-// bound in the tile because the buffer itself has no reset to qualify the check with
-bind mv_input_tile mv_xbar_checker #(
+// the buffer has no reset of its own, so the check takes the tile's reset by an upward name
+bind mv_cell_buffer mv_xbar_checker #(
     .Unit("buffer")
 ) u_buffer_checker (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (mv_input_tile.rst_n),
     .phase      ('0),
     .wr_en      (cbuf.wr_en),
     .wr_beat    (cbuf.wr_beat),
