@@ -21,7 +21,10 @@ def read_cases(path):
             if len(fields) < 4:
                 sys.exit(f"{path}:{number}: expected name, build, scenario and seed")
             name, build, scenario, seed = fields[:4]
-            cases.append({"name": name, "build": build, "scenario": scenario, "seed": seed, "options": fields[4:]})
+            tags = [field[1:] for field in fields[4:] if field.startswith("@")]
+            options = [field for field in fields[4:] if not field.startswith("@")]
+            cases.append({"name": name, "build": build, "scenario": scenario, "seed": seed, "options": options,
+                          "tags": tags})
     return cases
 
 
@@ -73,6 +76,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", nargs="*", help="run only these test names")
+    parser.add_argument("--tag", help="run only the cases tagged @TAG")
     parser.add_argument("--builds", nargs="*", default=["small", "large"])
     arguments = parser.parse_args()
 
@@ -81,6 +85,11 @@ def main():
     cases = [case for case in cases if case["build"] in arguments.builds]
     if arguments.only:
         cases = [case for case in cases if case["name"] in arguments.only]
+    if arguments.tag:
+        cases = [case for case in cases if arguments.tag in case["tags"]]
+    if not cases:
+        print("ERROR no test case selected")
+        return 1
     known = read_known(arguments.known)
     log_dir = os.path.join(arguments.build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
