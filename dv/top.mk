@@ -15,7 +15,7 @@ TOPDV_VFLAGS := --cc --exe --assert --top-module mv_switch --hierarchical \
   -x-assign unique -x-initial unique --output-groups $(TOPDV_GROUPS) -CFLAGS -std=c++17
 TOPDV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: test-top test-top-large topdv-small topdv-large
+.PHONY: test-top test-top-large test-top-large-short topdv-small topdv-large
 
 topdv-small: $(TOPDV_DIR)/small/Vmv_switch
 topdv-large: $(TOPDV_DIR)/large/Vmv_switch
@@ -35,5 +35,9 @@ test-top: $(TOPDV_DIR)/small/Vmv_switch
 # the weighted-share case drains every input from its class limit, which takes about 35 CPU minutes
 test-top-large: $(TOPDV_DIR)/large/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds large --timeout 5400
+
+# the large-build cases tagged @test, which make test runs
+test-top-large-short: $(TOPDV_DIR)/large/Vmv_switch
+	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds large --tag test
 
 TEST_TARGETS += test-top
