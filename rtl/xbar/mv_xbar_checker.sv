@@ -150,12 +150,13 @@ module mv_xbar_checker
 
 endmodule
 
-// the buffer has no reset of its own, so the check takes the tile's reset by an upward name
+// the buffer has no reset of its own, so the check takes the reset of the cell reader beside it
+// by an upward name
 bind mv_cell_buffer mv_xbar_checker #(
     .Unit("buffer")
 ) u_buffer_checker (
     .clk        (clk),
-    .rst_n      (mv_input_tile.rst_n),
+    .rst_n      (u_cell_read.rst_n),
     .phase      ('0),
     .wr_en      (cbuf.wr_en),
     .wr_beat    (cbuf.wr_beat),
