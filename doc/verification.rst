@@ -516,45 +516,13 @@ Running
 every small-build line of ``dv/tests/cases/top_tests.txt`` on two workers.
 ``make test-top-large`` does the same for the large build in
 ``build/topdv/large``. The runner lists every case of the other build as
-not run. A single test is run with ``dv/run_tests.py --builds small --only
-NAME``, and its log is in ``build/topdv/logs``.
-
-The large build is kept out of ``make test`` because it cannot be built
-within the ten-minute budget. Verilator turns it into 287 MB of C++ in 1,361
-files. Most of it is per-instance code, because a module reached through
-interface ports is generated once for every instance: the 128 weight lanes
-alone give 62 MB and the 32 VOQ checkers 38 MB. The builds below were timed
-with ``/usr/bin/time`` and two build jobs on a shared eight-core machine
-whose load average stayed between 13 and 24, so the wall times are
-inflated. CPU times were recorded for the builds after the first.
-
-.. list-table::
-   :header-rows: 1
-
-   * - build of the large model
-     - result
-   * - Verilator flags of ``dv/top.mk``, C++ at ``-O1`` (fast) and ``-O0``
-       (slow), two output groups
-     - 48 minutes wall, 184 s of it Verilator conversion. The two fast
-       units took at least 9 and 18 CPU minutes.
-   * - the same with every file at ``-O0``
-     - stopped by the out-of-memory killer, one compiler process at 4.3 GB
-   * - every file at ``-O0``, ``--output-groups 8``
-     - 38 minutes wall, 1,051 CPU seconds in all (250 s Verilator, about
-       800 s C++), largest compiler process 1.9 GB. The simulation is slower:
-       ``starvation_output_large`` had used 216 CPU seconds without
-       finishing, against 58 s for the whole test with the first build.
-   * - ``--hierarchical`` with ``mv_input_tile`` as a block
-     - refused, a modport cannot be used at a hierarchical block boundary
-   * - ``--hierarchical`` with ``hier_block`` on ``mv_voq_checker``,
-       ``mv_weight_checker`` and ``mv_weight_lane`` in a configuration file
-     - 271 MB of C++ instead of 287 MB, only the VOQ checker was split off
-
-On two idle cores the fastest of these would still take about 4 minutes of
-Verilator conversion and 7 minutes of C++, against a budget that the
-small-build part of ``make test`` already uses most of (``make test-top``
-took 185 CPU seconds to build with one job and 377 CPU seconds of tests).
-ccache was not tried, because a clean build, as in CI, gets no cache hits.
+not run. A word ``@NAME`` on a line tags the case, and ``dv/run_tests.py
+--tag NAME`` runs the tagged cases only. ``make test-top-large-short``
+builds the large build and runs the cases tagged ``@test``, which is
+``unicast_short_large`` (300 slots of unicast at load 0.6). It is not part
+of ``make test`` yet (see Model build). A single test
+is run with ``dv/run_tests.py --builds small --only NAME``, and its log is
+in ``build/topdv/logs``. A selection that matches no case fails.
 
 Each flush, flow-control, counter, error and shadow-register case also has
 a large-build line with the same scenario and fewer cells, run by
@@ -565,6 +533,96 @@ A listed test that fails is reported as a known failure and does not fail
 the target. A listed test that passes is reported so that the line can be
 removed. The runner ends with the count of known failures and then
 ``N passed, M failed``, and exits non-zero when an unlisted test fails.
+
+Model build
+-----------
+
+Verilator generates the code of a module reached through interface ports
+once for every instance. Built flat, the large model is 349 MB of C++ in
+1,498 files, most of it the 32 copies of the input tile. The tile therefore
+has flat ports, with local copies of the shared interfaces inside it in
+which row 0 is its own input, and the testbench build verilates it once as
+a hierarchical block (``dv/tb/hier.vlt``) that every input instances. The
+error-injection select is compared with the input number at the top instead
+of in the admission unit. Read into Yosys, flattened and optimized with
+``opt -full``, the small build has the same number of cells of every type
+before and after the change, and only the count of named wires grows by the
+tile ports.
+
+The bound checkers run inside the block as in the flat model, under
+``--assert``. Of the 130 assertion labels in the checker modules, 126 are in
+the generated code of the hierarchical large and small models. The other
+four (``a_dec_with_read``, ``a_walk_decrement``, ``a_rx_known`` and
+``a_tx_keep``) are constant and were also absent from the flat large model.
+A checker fault planted in a copy of the repository, the cell-buffer bank
+check given the read beat as its write beat, failed ``uniform_unicast_small``
+and ``multicast_small`` with the assertion reported inside
+``g_input[7].u_tile``. The testbench reaches the design through its ports
+only, so nothing else depends on the hierarchy.
+
+Four Verilator limits shape the build:
+
+- A hierarchical block cannot have interface ports.
+- A bind into the block module fails in the verilation of the rest of the
+  design, where the block is a wrapper without its insides. The cell-buffer
+  check is therefore bound to ``mv_cell_buffer`` and takes the reset of the
+  cell reader beside it by an upward name (``u_cell_read.rst_n``), which
+  also holds in the ingress unit bench.
+- With ``-fno-inline`` the block is refused (every modport item is reported
+  as not found), so the model is built with module inlining.
+- The block wrapper makes every tile output depend on every tile input,
+  which Verilator reports as combinational loops through the scheduler.
+  ``dv/tb/hier.vlt`` waives ``UNOPTFLAT`` for the testbench build only, and
+  ``make lint`` still checks the flat design.
+
+The makefile that Verilator generates verilates the block twice at once
+when it runs with more than one job, so ``dv/top.mk`` verilates first and
+then compiles on ``TOPDV_JOBS`` jobs.
+
+The builds below were timed with ``/usr/bin/time -v`` and two build jobs on
+the shared eight-core machine, whose load average stayed between 20 and 27,
+so the wall times are several times what two idle cores would give. CPU is
+user plus system time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - C++ generated
+     - wall
+     - CPU
+     - peak memory
+   * - large, flat (flags before the change)
+     - 349 MB in 1,498 files
+     - stopped after 66.8 minutes, with the largest output group still
+       compiling after 23 CPU minutes
+     - 2,370 s at the stop
+     - 5.7 GB
+   * - large, tile as a block (``make topdv-large``)
+     - 11.7 MB for the tile, 53.7 MB for the rest
+     - 20.4 minutes
+     - 453 s
+     - 0.71 GB
+   * - small, tile as a block (``make topdv-small``)
+     - 5.6 MB for the tile, 12.0 MB for the rest
+     - 10.0 minutes
+     - 148 s
+     - 0.32 GB
+
+On the block build ``uniform_unicast_large``, ``multicast_large``,
+``registers_large``, ``reset_mid_traffic_large`` and ``flush_unicast_large``
+passed, in 73, 77, 111, 154 and 929 s wall on two workers at the same load
+(404 CPU seconds for the five), and the whole small-build list gave 39
+passed and the 3 listed known failures.
+
+Whether a clean large build and ``unicast_short_large`` fit into the
+ten minutes of ``make test`` on two cores has not been measured. One run of
+``make -j2 test`` with ``TOPDV_JOBS=2`` and the case added stopped after 38.6
+minutes wall (915 s user and 666 s system time) because ``test-ingress``
+did not elaborate against an earlier form of the cell-buffer bind, since
+fixed. The large build alone needs 453 CPU seconds, at least 3.8 minutes on
+two idle cores, of which the 111 s of verilation run on one core. The case
+therefore stays out of ``make test`` until a complete run shows the total.
 
 Results
 -------

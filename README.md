@@ -48,6 +48,7 @@ make -j4 lint test elab mutants
 | `elab` | Yosys reads the small and formal builds and checks for latches, combinational loops and undriven or multiply driven nets |
 | `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
 | `test-top-large` | the large-build top-level tests (outside `make test`, see Known issues) |
+| `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`), outside `make test` until its time on two cores is measured |
 | `formal` | bounded SymbiYosys checks of the admission unit, its free list and the scheduler on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
