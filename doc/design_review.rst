@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete failing case, the change made to the plan, and
-the test or run that covers it. A second set of cases (S1 to S6) was found by
+the test or run that covers it. A second set of cases (S1 to S7) was found by
 reading the plan and the requirements later. Where the covering test does not
 exist yet, or the feature it needs is not built, the row says so.
 
@@ -224,3 +224,17 @@ Second set of cases
        proportion to the offered rates.
      - ``target_share31_large``, ``target_share124_large``,
        ``share124_small`` and the capped-key cases of ``test-weight``.
+   * - S7
+     - Lossless class at ALPHA 15 with the line card at the longest
+       reaction time that ``HEADROOM`` covers. The free pool grows, the XON
+       point rises with it and ``xoff`` falls while cells of the last pause
+       are still charged to the headroom. The next pause then finds part of
+       the headroom taken, and 1,257 of 14,379 lossless cells are lost
+       (``flow_reaction_max_small``).
+     - high
+     - ``xoff`` falls only when the use is at or below the XON point and
+       no cell of the class is charged to the headroom, so every pause
+       starts with the whole headroom free.
+     - ``test-admission`` (XON edges with the headroom charge) and
+       ``flow_reaction_max_small`` and ``flow_reaction_alpha6_small`` in
+       ``test-top``.

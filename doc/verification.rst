@@ -293,9 +293,9 @@ Tests
        after it. From the accepted and dropped counters, a cell that ends
        in the slot before the disable is dropped and one that ends three or
        more slots before it is queued, and the reverse for the enable. A
-       cell that ends two slots before is only reported, because the
-       specification's "one slot after its last beat" does not say whether
-       that is the next slot or the first slot at least S cycles later
+       cell that ends two slots before is only reported by the scenario,
+       while the model checks every cell against its exact enqueue slot,
+       the first that starts at least eight cycles after its last beat
    * - ``flush_random_small``
      - ON-OFF traffic with 30% multicast, twelve random sets of outputs
        taken down and up, 90% ``tx_tready``
@@ -467,7 +467,8 @@ writes ``AGE_LIMIT`` (300 slots in the cases) and applies both. Inputs 1 to
 min(N-1, 15) then send class 5 cells to output 0 at 1.3 cells per slot in
 total, and after 200 slots input 0 sends one class 2 probe cell to output 0.
 The probe is queued, and so reaches the head of its otherwise empty class
-queue, in the slot after its last beat. A new probe is sent 20 slots after
+queue, in the first slot that starts at least eight cycles after its last
+beat. A new probe is sent 20 slots after
 the previous one leaves, three times in all.
 
 .. list-table::
@@ -944,19 +945,20 @@ small build passes. Measured by ``make test-top``:
      - every counter inside the model's bounds, 13,123 and 16,893 cells
        accepted
 
-In the small build a cell is queued in the first slot that starts at least
-S cycles after its last beat. The model allows the slot of the last beat
-and the two after it, so the small build stays inside that window in every
-phase.
+The model expects a cell in exactly one enqueue slot, the first that
+starts at least eight cycles after its last beat (doc/interface.rst,
+Destinations), and masks its set by the outputs in service in that slot.
 
-``flush_tx_stalled_large`` and ``flush_mask_enqueue_large`` were run alone
-on a large model built before ``flush_enqueue_edge`` was added. They fail
-from both sides of the same window. A cell that ended at least three slots
-before a disable is counted dropped, and copies of cells that ended while
-the output was out of service, at least three slots before its enable,
-leave on it. The large build therefore masks a cell by the
-enables of a slot later than the model allows. Both cases are listed in
-``dv/known_issues.txt``, and ``flush_enqueue_edge_large`` has not been run.
+``flush_tx_stalled_large`` and ``flush_mask_enqueue_large`` failed on a
+large model of the design before the enqueue slot was fixed. The ingress
+then retired a cell four to eight cycles after its last beat and the
+replicator waited one more slot, so the large build queued a cell two or
+three slots after the slot of its last beat. A cell that ended three slots
+before a disable was counted dropped, and copies of cells that ended while
+the output was out of service, three slots before its enable, left on it.
+Both cases are listed in ``dv/known_issues.txt`` until they are run on a
+large model of the fixed design, and ``flush_enqueue_edge_large`` has not
+been run.
 
 ``flush_reenable_small`` also finds a flush that does not end after an
 enable written during it, and ``reset_flush_xoff_small`` finds ``xoff``

@@ -70,11 +70,13 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 - Admission with per-class reserved minimums and a dynamic threshold of
   alpha times the free shared pool (alpha a power of two from 1/64 to 512).
   Lossless classes have their own headroom outside the pool and a per-class
-  `xoff` with hysteresis toward the line card. Free list and reference
+  `xoff` with hysteresis toward the line card, which falls only once the
+  class's headroom is empty and stays high on a fenced input. Free list and reference
   counts carry SECDED, with error injection and a fence of the input on any
   uncorrectable error.
 - Multicast groups in replicated group-table copies, membership captured at
-  the header and masked by the outputs in service in the enqueue slot.
+  the header and masked by the outputs in service in the enqueue slot, the
+  first slot that starts at least eight cycles after the cell's last beat.
 - Per-output, per-class linked lists with a two-entry head cache, class
   binding only among exactly non-empty classes, and one dequeue from every
   list of a multicast commit in one slot.
@@ -84,7 +86,10 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
   buffer discards all but a cell already on the bus, and a re-enable waits
   for the flush to finish.
 - Per-class-queue offered-rate estimates with lazy decay, drop backlog, age
-  override and log-scaled normalised-length keys without a divider.
+  override and log-scaled normalised-length keys without a divider. The
+  length term is capped at a programmable number of slots of the queue's
+  own rate, so that overloaded queues tie and share by the rotating
+  pointers, or in proportion to their offered rates once they drop.
 - Scheduler with 5 (large) or 3 (small) interleaved engines on shared
   two-stage grant and accept arbiters, three iterations, VOQ and output
   reservations, egress credits and the fanout-extension pass.
