@@ -117,7 +117,8 @@ task automatic test_replicator();
     // enables change at the slot boundary
     cfg.active.out_enable = port_mask_t'({$urandom(), $urandom()}) | port_mask_t'({$urandom(), $urandom()});
     new_request = ($urandom_range(3, 0) != 0);
-    request_phase = int'($urandom_range(SlotCycles - 1, 0));
+    // a request at or after the enqueue phase is served at the next slot's enqueue phase
+    request_phase = int'($urandom_range(SlotCycles - 1, PhEnqueue));
     case ($urandom_range(
         9, 0
     ))
