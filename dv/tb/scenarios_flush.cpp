@@ -515,6 +515,7 @@ int scenario_flush_enqueue_edge(Env& env, Options& options) {
   struct Edge {
     uint64_t tag = 0;
     int64_t last = 0;
+    int64_t apply_at = 0;
     int slots = 0;
     int phase = 0;
   };
@@ -530,6 +531,7 @@ int scenario_flush_enqueue_edge(Env& env, Options& options) {
     env.model().apply(env.shadow(), write.done_cycle);
     env.run(apply_at + 1 - env.cycle());
     edge.last = env.model().record(edge.tag).last_cycle;
+    edge.apply_at = apply_at;
     if (edge.last != apply_at - distance || env.model().next_slot_start(write.done_cycle + 1) != apply_at)
       env.model().error("cell %d cycles ahead of the apply missed its timing: last beat at cycle %lld, CTRL write done "
                         "at cycle %lld, slot start %lld",
@@ -541,7 +543,7 @@ int scenario_flush_enqueue_edge(Env& env, Options& options) {
     return edge;
   };
 
-  // "queued one slot after its last beat" leaves the enqueue slot open only for a cell ending two slots ahead
+  // queued in the first slot that starts at least kEnqueueDelay cycles after the last beat
   auto judge = [&](const Edge& edge, int cls, uint64_t accepted_before, uint64_t dropped_before, bool disable,
                    std::vector<std::string>& rows) {
     uint64_t accepted = env.read_counter(reg::kSetAccepted, input, cls) - accepted_before;
@@ -555,8 +557,9 @@ int scenario_flush_enqueue_edge(Env& env, Options& options) {
     }
     bool queued = accepted == 1;
     rows[edge.slots][edge.phase] = queued ? 'q' : 'm';
-    if (edge.slots == 2) return;
-    bool expected = (edge.slots > 2) == disable;
+    int64_t due = edge.last + kEnqueueDelay - env.slot_origin();
+    int64_t enqueue_at = env.slot_origin() + (due + kSlot - 1) / kSlot * kSlot;
+    bool expected = (enqueue_at < edge.apply_at) == disable;
     if (queued != expected)
       env.model().error("cell with its last beat in phase %d of the slot %d slots before the %s (cycle %lld) was %s, "
                         "expected %s",
