@@ -108,18 +108,24 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 |---|---|---|
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 38 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.20% (worst matrix 83.81%) | `make test-sched` |
-| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | not met: 0.0260 to 0.0409 against 1/31, worst error 26.8%, every input backlogged (Bernoulli arrivals at 0.04, k = 10). With periodic arrivals at the same rate: met, worst error 3.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met: group shares 0.713, 0.157 and 0.130 against 0.155, 0.282 and 0.563, measured at k = 4 before the reset value changed | `make test-top-large` (`target_share124_large`) |
-| large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 209,365 input slots, 279,479 of 316,411 flood cells dropped. Not met at the longest reaction time that `HEADROOM` covers: 1,257 of 14,379 lossless cells lost in the small build (`flow_reaction_max_small`, listed in `dv/known_issues.txt`) | `make test-top-large` (`target_lossless_large`), `make test-top` (`flow_reaction_max_small`) |
+| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.4% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
+| large build, 1:2:4 rates within 10% of proportional | not met at k = 10: group shares 0.202, 0.266 and 0.533 against 0.155, 0.282 and 0.563, worst input error 34.9%, every input backlogged. The k = 12 case (`target_share124_k12_large`) is listed under Known issues | `make test-top-large` (`target_share124_large`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 209,365 input slots, 279,479 of 316,411 flood cells dropped (measured before the headroom condition of XON was added). At the longest reaction time that `HEADROOM` covers and `ALPHA` 15: met in the small build (`flow_reaction_max_small`), not met in the large build (99 of 14,258 lossless cells lost, `flow_reaction_max_large`) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2) | `make test-top` (`target_mcast_latency_small`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met on the paths timed again (+348.3 ps register to register, +486.0 ps from the inputs, output paths not timed again, 459,777 cells, 53,036 um2); crossbar: every path class reported positive slack (worst +1,447.6 ps, 1,396,992 cells, 146,145 um2), but the timing step was killed for memory before its summary; egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator). See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 2.8% with Bernoulli
-arrivals (`share7_small`) and 0.2% with periodic arrivals
-(`share7_periodic_small`). The small lossless target passes with `xoff`
-raised on 36,617 input slots and no lossless cell lost
-(`target_lossless_small`).
+arrivals (`share7_small`), 2.7% with periodic arrivals
+(`share7_periodic_small`) and 0.0% when no input drops
+(`share7_nodrop_small`). The 1:2:4 twin meets its target at k = 10 (worst
+input error 7.2%, `share124_small`) and k = 12 (5.7%,
+`share124_k12_small`). The large-build figures in the table were taken with
+`make test-top-large` cases run on the current design, one model build
+(`target_share31_large`, `share31_periodic_large`, `target_share124_large`,
+`flow_reaction_max_large`, the flush cases and the starvation cases);
+`target_lossless_large` was run on the design before the headroom
+condition of XON and the fixed enqueue slot.
 
 `dv/mutants/table.tsv` holds 36 deliberate one-line faults: the 30 drawn
 first, less two whose lines are gone, and eight drawn from the lines changed
@@ -136,60 +142,55 @@ survivors and nothing else.
 
 ## Known issues
 
-- The large build is not in `make test`, because it cannot be built within
-  the ten-minute budget. Its Verilator model is 287 MB of C++. On a shared
-  machine with two jobs the clean build took 48 minutes with the flags of
-  `dv/top.mk`, and 38 minutes (1,051 CPU seconds) with every file at `-O0`
-  in eight output groups, which also runs the simulation at least 3.7
-  times slower. Hierarchical verilation is refused at the input tile because
-  of its modports. The figures are in `doc/verification.rst` (Running).
-- The large-build equal-share target is not met with Bernoulli arrivals.
-  At the reset rate time constant (k = 10, raised from 4 because the rate
-  term of the key swung by octaves between sparse arrivals) the shares
-  ranged from 0.0260 to 0.0409 against 1/31, a worst error of 26.8%, with
-  every input shown backlogged (`target_share31_large`). Periodic arrivals
-  at the same rate meet it (3.2%, `share31_periodic_large`), and the
-  small-build twin meets it with Bernoulli arrivals (2.8%, `share7_small`).
-  Raising k further helps but does not close it (worst error 13.5% at
-  k = 12 and 10.7% at k = 14, same case with `rate_k`), so the noise of the
-  rate estimate is only part of the cause.
-- The 1:2:4 share target is not met. The weight is the log of queue length
-  plus drop backlog over the offered rate. While every queue sits at its
-  admission limit, the length term favours the light group, and the drop
-  backlog, which decays with the rate's time constant, does not outweigh it.
-  In the small build the groups offering 0.25, 0.5 and 1.0 cells per slot
-  got 0.752, 0.230 and 0.019 of the output against 0.200, 0.267 and 0.533
-  (`share124_small`), and in the large build 0.713, 0.157 and 0.130 against
-  0.155, 0.282 and 0.563 at k = 4 (`target_share124_large`).
-- `flush_fenced_small` reports cells of inputs that are not fenced, queued
-  for the flushed output, as never transmitted, and `ecc_double_nextptr_small`
-  finds the flushed and discarded counters at 0 where the model expects up
-  to 9 cells of the fenced input. Both are listed in `dv/known_issues.txt`.
-  Whether the model or the design is wrong is not settled yet.
-- The large-build figures above were taken on the design as it stood
-  before the VOQ-key tree and the empty-queue age fix, and with the
-  testbench before its last fixes. That run of `make test-top-large` passed
-  unicast, multicast, malformed cells, registers, reset in mid-traffic,
-  group rewrite, disable in mid-reception, the lone fanout-2 cell, the
-  periodic equal-share case, the full-load counter case and the flush
-  cases of a unicast output, a partly served multicast cell, a group
-  rewrite and a flush beside service of one cell. `flush_tx_stalled_large`
-  fails on its counters (accepted 3 and dropped 1 where the model expects 4
-  and 0, cause not settled), and is listed in `dv/known_issues.txt`.
-  `flow_lossy_lossless_large`, run again at a lossless load that reaches
-  the class limit, passes with `xoff` high on 62,595 input slots and no
-  lossless cell lost. Its other flush, flow-control, error and
-  starvation cases had not finished when these results were taken.
-- The input tile misses 480 MHz before placement. The worst path (-734.7 ps)
-  runs from the rate floor through `max(rate, floor)` and the logarithm of a
-  weight lane in one cycle. The second path (-693.8 ps), the VOQ key as a
-  chain of eight key comparisons, has since been rewritten as a tree of
-  three levels, which has not been synthesized again. The tile and egress
-  figures were taken on the design before the output flush, flow control
-  and counters were added. The scheduler-to-tile crossing has not been
-  timed, and the register-to-output paths of the scheduler were not timed
-  again on the current design (`doc/synthesis.rst`). The group table is not
-  synthesized.
+- The large build is not in `make test`. The top-level model now verilates
+  the input tile once as a hierarchical block: the clean large build took
+  453 CPU seconds and 0.71 GB (20.4 minutes wall on a loaded machine with
+  two jobs), against more than 2,370 CPU seconds and 5.7 GB for the flat
+  build, which was stopped unfinished (`doc/verification.rst`, Model build).
+  `make test-top-large-short` runs a 300-slot large unicast case in about 30
+  seconds, but it is not part of `make test`, because no complete
+  `make test` run with it on two cores has been timed, and the whole CI
+  run (lint, test, elab and mutants on four jobs) already took 31 minutes
+  at the last landing without it.
+- The 1:2:4 share target is not met in the large build, after two designs
+  of the weight. With the normalised-length ceiling at k = 10 the groups
+  get 0.202, 0.266 and 0.533 of the output against 0.155, 0.282 and 0.563,
+  a worst input error of 34.9% (`target_share124_large`), where the weight
+  without the ceiling gave 0.727, 0.157 and 0.116. The lightest group's
+  drop backlog over rate is the noisiest of the three, so it wins the
+  maximum more often than its share. The small build meets the target at
+  k = 10 and k = 12, and a behavioural model of the weight gives 3% at
+  k = 12 in the large build once the backlog has settled; the large k = 12
+  case (`target_share124_k12_large`, 22,500 slots of warmup) is listed in
+  `dv/known_issues.txt` until it has a result.
+- `flow_reaction_max_large` loses 99 of 14,258 lossless cells with the line
+  card reacting 127 cycles after `xoff` rises, which is the 32 slots that
+  its `HEADROOM` of 32 covers, at `ALPHA` 15. The worst pause starts 32
+  cells. The small-build case passes since `xoff` falls only with the
+  headroom empty. Whether the headroom must also cover the slot that `xoff`
+  takes to follow an admission is not settled.
+- `flush_enqueue_edge_large` failed on the large model of this design
+  because its own judge still expected a cell ending three slots before a
+  disable to be queued. The design matched the exact enqueue slot in every
+  phase of its table, and the judge now follows the rule (the small case
+  passes), but the large case has not been run again.
+- The input tile has not been timed again since its weight key was
+  pipelined: `make synth-tile` did not finish. The weight generator alone,
+  synthesized outside the make targets with the tile's flow and
+  constraints, meets timing in every key stage (worst +299.0 ps, VOQ key),
+  but its rate-decay block fails by -247.1 ps (`exponent_q` to `power_q`,
+  47 cells) and -261.7 ps from the `rate_shift` configuration, which needs
+  one more stage in the decay. The crossbar's timing step was killed for
+  memory before its summary, the scheduler's output paths and the
+  scheduler-to-tile crossing (`make synth-crossing`) have not been timed on
+  the current design, and the group table is not synthesized
+  (`doc/synthesis.rst`).
+- No mutant rows were drawn for the lines changed by the normalised-length
+  ceiling, the key pipeline, the headroom condition of XON, the fixed
+  enqueue slot, the register refusal during an apply or the crossbar
+  slices.
+- For a ceiling exponent w below 8 the cap drops low bits of the rate, so
+  capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` and `make pnr` are not set up and fail when run.
 - `make formal` runs bounded checks only (admission to depth 48, free list
   to depth 23, scheduler to depth 96). Full proofs with abc pdr were
@@ -209,6 +210,9 @@ survivors and nothing else.
   waste one match per engine.
 - The spec leaves open whether a cell found malformed after its first beat
   also counts as dropped. The testbench accepts either.
+- The top-level model never proves that a lossless class has reached its
+  limit, so in the flood cases a late `xoff` would show only as a lost
+  cell.
 - The top-level testbench does not check `xoff` on a fenced input, which
   shows the active lossless marks until reset (Flow control in
   `doc/interface.rst`). Only `test-admission` checks it.
