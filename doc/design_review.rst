@@ -70,13 +70,11 @@ Review of the plan
        with ``xoff`` high and no lossless cell lost.
        ``flow_reaction_max_small`` runs the flood with the line card at the
        longest reaction time that ``HEADROOM`` covers and ALPHA 15 on the
-       lossless class, and fails (listed in ``dv/known_issues.txt``): 1,257
-       of 14,379 lossless cells are dropped, although no single pause
-       started more than 15 cells against a headroom of 16. ``xoff`` falls
-       when the limit rises while ``head[c]`` is above zero, so the
-       headroom fills over several pauses. ``flow_reaction_alpha6_small``
-       loses cells the same way at ALPHA 6.
-       ``flow_reaction_max_large`` has not been run.
+       lossless class. It lost 1,257 of 14,379 lossless cells until XON
+       waited for an empty headroom (S7), and passes since, as does
+       ``flow_reaction_alpha6_small``. ``flow_reaction_max_large`` still
+       loses 99 of 14,258 lossless cells (listed in
+       ``dv/known_issues.txt``).
    * - R6
      - Output 5 was re-enabled in mid-flush. Service and the flush walk took
        the same multicast head and the merged decrement freed a cell that
@@ -222,8 +220,10 @@ Second set of cases
        cap that drop nothing tie and share by the rotating pointers, and
        dropping queues are ordered by backlog over rate, which shares in
        proportion to the offered rates.
-     - ``target_share31_large``, ``target_share124_large``,
-       ``share124_small`` and the capped-key cases of ``test-weight``.
+     - ``target_share31_large`` (worst error 0.4%, met),
+       ``target_share124_large`` (34.9% at k = 10, not met),
+       ``share124_small`` and ``share124_k12_small`` (7.2% and 5.7%, met)
+       and the capped-key cases of ``test-weight``.
    * - S7
      - Lossless class at ALPHA 15 with the line card at the longest
        reaction time that ``HEADROOM`` covers. The free pool grows, the XON

@@ -796,11 +796,14 @@ tests 16 minutes wall on two workers (377 CPU seconds).
        over 10,000 slots
      - ``target_share31_large``
      - each input's share within 5% of 1/31
-     - not run with the normalised-length ceiling
+     - met: 0.0322 to 0.0324, worst error 0.4% (input 16), every input
+       backlogged, no drop in the window (k = 10, w = 8)
    * - large build, three input groups at rates 1:2:4 into one output
      - ``target_share124_large``
      - each input's share within 10% of proportional
-     - not met, see the large-build results
+     - not met at k = 10: groups 0.202, 0.266 and 0.533 against 0.155,
+       0.282 and 0.563, worst input error 34.9% (input 1), every input
+       backlogged. The k = 12 case had not finished
    * - large build, a lossless class while a lossy class floods the same
        inputs into one output over 10,000 slots
      - ``target_lossless_large``
@@ -889,11 +892,16 @@ settle check requires.
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make test-top-large``'s binary, one case at a time, on the
-design before the normalised-length ceiling. The share cases
-(``target_share31_large``, ``share31_periodic_large``,
-``target_share124_large`` and ``target_share124_k12_large``) have not been
-run on the large build with the ceiling.
+The table below was measured by ``make test-top-large``'s binary, one case
+at a time, on the design before the normalised-length ceiling. A later model
+of the design with the ceiling, the headroom condition of XON and the exact
+enqueue slot, run six cases at a time with ``dv/run_tests.py``, gave:
+``target_share31_large`` 0.4% and ``share31_periodic_large`` 0.4% (met),
+``target_share124_large`` 34.9% (not met), ``flush_tx_stalled_large``,
+``flush_mask_enqueue_large``, ``starvation_output_large``,
+``starvation_class_large``, ``registers_large`` and ``unicast_short_large``
+passing, and ``flow_reaction_max_large`` losing 99 of 14,258 lossless
+cells. ``target_share124_k12_large`` had not finished.
 
 .. list-table::
    :header-rows: 1
