@@ -52,91 +52,69 @@ module mv_tile_synth_top
     output port_mask_t                              tile_busy
 );
 
-  mv_slot_if slot ();
-  mv_cfg_if cfg ();
-  mv_group_lookup_if lookup ();
-  mv_sched_if sched ();
-  mv_xbar_if xbar ();
-  mv_err_if err ();
-  mv_stats_if stats ();
-  mv_flush_if flush ();
+  len_t voq_len_array[NumPorts];
+  key_t voq_key_array[NumPorts];
+  sbe_count_t sbe_count_array[NumMems];
 
-  // flat ports to the tile's own row of each interface
-  assign slot.slot_start = slot_start;
-  assign slot.phase = phase;
-  assign slot.slot_count = slot_count;
-  assign cfg.active = cfg_active;
-  assign cfg.out_active = cfg_active.out_enable;
-
-  assign lookup_req = lookup.req[Index];
-  assign lookup_group = lookup.group[Index];
-  assign lookup.rsp_valid[Index] = lookup_rsp_valid;
-  assign lookup.rsp_bitmap[Index] = lookup_rsp_bitmap;
-
-  assign sched.match_valid[Index] = match_valid;
-  assign sched.match_out[Index] = match_out;
-  assign sched.commit_valid[Index] = commit_valid;
-  assign sched.commit_bitmap[Index] = commit_bitmap;
+  // flat vectors for the timing scripts
   for (genvar out = 0; out < NumPorts; out++) begin : g_out
-    assign voq_len[out*LenWidth+:LenWidth] = sched.voq_len[Index][out];
-    assign voq_key[out*KeyWidth+:KeyWidth] = sched.voq_key[Index][out];
+    assign voq_len[out*LenWidth+:LenWidth] = voq_len_array[out];
+    assign voq_key[out*KeyWidth+:KeyWidth] = voq_key_array[out];
   end
-  assign ext_cand = sched.ext_cand[Index];
-  assign fenced = sched.fenced[Index];
-
-  assign xbar_valid = xbar.in_valid[Index];
-  assign xbar_data = xbar.in_data[Index];
 
   for (genvar mem = 0; mem < NumMems; mem++) begin : g_mem
-    assign err_sbe_count[mem*SbeCountWidth+:SbeCountWidth] = err.sbe_count[Index][mem];
+    assign err_sbe_count[mem*SbeCountWidth+:SbeCountWidth] = sbe_count_array[mem];
   end
-  assign err_dbe = err.dbe[Index];
-  assign err_dbe_mem = err.dbe_mem[Index];
-  assign err_dbe_addr = err.dbe_addr[Index];
-  assign err.inject_valid = inject_valid;
-  assign err.inject_input = inject_input;
-  assign err.inject_mem = inject_mem;
-  assign err.inject_double = inject_double;
 
-  assign stats_malformed = stats.malformed[Index];
-  assign stats_accepted = stats.accepted[Index];
-  assign stats_dropped = stats.dropped[Index];
-  assign stats_in_class = stats.in_class[Index];
-  assign stats_buf_used = stats.buf_used[Index];
-  assign stats_lossless_drop = stats.lossless_drop[Index];
-  assign stats_flushed = stats.flushed[Index];
-  assign stats_flush_class = stats.flush_class[Index];
-  assign stats_flush_count = stats.flush_count[Index];
-
-  assign flush.flushing = flushing;
-  assign tile_busy = flush.tile_busy[Index];
-
-  mv_input_tile #(
-      .Index(Index)
-  ) u_tile (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .slot            (slot.unit),
-      .cfg             (cfg.unit),
-      .sweep_done      (sweep_done),
-      .rx_tvalid       (rx_tvalid),
-      .rx_tready       (rx_tready),
-      .rx_tdata        (rx_tdata),
-      .rx_tkeep        (rx_tkeep),
-      .rx_tlast        (rx_tlast),
-      .rx_tuser        (rx_tuser),
-      .xoff            (xoff),
-      .lookup          (lookup.ingress),
-      .sched_voq       (sched.voq),
-      .sched_weight    (sched.weight),
-      .sched_admission (sched.admission),
-      .xbar            (xbar.reader),
-      .err             (err.admission),
-      .flush           (flush.tile),
-      .stats_ingress   (stats.ingress),
-      .stats_replicator(stats.replicator),
-      .stats_admission (stats.admission),
-      .stats_voq       (stats.voq)
+  // the switch decodes the injected input, so this tile stands for input Index
+  mv_input_tile u_tile (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_start        (slot_start),
+      .phase             (phase),
+      .slot_count        (slot_count),
+      .cfg_active        (cfg_active),
+      .out_active        (cfg_active.out_enable),
+      .sweep_done        (sweep_done),
+      .rx_tvalid         (rx_tvalid),
+      .rx_tready         (rx_tready),
+      .rx_tdata          (rx_tdata),
+      .rx_tkeep          (rx_tkeep),
+      .rx_tlast          (rx_tlast),
+      .rx_tuser          (rx_tuser),
+      .xoff              (xoff),
+      .lookup_req        (lookup_req),
+      .lookup_group      (lookup_group),
+      .lookup_rsp_valid  (lookup_rsp_valid),
+      .lookup_rsp_bitmap (lookup_rsp_bitmap),
+      .voq_len           (voq_len_array),
+      .voq_key           (voq_key_array),
+      .tile_fenced       (fenced),
+      .match_valid       (match_valid),
+      .match_out         (match_out),
+      .ext_cand          (ext_cand),
+      .commit_valid      (commit_valid),
+      .commit_bitmap     (commit_bitmap),
+      .xbar_valid        (xbar_valid),
+      .xbar_data         (xbar_data),
+      .sbe_count         (sbe_count_array),
+      .dbe               (err_dbe),
+      .dbe_mem           (err_dbe_mem),
+      .dbe_addr          (err_dbe_addr),
+      .inject_valid      (inject_valid && (inject_input == port_t'(Index))),
+      .inject_mem        (inject_mem),
+      .inject_double     (inject_double),
+      .flushing          (flushing),
+      .tile_busy         (tile_busy),
+      .stat_malformed    (stats_malformed),
+      .stat_accepted     (stats_accepted),
+      .stat_dropped      (stats_dropped),
+      .stat_in_class     (stats_in_class),
+      .stat_flushed      (stats_flushed),
+      .stat_flush_class  (stats_flush_class),
+      .stat_flush_count  (stats_flush_count),
+      .stat_buf_used     (stats_buf_used),
+      .stat_lossless_drop(stats_lossless_drop)
   );
 
 endmodule
