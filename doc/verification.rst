@@ -803,7 +803,8 @@ tests 16 minutes wall on two workers (377 CPU seconds).
      - each input's share within 10% of proportional
      - not met at k = 10: groups 0.202, 0.266 and 0.533 against 0.155,
        0.282 and 0.563, worst input error 34.9% (input 1), every input
-       backlogged. The k = 12 case had not finished
+       backlogged. At k = 12 (``target_share124_k12_large``): 0.185,
+       0.221 and 0.594, worst input error 34.2% (input 28)
    * - large build, a lossless class while a lossy class floods the same
        inputs into one output over 10,000 slots
      - ``target_lossless_large``
@@ -901,7 +902,8 @@ enqueue slot, run six cases at a time with ``dv/run_tests.py``, gave:
 ``flush_mask_enqueue_large``, ``starvation_output_large``,
 ``starvation_class_large``, ``registers_large`` and ``unicast_short_large``
 passing, and ``flow_reaction_max_large`` losing 99 of 14,258 lossless
-cells. ``target_share124_k12_large`` had not finished.
+cells. ``target_share124_k12_large`` missed with a worst input error of
+34.2%.
 
 .. list-table::
    :header-rows: 1

@@ -109,7 +109,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 38 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.20% (worst matrix 83.81%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.4% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met at k = 10: group shares 0.202, 0.266 and 0.533 against 0.155, 0.282 and 0.563, worst input error 34.9%, every input backlogged. The k = 12 case (`target_share124_k12_large`) is listed under Known issues | `make test-top-large` (`target_share124_large`) |
+| large build, 1:2:4 rates within 10% of proportional | not met at k = 10: group shares 0.202, 0.266 and 0.533 against 0.155, 0.282 and 0.563, worst input error 34.9%, every input backlogged. At k = 12: 0.185, 0.221 and 0.594, worst 34.2% (`target_share124_k12_large`) | `make test-top-large` (`target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 209,365 input slots, 279,479 of 316,411 flood cells dropped (measured before the headroom condition of XON was added). At the longest reaction time that `HEADROOM` covers and `ALPHA` 15: met in the small build (`flow_reaction_max_small`), not met in the large build (99 of 14,258 lossless cells lost, `flow_reaction_max_large`) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2) | `make test-top` (`target_mcast_latency_small`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met on the paths timed again (+348.3 ps register to register, +486.0 ps from the inputs, output paths not timed again, 459,777 cells, 53,036 um2); crossbar: every path class reported positive slack (worst +1,447.6 ps, 1,396,992 cells, 146,145 um2), but the timing step was killed for memory before its summary; egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator). See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
@@ -160,9 +160,11 @@ survivors and nothing else.
   drop backlog over rate is the noisiest of the three, so it wins the
   maximum more often than its share. The small build meets the target at
   k = 10 and k = 12, and a behavioural model of the weight gives 3% at
-  k = 12 in the large build once the backlog has settled; the large k = 12
-  case (`target_share124_k12_large`, 22,500 slots of warmup) is listed in
-  `dv/known_issues.txt` until it has a result.
+  k = 12 in the large build once the backlog has settled, but the large
+  build at k = 12 after 22,500 slots of warmup gives 0.185, 0.221 and 0.594,
+  a worst input error of 34.2% with the middle group served least
+  (`target_share124_k12_large`). The difference between the model and the
+  large build has not been traced.
 - `flow_reaction_max_large` loses 99 of 14,258 lossless cells with the line
   card reacting 127 cycles after `xoff` rises, which is the 32 slots that
   its `HEADROOM` of 32 covers, at `ALPHA` 15. The worst pause starts 32
