@@ -966,9 +966,9 @@ replicator waited one more slot, so the large build queued a cell two or
 three slots after the slot of its last beat. A cell that ended three slots
 before a disable was counted dropped, and copies of cells that ended while
 the output was out of service, three slots before its enable, left on it.
-Both cases are listed in ``dv/known_issues.txt`` until they are run on a
-large model of the fixed design, and ``flush_enqueue_edge_large`` has not
-been run.
+On a large model of the fixed design both pass, and
+``flush_enqueue_edge_large`` passes with every cell in its exact enqueue
+slot.
 
 ``flush_reenable_small`` also finds a flush that does not end after an
 enable written during it, and ``reset_flush_xoff_small`` finds ``xoff``

@@ -171,11 +171,6 @@ survivors and nothing else.
   cells. The small-build case passes since `xoff` falls only with the
   headroom empty. Whether the headroom must also cover the slot that `xoff`
   takes to follow an admission is not settled.
-- `flush_enqueue_edge_large` failed on the large model of this design
-  because its own judge still expected a cell ending three slots before a
-  disable to be queued. The design matched the exact enqueue slot in every
-  phase of its table, and the judge now follows the rule (the small case
-  passes), but the large case has not been run again.
 - The input tile has not been timed again since its weight key was
   pipelined: `make synth-tile` did not finish. The weight generator alone,
   synthesized outside the make targets with the tile's flow and
