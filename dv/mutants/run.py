@@ -71,14 +71,14 @@ def load_waivers():
     return waived
 
 
-def load(units):
+def load(units, ids):
     rows = []
     for line in TABLE.read_text().splitlines():
         if line.startswith("#") or line.startswith("id\t"):
             continue
         fields = line.split("\t")
         row = dict(zip(["id", "unit", "kind", "file", "line", "old", "new", "test"], fields))
-        if not units or row["unit"] in units:
+        if (not units or row["unit"] in units) and (not ids or row["id"] in ids):
             rows.append(row)
     return rows
 
@@ -145,11 +145,16 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--ids", nargs="*", default=[])
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=2)
     arguments = parser.parse_args()
 
-    rows = load(arguments.units)
+    rows = load(arguments.units, arguments.ids)
+    missing = set(arguments.ids) - {row["id"] for row in rows}
+    if missing:
+        print(f"not in the table for the selected units: {' '.join(sorted(missing))}")
+        return 1
     if not rows:
         print("no mutants selected")
         return 1
