@@ -1050,3 +1050,99 @@ has not been run, because no large model with those options has been built.
    * - ``flow_drain_xon_large``
      - ``BUF_USED`` 1,821 while paused, ``xoff`` fell after the drain, no
        lossless cell lost, 816 s
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds deliberate one-line faults, one row each
+with its unit, its kind (control or data), the file and line, the old and
+new text and the test that must catch it. ``dv/mutants/draw.py`` draws the
+lines with ``shuf`` on a fixed seed from the unit folders, skipping
+checkers, declarations and comments, and gives each line the first
+operator of a fixed list that applies to it. Half of every draw is taken
+from control lines. With ``--since REV`` it draws only from lines added or
+changed since that revision, and new rows are numbered after the highest
+id. A row leaves the table only when its line is gone or it does not build.
+
+``make mutants`` runs ``dv/mutants/run.py`` over every unit. Each selected
+test first runs on an unmutated copy, and the run stops if one fails. Every
+row is then applied to its own copy of the repository, linted in the small
+and formal builds, and run against its test. A row that does not lint,
+times out or has lost its line is a failure of the run, never a kill. A
+survivor listed in ``dv/mutants/equivalent.tsv`` is checked with eqy
+(strategy ``sat``, depth 5) against the unmutated unit in the formal build,
+with the modules named in that list kept as black boxes on both sides. At
+most two survivors can be waived in ``dv/mutants/waivers.tsv``, each with
+its reason, and any other survivor fails the target. ``--ids`` runs the
+named rows only.
+
+The table has 44 rows, 23 in control and 21 in data lines. Rows M01 to
+M38 (36 rows, two earlier rows having lost their lines) gave 26 killed,
+8 proved equivalent and the 2 waived survivors in a whole-table run of
+``make mutants``, before rows M39 to M46 were added. Rows M39 to M46 were
+drawn from the lines changed for the length ceiling, the weight key
+pipeline, the register refusal during an apply, the crossbar slices and
+the ingress retirement, and were run alone with ``dv/mutants/run.py --jobs
+1 --ids M39 M40 M41 M42 M43 M44 M45 M46``, after the three baselines
+passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
+(M42), with none failing to build. The run took 93 minutes wall on a
+loaded machine. The whole table has not been run since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit and line
+     - test
+     - outcome
+   * - M39
+     - weight, length ceiling saturation
+     - ``test-weight``
+     - killed
+   * - M40
+     - crossbar slice, first-beat marker
+     - ``test-ingress``
+     - killed
+   * - M41
+     - registers, reserve rule for unwritten classes
+     - ``test-egress``
+     - killed
+   * - M42
+     - ingress, retirement readiness
+     - ``test-ingress``
+     - survived, not proved equivalent
+   * - M43
+     - weight, length ceiling shift
+     - ``test-weight``
+     - killed
+   * - M44
+     - weight, key pipeline loop bound
+     - ``test-weight``
+     - survived, proved equivalent by eqy
+   * - M45
+     - crossbar slice, output valid reset value
+     - ``test-ingress``
+     - killed
+   * - M46
+     - registers, reserved-minimum write during an apply
+     - ``test-egress``
+     - killed
+
+M44 writes one entry past the end of the age and tier pipelines, which the
+language ignores. The run's eqy check proved it equivalent on the weight
+generator, with ``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w``
+as black boxes (3,953 partitions, 26 minutes wall when run alone).
+
+M42 turns the readiness of the retiring record into ``decided && mapped ||
+ended && drained``. ``retire_ready`` is read only where a due record
+retires, and the mutant differs from the design only when a due record is
+not ready, a state that the ingress checker asserts never occurs. While
+that assertion holds, the mutant retires every record in the same cycle as
+the design. Of the unit's inputs, only a group lookup answered later than
+``GroupLookupMaxLatency``, which the lookup interface does not allow, could
+lead to that state.
+eqy on ``mv_ingress`` fails on ``retire_ready`` itself (1 of 1,336
+partitions), because the signal differs for free register values, and a
+proof through the assertion would need the lookup timing that the unit
+alone does not have. The row stays in the table as an unresolved survivor,
+so ``make mutants`` fails on it.
