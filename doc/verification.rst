@@ -1085,7 +1085,7 @@ pipeline, the register refusal during an apply, the crossbar slices and
 the ingress retirement, and were run alone with ``dv/mutants/run.py --jobs
 1 --ids M39 M40 M41 M42 M43 M44 M45 M46``, after the three baselines
 passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
-(M42), with none failing to build. The run took 93 minutes wall on a
+(M42), with none failing to build. The run took 91 minutes wall on a
 loaded machine. The whole table has not been run since.
 
 .. list-table::
