@@ -107,8 +107,11 @@ def baseline(test, timeout):
         try:
             result = subprocess.run(["make", "-C", str(copy), test], capture_output=True, text=True, timeout=timeout)
         except subprocess.TimeoutExpired:
-            return False
-        return result.returncode == 0
+            return f"FAIL, timed out after {timeout} s"
+        if result.returncode != 0:
+            tail = "\n".join((result.stdout + result.stderr).splitlines()[-20:])
+            return f"FAIL\n{tail}"
+        return "pass"
 
 
 def run_one(row, timeout):
@@ -162,9 +165,9 @@ def main():
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         passing = dict(zip(tests, pool.map(lambda test: baseline(test, arguments.timeout), tests)))
-    for test, passed in passing.items():
-        print(f"baseline {test}: {'pass' if passed else 'FAIL'}", flush=True)
-    if not all(passing.values()):
+    for test, status in passing.items():
+        print(f"baseline {test}: {status}", flush=True)
+    if any(status != "pass" for status in passing.values()):
         print("0 killed, 0 survived: a baseline test fails, so no mutant can be judged")
         return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
