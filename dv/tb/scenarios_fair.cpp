@@ -380,6 +380,7 @@ int scenario_share_weighted(Env& env, Options& options) {
   int rate_shift = options.integer("rate_k", -1);
   int ceiling = options.integer("ceiling", -1);
   int settle = options.integer("settle", -1);
+  int age_limit = options.integer("age_limit", -1);
   if (!options.all_used() || !arrivals_known(env, run.arrivals)) return 1;
   if (rates.empty()) {
     env.model().error("no group rates given");
@@ -404,6 +405,11 @@ int scenario_share_weighted(Env& env, Options& options) {
 
   wait_sweep(env);
   if (!set_rate_config(env, rate_shift, ceiling, run.rate)) return env.finish(false);
+  if (age_limit >= 0) {
+    env.write(reg::kAgeLimit, static_cast<uint32_t>(age_limit));
+    env.apply_config();
+    env.expect_read(reg::kAgeLimit, static_cast<uint32_t>(age_limit), "AGE_LIMIT");
+  }
   // the drop backlog reaches 98% of its level four time constants (2^k slots) after drops start
   run.settle = settle >= 0 ? settle : 4 << run.rate.shift;
   run_share(env, run);
@@ -432,7 +438,8 @@ int scenario_share_weighted(Env& env, Options& options) {
                   static_cast<unsigned long long>(offered), static_cast<unsigned long long>(dropped));
     summary << item;
   }
-  std::printf("RESULT %s groups%s\n", env.test_name.c_str(), summary.str().c_str());
+  std::printf("RESULT %s AGE_LIMIT=%u groups%s\n", env.test_name.c_str(), env.read(reg::kAgeLimit) & 0xFFFFu,
+              summary.str().c_str());
   return judge_share(env, run, expected, tolerance, "its proportional share");
 }
 
