@@ -140,17 +140,81 @@ nothing has left for a quiet period of E + 4L + 16 slots, and ``BUF_USED``
 reads zero at every input that is not fenced. A queued copy holds its
 cell's buffer, so zero ``BUF_USED`` also means that every queue is empty.
 
-``xoff`` is checked against the bounds at every slot start. For each
-lossless class the model works out whether the limit of the Flow control
-rules is certainly reached (at the lower bounds) or possibly reached (at
-the upper bounds), and whether ``use[c]`` is certainly or possibly at the
-XON point. ``xoff`` must be high when the limit was certainly reached at
-the last three slot starts with no possible XON, and low when the XON
-point was certainly reached at the last two slot starts with no possible
-limit. It must be low for a class that is lossy in every active
-configuration. The one-slot delay between the counts and ``xoff`` that the
-specification allows is inside these windows. Fenced inputs are not
-checked, because the specification does not say what their ``xoff`` does.
+``xoff`` is compared with the model in every cycle after reset, for every
+input and class. The Flow control section lets ``xoff`` follow an admission
+within one slot and a free within two slots, and these two latencies are
+the only tolerance. They are ``kXoffAdmitLatency`` and ``kXoffFreeLatency``
+in ``dv/model/model.h``. At each cycle the model bounds the counts that the
+port may show. The lower bound takes every admission at least one slot old
+whose outcome the Admission rules decide, and assumes every possible free.
+The upper bound takes every possible admission and keeps a freed cell for
+two slots after the model saw its last copy leave. A configuration applied
+in the last two slots is tried in both versions.
+
+A copy leaves its queue before it is seen at the transmit port, so the lower
+bound gives up the copies that may wait in an egress buffer. An output takes
+at most one cell per slot, so the copies committed to it and not yet sent
+are at most those of the previous slot start plus one, less every last beat
+seen since. The bound is also at most E and at most the copies that may
+still be queued for the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - when
+     - error
+   * - lossy
+     - the class is lossy in every configuration of the last two slots
+     - ``xoff`` high
+   * - at the limit
+     - the limit holds at the lower bounds, taking all of ``use[c]`` as the
+       charge that the limit looks at (see below)
+     - ``xoff`` low
+   * - below XON
+     - the XON condition held at the upper bounds with no cell possibly in
+       the headroom, and the limit was not possible in any cycle since
+     - ``xoff`` high
+   * - rise
+     - ``xoff`` rises
+     - the limit is not possible at the upper bounds
+   * - fall
+     - ``xoff`` falls on a class lossless in every configuration of the
+       last two slots
+     - the XON point is not reached at the lower bounds
+   * - fenced
+     - from the completion of the first ``FENCED`` read that names the
+       input
+     - ``xoff`` differs from the active ``LOSSLESS`` marks; a bit changed
+       by an apply may hold either mark until the last cycle of the slot
+       that starts with the copy
+
+The limit looks at ``use[c] - head[c]``, and the model does not know
+``head[c]``. While ``head[c]`` is zero the two are equal. While it is above
+zero the limit held at the last headroom charge, and since then the charge
+of the class can only have grown, so the limit still holds unless the free
+pool grew. The check is therefore made only while no cell of the class may
+be in the headroom, or while no other class of the input may hold a cell and
+no configuration was applied since the first cell that may have gone to the
+headroom. The model also cannot tell how many headroom cells are left after
+a free, so the fall check takes ``head[c]`` as possibly zero.
+
+A cell that has left its queue may wait in the egress buffer, so the counts
+of an input are known closely only where its cells cannot pile up there. The
+at-the-limit check is made in ``flow_xoff_lone``, where one input sends the
+lossless class alone to an output that transmits a flood of other inputs
+without stalling. In the other flow cases the class shares its input with
+the flood or waits on a stalled output, and the model does not learn that
+the limit was reached. There a late ``xoff`` still shows only as a lost
+cell. Between a double-bit error and
+the ``FENCED`` read that shows it, only lossy classes are checked, because
+the fence may already hold ``xoff``. The fenced check is also applied to the
+cycles between that read and the moment the test reacts to it.
+
+Every case prints a ``RESULT`` line with the number of checks of each kind.
+A case in which a lossless class reached its limit (its ``xoff`` rose, or
+its limit was possible at the upper bounds) and no ``xoff`` level or rise
+was checked against the limit fails.
 
 The counters are checked by ``Env::check_counters`` at least 16 slots after
 the last event. ``malformed`` and ``served`` must be exact. ``accepted`` and
@@ -341,6 +405,18 @@ Tests
    * - ``flow_reaction_alpha6_small``
      - the same at the reset ALPHA 6 of class 3
      - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``flow_xoff_lone_{small,large}``
+     - ``flow_reaction_max`` with input 1 sending class 3 alone, so that
+       its counts are known closely enough to check ``xoff`` at the limit
+     - ``xoff`` high whenever the limit is certainly reached (the
+       at-the-limit check), no lossless cell lost
+   * - ``flow_fenced_{small,large}``
+     - class 3 paused and class 5 idle (both lossless) on input 1, a
+       double-bit error in its reference counts, then ``LOSSLESS`` changed
+       four times while the input is fenced, then reset
+     - ``xoff`` of the fenced input equal to the active lossless marks from
+       the ``FENCED`` read that names it, either mark only up to the last
+       cycle of the slot of each copy, low after reset
    * - ``counters_mixed_small``
      - Bernoulli mixed traffic with 5% malformed cells, an output stalled
        for 400 slots, a flush in mid-run
@@ -559,6 +635,9 @@ cell has started, and then the switch is drained.
      - reset
      - shared pool P in cells, set through ``RESERVED_MIN`` of the six
        idle classes
+   * - ``lone_input``
+     - none
+     - input that sends class 3 cells and no flood cells
 
 The test fails when a class 3 cell does not leave on its output, when
 ``xoff`` of class 3 never rose, when the flood lost no cell, and on any
@@ -592,9 +671,24 @@ instead, the free pool stays near zero while the flood lasts and the
 lossless limit near its reserved minimum, so ``xoff`` falls only after the
 class has freed its headroom cells and ``XON_HYST`` more.
 ``flow_reaction_alpha6_small`` repeats the case at the reset ``ALPHA``.
+With ``lone_input`` set, that input sends no flood cells. Its class 3 cells
+still wait behind the flood of the other inputs for output 0, but its counts
+hold nothing else, so the model can tell when the limit is reached
+(Reference model).
 The small build runs at the reset pool. The large build uses a pool of 256
 cells, because at the reset pool class 3 would hold about 1,750 cells per
 input and the drain through output 0 would take about 60,000 slots.
+
+The ``flow_fenced`` scenario marks classes 3 and 5 lossless and pauses
+class 3 on input 1 behind a stalled output, with the line card following
+``xoff`` at once. It then fills the egress buffer of another output, injects
+a double-bit error into the reference counts of input 1 and sends a fanout-2
+cell from it, whose count is read when its first copy is served. ``FENCED``
+is read back to back from the injection, and the first read that names the
+input fixes the cycle from which ``xoff[1]`` must equal the active lossless
+marks (Reference model). ``LOSSLESS`` is then applied as 0x48, 0, 0x80 and
+0x28 while cells of every class keep arriving at the fenced input, and after
+reset the input must carry cells again with ``xoff`` low.
 
 Cover points
 ------------
@@ -639,6 +733,11 @@ The tests are built to reach these points. Each is observed at the ports.
    * - ``xoff`` asserted, and released by the half-reserve term of the XON
        point
      - ``flow_*``, ``flow_drain_xon``
+   * - ``xoff`` checked high with the class certainly at its limit
+     - ``flow_xoff_lone``
+   * - a fence with one lossless class paused and one not, and applies that
+       change ``LOSSLESS`` while fenced
+     - ``flow_fenced``
    * - lossless cell charged to the headroom
      - ``flow_fanout8``
    * - ALPHA 0 and 15

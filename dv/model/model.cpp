@@ -78,8 +78,13 @@ Model::Model()
       fence_seen_(kPorts, kNever),
       injected_single_(kPorts),
       injected_double_(kPorts),
-      xoff_previous_(kPorts),
-      xoff_before_(kPorts) {
+      xoff_state_(kPorts),
+      recent_admitted_(kPorts),
+      recent_freed_(kPorts),
+      recent_freed_head_(kPorts),
+      egress_bound_(kPorts, 0),
+      egress_done_(kPorts, 0),
+      egress_now_(kPorts, 0) {
   reset_begin(0);
   reset_end(0);
 }
@@ -132,8 +137,16 @@ void Model::reset_begin(int64_t cycle) {
   std::fill(fence_seen_.begin(), fence_seen_.end(), kNever);
   for (auto& row : injected_single_) row.fill(0);
   for (auto& row : injected_double_) row.fill(0);
-  for (auto& row : xoff_previous_) row.fill(XoffFlags());
-  for (auto& row : xoff_before_) row.fill(XoffFlags());
+  for (auto& row : xoff_state_) row.fill(XoffState());
+  recent_admits_.clear();
+  xoff_history_.clear();
+  recent_frees_.clear();
+  for (auto& row : recent_admitted_) row.fill(0);
+  for (auto& row : recent_freed_) row.fill(0);
+  for (auto& row : recent_freed_head_) row.fill(0);
+  std::fill(egress_bound_.begin(), egress_bound_.end(), 0);
+  std::fill(egress_done_.begin(), egress_done_.end(), 0);
+  std::fill(egress_now_.begin(), egress_now_.end(), 0);
 }
 
 void Model::reset_end(int64_t first_cycle) {
@@ -281,6 +294,9 @@ void Model::error_injected(int input, int memory, bool double_bit, int64_t cycle
 
 void Model::fence_seen(int input, int64_t cycle) {
   if (fence_from_[input] >= kNever) error("input %d reads fenced though no double-bit error was injected", input);
+  if (cycle < fence_seen_[input])
+    for (const auto& [seen, levels] : xoff_history_)
+      if (seen >= cycle && seen < fence_seen_[input]) fenced_xoff_check(input, seen, levels[input]);
   fence_seen_[input] = std::min(fence_seen_[input], cycle);
 }
 
@@ -333,8 +349,24 @@ int64_t Model::upper_bound_used(int input) const {
 // sure cells are admitted and still held, except those whose copies wait in an egress buffer after their commit
 int Model::lower_bound_used(int input, int cls) const {
   int slack = 0;
-  for (int output = 0; output < kPorts; ++output) slack += std::min(kEgressCells + 1, sure_copies_[input][output]);
+  for (int output = 0; output < kPorts; ++output) slack += std::min(egress_now_[output], sure_copies_[input][output]);
   return std::max(0, sure_[input][cls] - slack);
+}
+
+// copies committed to an output and not yet sent: at most one more per slot, less every cell sent, at most E, and no
+// more than the copies that may still be queued for it
+int Model::egress_bound(int output) const {
+  int pending = 0;
+  for (int input = 0; input < kPorts; ++input) pending += voq_[input][output];
+  int bound = std::clamp(egress_bound_[output] + 1 - egress_done_[output], 0, kEgressCells);
+  return std::min(bound, pending);
+}
+
+void Model::egress_slot_update() {
+  for (int output = 0; output < kPorts; ++output) {
+    egress_bound_[output] = egress_bound(output);
+    egress_done_[output] = 0;
+  }
 }
 
 Model::Bounds Model::bounds(int input) const {
@@ -388,53 +420,184 @@ int64_t xon_point(const ActiveConfig& config, int cls, int64_t free) {
 
 }  // namespace
 
-Model::XoffFlags Model::xoff_flags(int input, int cls, int64_t cycle) const {
+// the counts that xoff may show at a cycle: every admission at least one slot old, every free at least two slots old,
+// and any of the later ones
+Model::Bounds Model::view_bounds(int input) const {
+  std::array<int, kClasses> head_limit{};
+  for (const ApplyEvent& event : applies_)
+    for (int cls = 0; cls < kClasses; ++cls) head_limit[cls] = std::max(head_limit[cls], event.config.headroom[cls]);
+  Bounds result;
+  for (int cls = 0; cls < kClasses; ++cls) {
+    result.use_up[cls] = held_upper_[input][cls] + recent_freed_[input][cls];
+    // no class is ever charged more headroom than the largest HEADROOM it was given
+    result.head_up[cls] =
+        std::min<int64_t>(head_limit[cls], head_upper_[input][cls] + recent_freed_head_[input][cls]);
+    result.use_low[cls] = std::max(0, lower_bound_used(input, cls) - recent_admitted_[input][cls]);
+    result.total_up += result.use_up[cls];
+    result.total_low += result.use_low[cls];
+  }
+  return result;
+}
+
+Model::XoffFlags Model::xoff_flags(const Bounds& counts, int input, int cls, int64_t cycle, bool steady) const {
+  (void)input;
   XoffFlags flags;
   flags.limit_definite = flags.xon_definite = flags.lossless_all = flags.lossy_all = true;
-  Bounds counts = bounds(input);
-  for (const ActiveConfig* config : configs_between(cycle - kSlot, cycle)) {
+  for (const ActiveConfig* config : configs_between(cycle - kXoffFreeLatency, cycle)) {
     bool lossless = config->is_lossless(cls);
     flags.lossless_all &= lossless;
     flags.lossy_all &= !lossless;
     PoolBounds pool = pool_bounds(counts, *config);
     int reserved = config->reserved_min[cls];
     int alpha = config->alpha[cls];
-    flags.limit_definite &= lossless && counts.use_low[cls] - counts.head_up[cls] >= reserved &&
-                            64 * pool.shared_low[cls] >= scaled(pool.free_up, alpha);
+    // with head[c] zero use[c] is the charge the limit looks at; with head[c] above zero the limit held at the last
+    // headroom charge, and it still holds if no other class freed a cell and no configuration changed since
+    int64_t own_low = std::max<int64_t>(0, counts.use_low[cls] - reserved);
+    int64_t free_up = std::max<int64_t>(0, pool.free_up + pool.shared_low[cls] - own_low);
+    bool head_known = counts.head_up[cls] == 0 || steady;
+    flags.limit_definite &= lossless && head_known && counts.use_low[cls] >= reserved &&
+                            64 * own_low >= scaled(free_up, alpha);
     flags.limit_possible |=
         lossless && counts.use_up[cls] >= reserved && 64 * pool.shared_up[cls] >= scaled(pool.free_low, alpha);
-    flags.xon_definite &= counts.use_up[cls] <= xon_point(*config, cls, pool.free_low);
+    flags.xon_definite &= counts.use_up[cls] <= xon_point(*config, cls, pool.free_low) && counts.head_up[cls] == 0;
     flags.xon_possible |= counts.use_low[cls] <= xon_point(*config, cls, pool.free_up);
   }
   return flags;
 }
 
-void Model::slot_check(int64_t cycle, const std::vector<uint8_t>& xoff) {
-  for (int input = 0; input < kPorts; ++input) {
-    for (int cls = 0; cls < kClasses; ++cls) {
-      XoffFlags now = xoff_flags(input, cls, cycle);
-      XoffFlags& previous = xoff_previous_[input][cls];
-      XoffFlags& before = xoff_before_[input][cls];
-      bool level = (xoff[input] >> cls) & 1;
-      if (!possibly_fenced(input) && cycle >= slot_origin_ + 2 * kSlot) {
-        ++xoff_checks_;
-        if (now.lossy_all && previous.lossy_all && level)
-          error("xoff[%d][%d] high at cycle %lld for a lossy class", input, cls, static_cast<long long>(cycle));
-        bool must_high = now.limit_definite && previous.limit_definite && before.limit_definite && !now.xon_possible &&
-                         !previous.xon_possible && !before.xon_possible;
-        bool must_low = !now.limit_possible && !previous.limit_possible && now.xon_definite && previous.xon_definite;
-        if (must_high) ++xoff_must_high_;
-        if (must_high && !level)
-          error("xoff[%d][%d] low at cycle %lld with the class over its limit for two slots (buffer cells %d to %d)",
-                input, cls, static_cast<long long>(cycle), lower_bound_used(input, cls), held_upper_[input][cls]);
-        if (must_low && level)
-          error("xoff[%d][%d] high at cycle %lld with the class at or below its XON point for a slot (at most %d cells)",
-                input, cls, static_cast<long long>(cycle), held_upper_[input][cls]);
-      }
-      before = previous;
-      previous = now;
+// a fenced input shows the active lossless marks, and an apply may take until the last cycle of its slot
+void Model::fenced_xoff_check(int input, int64_t cycle, uint8_t level) {
+  uint8_t settled = static_cast<uint8_t>(applies_.front().config.lossless);
+  uint8_t either = 0;
+  for (size_t index = 1; index < applies_.size(); ++index) {
+    const ApplyEvent& event = applies_[index];
+    if (cycle < event.earliest) continue;
+    uint8_t marks = static_cast<uint8_t>(event.config.lossless);
+    if (cycle >= event.earliest + kSlot - 1) {
+      settled = marks;
+    } else {
+      either |= static_cast<uint8_t>(settled ^ marks);
     }
   }
+  ++xoff_tally_.fenced;
+  uint8_t wrong = static_cast<uint8_t>((level ^ settled) & ~either);
+  if (wrong)
+    error("xoff[%d] reads 0x%02x at cycle %lld on the fenced input, expected the lossless marks 0x%02x (either value "
+          "on 0x%02x)",
+          input, level, static_cast<long long>(cycle), settled, either);
+}
+
+void Model::xoff_check(int64_t cycle, const std::vector<uint8_t>& xoff) {
+  clock_ = cycle;
+  while (!recent_admits_.empty() && recent_admits_.front().until <= cycle) {
+    --recent_admitted_[recent_admits_.front().input][recent_admits_.front().cls];
+    recent_admits_.pop_front();
+  }
+  while (!recent_frees_.empty() && recent_frees_.front().until <= cycle) {
+    const RecentCell& cell = recent_frees_.front();
+    --recent_freed_[cell.input][cell.cls];
+    if (cell.head) --recent_freed_head_[cell.input][cell.cls];
+    recent_frees_.pop_front();
+  }
+  if (cycle > slot_origin_ && (cycle - slot_origin_) % kSlot == 0) egress_slot_update();
+  for (int output = 0; output < kPorts; ++output) egress_now_[output] = egress_bound(output);
+  xoff_history_.emplace_back(cycle, xoff);
+  while (xoff_history_.size() > static_cast<size_t>(4 * kSlot)) xoff_history_.pop_front();
+
+  for (int input = 0; input < kPorts; ++input) {
+    uint8_t level = xoff[input];
+    if (fence_seen_[input] <= cycle) {
+      fenced_xoff_check(input, cycle, level);
+      for (XoffState& state : xoff_state_[input]) state.seen = false;
+      continue;
+    }
+    Bounds counts = view_bounds(input);
+    bool recent_apply = false;
+    for (size_t index = 1; index < applies_.size(); ++index)
+      recent_apply |= applies_[index].latest + kXoffFreeLatency >= cycle;
+    for (int cls = 0; cls < kClasses; ++cls) {
+      XoffState& state = xoff_state_[input][cls];
+      int64_t others = counts.total_up - counts.use_up[cls];
+      if (counts.head_up[cls] == 0) {
+        state.head_era = false;
+      } else if (!state.head_era) {
+        state.head_era = true;
+        state.head_steady = others == 0 && !recent_apply;
+      }
+      if (others != 0 || recent_apply) state.head_steady = false;
+      XoffFlags flags = xoff_flags(counts, input, cls, cycle, state.head_era && state.head_steady);
+      bool high = (level >> cls) & 1;
+      bool rose = state.seen && high && !state.level;
+      bool fell = state.seen && !high && state.level;
+      state.level = high;
+      state.seen = true;
+      ++xoff_tally_.cycles;
+
+      if (flags.lossy_all) {
+        ++xoff_tally_.lossy_low;
+        state.xon_since = kNever;
+        if (high)
+          error("xoff[%d][%d] high at cycle %lld for a lossy class", input, cls, static_cast<long long>(cycle));
+        continue;
+      }
+      // between a double-bit error and the read of FENCED only a lossy class is known
+      if (possibly_fenced(input)) {
+        state.seen = false;
+        continue;
+      }
+
+      if (flags.limit_possible) ++xoff_tally_.limit_possible;
+      if (flags.limit_possible) state.xon_since = kNever;
+      else if (flags.xon_definite && state.xon_since == kNever) state.xon_since = cycle;
+
+      if (flags.limit_definite) {
+        ++xoff_tally_.limit_high;
+        if (!high)
+          error("xoff[%d][%d] low at cycle %lld with the class at its limit by every admission a slot old and every "
+                "free (buffer cells %lld to %lld)",
+                input, cls, static_cast<long long>(cycle), static_cast<long long>(counts.use_low[cls]),
+                static_cast<long long>(counts.use_up[cls]));
+      }
+      if (state.xon_since <= cycle) {
+        ++xoff_tally_.xon_low;
+        if (high)
+          error("xoff[%d][%d] high at cycle %lld, below its XON point with no headroom cell since cycle %lld and never "
+                "at its limit since (at most %lld cells)",
+                input, cls, static_cast<long long>(cycle), static_cast<long long>(state.xon_since),
+                static_cast<long long>(counts.use_up[cls]));
+      }
+      if (rose) {
+        ++xoff_tally_.rises;
+        if (flags.lossless_all) ++xoff_tally_.lossless_rises;
+        if (!flags.limit_possible)
+          error("xoff[%d][%d] rose at cycle %lld with the class below its limit (at most %lld cells)", input, cls,
+                static_cast<long long>(cycle), static_cast<long long>(counts.use_up[cls]));
+      }
+      if (fell) {
+        ++xoff_tally_.falls;
+        if (flags.lossless_all && !flags.xon_possible)
+          error("xoff[%d][%d] fell at cycle %lld with the class above its XON point (at least %lld cells)", input, cls,
+                static_cast<long long>(cycle), static_cast<long long>(counts.use_low[cls]));
+      }
+    }
+  }
+}
+
+void Model::print_xoff_tally(const std::string& name) const {
+  const XoffTally& tally = xoff_tally_;
+  std::printf(
+      "RESULT %s xoff checks: class cycles %llu, lossy low %llu, at the limit high %llu, below XON low %llu, rises "
+      "%llu, falls %llu, fenced %llu, limit possible %llu\n",
+      name.c_str(), static_cast<unsigned long long>(tally.cycles), static_cast<unsigned long long>(tally.lossy_low),
+      static_cast<unsigned long long>(tally.limit_high), static_cast<unsigned long long>(tally.xon_low),
+      static_cast<unsigned long long>(tally.rises), static_cast<unsigned long long>(tally.falls),
+      static_cast<unsigned long long>(tally.fenced), static_cast<unsigned long long>(tally.limit_possible));
+}
+
+void Model::require_xoff_checks() {
+  bool reached = xoff_tally_.lossless_rises > 0 || xoff_tally_.limit_possible > 0;
+  if (reached && xoff_tally_.limit_high + xoff_tally_.rises == 0)
+    error("a lossless class reached its limit, but xoff was never checked against the limit");
 }
 
 void Model::first_beat(uint64_t tag, int64_t cycle) {
@@ -468,6 +631,10 @@ void Model::first_beat(uint64_t tag, int64_t cycle) {
   cell.must_admit = admit_all;
   cell.must_drop = drop_all || fence_seen_[cell.input] <= cycle;
   if (any_lossless && !cell.must_admit) ++possible_lossless_drops_;
+  if (cell.must_admit) {
+    recent_admits_.push_back({cycle + kXoffAdmitLatency, cell.input, cls, false});
+    ++recent_admitted_[cell.input][cls];
+  }
 
   ++held_upper_[cell.input][cls];
   if (cell.possibly_head) ++head_upper_[cell.input][cls];
@@ -578,6 +745,11 @@ void Model::release(CellRecord& cell) {
   cell.counted = false;
   --held_upper_[cell.input][cell.header.cls];
   if (cell.possibly_head) --head_upper_[cell.input][cell.header.cls];
+
+  // the free happened before the model saw the last copy leave, and xoff may show it up to two slots later
+  recent_frees_.push_back({clock_ + kXoffFreeLatency, cell.input, cell.header.cls, cell.possibly_head});
+  ++recent_freed_[cell.input][cell.header.cls];
+  if (cell.possibly_head) ++recent_freed_head_[cell.input][cell.header.cls];
 }
 
 void Model::revisit(int64_t cycle) {
@@ -600,6 +772,7 @@ void Model::revisit(int64_t cycle) {
 }
 
 void Model::tick(int64_t cycle) {
+  clock_ = cycle;
   while (!releases_.empty() && releases_.top().cycle <= cycle) {
     CellRecord& cell = records_[releases_.top().tag];
     releases_.pop();
@@ -624,6 +797,8 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
           static_cast<long long>(start_cycle));
     return;
   }
+  clock_ = end_cycle;
+  ++egress_done_[output];
   CellRecord& cell = records_[tag];
   uint8_t header[16];
   encode_header(header, cell.header);

@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <queue>
 #include <set>
 #include <string>
@@ -20,6 +21,10 @@ const char* kind_name(CellKind kind);
 bool offered_to_admission(CellKind kind);
 
 constexpr int64_t kNever = INT64_MAX / 4;
+
+// xoff follows an admission within one slot and a free within two slots (Flow control)
+constexpr int64_t kXoffAdmitLatency = kSlot;
+constexpr int64_t kXoffFreeLatency = 2 * kSlot;
 
 struct Departure {
   int output;
@@ -84,6 +89,19 @@ struct OutPeriod {
   bool done_known() const { return done_late < kNever; }
 };
 
+// checks of the xoff port made since the start of the case
+struct XoffTally {
+  uint64_t cycles = 0;
+  uint64_t lossy_low = 0;
+  uint64_t limit_high = 0;
+  uint64_t xon_low = 0;
+  uint64_t rises = 0;
+  uint64_t falls = 0;
+  uint64_t fenced = 0;
+  uint64_t limit_possible = 0;
+  uint64_t lossless_rises = 0;
+};
+
 struct CounterRange {
   uint64_t low = 0;
   uint64_t high = 0;
@@ -140,7 +158,11 @@ class Model {
   void last_beat(uint64_t tag, int64_t cycle);
   void departure(int output, const uint8_t* bytes, int64_t start_cycle, int64_t present_cycle, int64_t end_cycle);
   void tick(int64_t cycle);
-  void slot_check(int64_t cycle, const std::vector<uint8_t>& xoff);
+  void xoff_check(int64_t cycle, const std::vector<uint8_t>& xoff);
+  const XoffTally& xoff_tally() const { return xoff_tally_; }
+  void print_xoff_tally(const std::string& name) const;
+  // a case in which a lossless class reached its limit must have checked xoff high against it
+  void require_xoff_checks();
 
   std::vector<Expectation> expectations(const CellRecord& cell) const;
   bool satisfied(const CellRecord& cell) const;
@@ -156,8 +178,8 @@ class Model {
   void final_check(bool expect_no_drops);
   void print_open(int limit) const;
   uint64_t dropped_cells() const { return dropped_; }
-  uint64_t xoff_checks() const { return xoff_checks_; }
-  uint64_t xoff_must_high() const { return xoff_must_high_; }
+  uint64_t xoff_checks() const { return xoff_tally_.cycles; }
+  uint64_t xoff_must_high() const { return xoff_tally_.limit_high; }
 
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   int errors() const { return errors_; }
@@ -194,11 +216,29 @@ class Model {
     bool lossless_all = false;
     bool lossy_all = false;
   };
+  struct XoffState {
+    uint8_t level = 0;
+    bool seen = false;
+    int64_t xon_since = kNever;
+    // a cell may be in the headroom, and no other class could free a cell nor was any configuration applied since
+    bool head_era = false;
+    bool head_steady = false;
+  };
+  struct RecentCell {
+    int64_t until;
+    int input;
+    int cls;
+    bool head;
+  };
 
   std::vector<const ActiveConfig*> configs_between(int64_t from, int64_t to) const;
   std::vector<uint64_t> group_options(int group, int64_t cycle) const;
   Bounds bounds(int input) const;
-  XoffFlags xoff_flags(int input, int cls, int64_t cycle) const;
+  Bounds view_bounds(int input) const;
+  int egress_bound(int output) const;
+  void egress_slot_update();
+  XoffFlags xoff_flags(const Bounds& counts, int input, int cls, int64_t cycle, bool steady) const;
+  void fenced_xoff_check(int input, int64_t cycle, uint8_t level);
   bool possibly_in_window(int output, int64_t from, int64_t to) const;
   bool definitely_in_window(int output, int64_t from, int64_t to) const;
   bool flushable(int output, int64_t from) const;
@@ -231,14 +271,22 @@ class Model {
   std::vector<int64_t> fence_seen_;
   std::vector<std::array<uint64_t, 3>> injected_single_;
   std::vector<std::array<uint64_t, 3>> injected_double_;
-  std::vector<std::array<XoffFlags, kClasses>> xoff_previous_;
-  std::vector<std::array<XoffFlags, kClasses>> xoff_before_;
+  std::vector<std::array<XoffState, kClasses>> xoff_state_;
+  std::deque<RecentCell> recent_admits_;
+  std::deque<RecentCell> recent_frees_;
+  std::vector<std::array<int, kClasses>> recent_admitted_;
+  std::vector<std::array<int, kClasses>> recent_freed_;
+  std::vector<std::array<int, kClasses>> recent_freed_head_;
+  std::vector<int> egress_bound_;
+  std::vector<int> egress_done_;
+  std::vector<int> egress_now_;
+  int64_t clock_ = 0;
+  XoffTally xoff_tally_;
+  std::deque<std::pair<int64_t, std::vector<uint8_t>>> xoff_history_;
   int64_t stat_from_ = 0;
   int64_t slot_origin_ = 0;
   uint64_t dropped_ = 0;
   uint64_t possible_lossless_drops_ = 0;
-  uint64_t xoff_checks_ = 0;
-  uint64_t xoff_must_high_ = 0;
   int errors_ = 0;
 };
 

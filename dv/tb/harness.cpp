@@ -268,10 +268,10 @@ uint8_t Env::xoff_bits(int input) const {
 
 void Env::step() {
   bool slot_start = rst_n_ && cycle_ >= model_.slot_origin() && (cycle_ - model_.slot_origin()) % kSlot == 0;
-  if (slot_start) {
+  if (rst_n_ && cycle_ >= model_.slot_origin()) {
     std::vector<uint8_t> xoff(kPorts);
     for (int input = 0; input < kPorts; ++input) xoff[input] = xoff_bits(input);
-    model_.slot_check(cycle_, xoff);
+    model_.xoff_check(cycle_, xoff);
   }
   if (slot_start && per_slot) per_slot();
   poll_flush_busy();
@@ -551,6 +551,8 @@ void Env::check_buffers_free() {
 }
 
 int Env::finish(bool expect_no_drops) {
+  model_.print_xoff_tally(test_name);
+  model_.require_xoff_checks();
   model_.final_check(expect_no_drops);
   std::printf("STAT %s cycles=%lld cells=%zu dropped=%llu\n", test_name.c_str(), static_cast<long long>(cycle_),
               model_.record_count(), static_cast<unsigned long long>(model_.dropped_cells()));

@@ -61,6 +61,7 @@ int main(int argc, char** argv) {
       {"flow_drain_xon", scenario_flow_drain_xon},
       {"flow_fanout8", scenario_flow_fanout8},
       {"flow_alpha", scenario_flow_alpha},
+      {"flow_fenced", scenario_flow_fenced},
       {"counters_mixed", scenario_counters_mixed},
       {"counters_full_load", scenario_counters_full_load},
       {"stat_read", scenario_stat_read},

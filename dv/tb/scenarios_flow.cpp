@@ -119,6 +119,7 @@ int scenario_flow_flood(Env& env, Options& options) {
   int pool = options.integer("pool", -1);
   double lossless_load = options.number("lossless_load", 0.2);
   std::string lossless_dest = options.text("lossless_dest", "hot");
+  int lone_input = options.integer("lone_input", -1);
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
@@ -140,7 +141,8 @@ int scenario_flow_flood(Env& env, Options& options) {
     if (first_slot < 0) first_slot = env.slot();
     for (int input = 0; input < kPorts; ++input) {
       xoff_at[input].push_back(static_cast<uint8_t>((env.xoff_bits(input) >> kLossless) & 1));
-      if (flooding && queued_of_class(env, input, kLossy) < 2) lossy.push_back(env.send(input, unicast(hot, kLossy)));
+      if (flooding && input != lone_input && queued_of_class(env, input, kLossy) < 2)
+        lossy.push_back(env.send(input, unicast(hot, kLossy)));
       if (flooding && env.random().chance(lossless_load)) {
         int output = lossless_dest == "hot" ? hot : env.random().below(kPorts);
         lossless.push_back(env.send(input, unicast(output, kLossless)));
@@ -385,6 +387,106 @@ int scenario_flow_alpha(Env& env, Options& options) {
   }
   tally(env, lossless, {});
   return finish_flow(env, false);
+}
+
+// xoff of a fenced input shows the active lossless marks, whatever its counts, until reset
+
+int scenario_flow_fenced(Env& env, Options& options) {
+  int slots = options.integer("slots", 200);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int victim = 1;
+  const int running = 0;
+  const int stalled = 2;
+  const int held = kPorts - 1;
+  const int group = 9;
+  // class 3 is paused when the fence comes, class 5 is lossless and idle, class 7 is lossy
+  const int idle_lossless = 5;
+  env.write(reg::kIntEnable, reg::kIntUncorrectable);
+  env.set_lossless(static_cast<uint32_t>(bit(kLossless) | bit(idle_lossless)));
+  env.apply_config();
+  env.set_rx_gap(0.0);
+  env.rx(victim).xoff_delay = 0;
+
+  // class 3 of the victim reaches its limit behind a stalled output
+  env.tx(stalled).ready_probability = 0;
+  int limit = kBufferCells / 64 + shared_limit(default_pool(true, kBufferCells / 64) - kBufferCells / 64, 6);
+  for (int index = 0; index < limit + kEgressCells + 40; ++index) env.send(victim, unicast(stalled, kLossless));
+  env.run_until([&] { return (env.xoff_bits(victim) >> kLossless) & 1; },
+                static_cast<int64_t>(limit + kEgressCells + 40) * 3 * kSlot, "xoff of the lossless class");
+  env.run(8 * kSlot);
+  uint32_t used = buf_used(env, victim);
+  std::printf("RESULT %s class %d paused at BUF_USED=%u, xoff 0x%02x before the error\n", env.test_name.c_str(),
+              kLossless, used, env.xoff_bits(victim));
+
+  // a double-bit error in the count of a fanout-2 cell, read back when its first copy is served
+  fill_egress(env, running, running, held, group, 0);
+  env.inject_error(victim, reg::kMemRefCount, true);
+  int64_t injected = env.cycle();
+  env.send(victim, multicast(group, 0));
+
+  // FENCED is read back to back, so the first read that shows the fence is at most one access after it rose
+  int64_t fenced_at = -1;
+  int64_t limit_cycle = env.cycle() + static_cast<int64_t>(kBufferCells) * 4 * kSlot;
+  while (env.cycle() < limit_cycle) {
+    ApbResult result = env.access(false, reg::kFenced, 0);
+    if (result.error) env.model().error("FENCED read returned pslverr");
+    if (result.data & bit(victim)) {
+      fenced_at = result.done_cycle;
+      break;
+    }
+  }
+  if (fenced_at < 0) {
+    env.model().error("FENCED never named input %d after the double-bit error", victim);
+    return env.finish(false);
+  }
+  env.model().fence_seen(victim, fenced_at);
+  env.withdraw(victim);
+  env.tx(held).ready_probability = 1;
+  std::printf("RESULT %s fenced %lld cycles after the injection, xoff 0x%02x\n", env.test_name.c_str(),
+              static_cast<long long>(fenced_at - injected), env.xoff_bits(victim));
+
+  // the fenced input keeps taking and dropping cells of every class while the marks change under it
+  env.rx(victim).xoff_delay = -1;
+  std::vector<uint32_t> marks = {static_cast<uint32_t>(bit(kLossless) | bit(6)), 0u, static_cast<uint32_t>(bit(kLossy)),
+                                 static_cast<uint32_t>(bit(kLossless) | bit(idle_lossless))};
+  std::vector<uint64_t> dropped;
+  for (uint32_t mask : marks) {
+    for (int index = 0; index < 8; ++index) dropped.push_back(env.send(victim, unicast(running, index % kClasses)));
+    env.run(slots / 4 * kSlot);
+    env.set_lossless(mask);
+    env.apply_config();
+    env.run(2 * kSlot);
+    std::printf("RESULT %s LOSSLESS 0x%02x applied while fenced, xoff 0x%02x\n", env.test_name.c_str(), mask,
+                env.xoff_bits(victim));
+  }
+  env.run(slots / 4 * kSlot);
+
+  env.tx(stalled).ready_probability = 1;
+  env.per_slot = nullptr;
+  env.drain(drain_limit());
+  for (uint64_t tag : dropped)
+    if (env.model().record(tag).departed != 0) env.model().error("a cell offered to the fenced input was transmitted");
+  env.check_quiescent();
+  env.check_counters();
+  uint32_t may = reg::kIntCorrected | reg::kIntLosslessDrop;
+  env.check_int_status(reg::kIntUncorrectable, may);
+
+  // after reset the input follows its counts again
+  env.reset(3);
+  wait_sweep(env);
+  env.expect_read(reg::kFenced, 0, "FENCED after reset");
+  if (env.xoff_bits(victim) != 0) env.model().error("xoff[%d] reads 0x%02x after reset", victim, env.xoff_bits(victim));
+  std::vector<uint64_t> after;
+  for (int output = 0; output < kPorts; ++output) after.push_back(env.send(victim, unicast(output, kLossy)));
+  env.drain(drain_limit());
+  for (uint64_t tag : after)
+    if (env.model().record(tag).departed == 0) env.model().error("the input did not recover after reset");
+  std::printf("RESULT %s fenced-input xoff checked on %llu input cycles\n", env.test_name.c_str(),
+              static_cast<unsigned long long>(env.model().xoff_tally().fenced));
+  if (env.model().xoff_tally().fenced == 0) env.model().error("xoff of the fenced input was never checked");
+  return env.finish(false);
 }
 
 }  // namespace mv
