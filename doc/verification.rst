@@ -206,9 +206,10 @@ lossless class alone to an output that transmits a flood of other inputs
 without stalling. In the other flow cases the class shares its input with
 the flood or waits on a stalled output, and the model does not learn that
 the limit was reached. There a late ``xoff`` still shows only as a lost
-cell. Between a double-bit error and
-the ``FENCED`` read that shows it, only lossy classes are checked, because
-the fence may already hold ``xoff``. The fenced check is also applied to the
+cell.
+
+Between a double-bit error and the ``FENCED`` read that shows it, only lossy
+classes are checked, because the fence may already hold ``xoff``. The fenced check is also applied to the
 cycles between that read and the moment the test reacts to it.
 
 Every case prints a ``RESULT`` line with the number of checks of each kind.
@@ -1076,14 +1077,14 @@ high during reset.
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
 
-Measured with ``dv/run_tests.py --only NAME`` one case at a time, on the
-small model of this testbench and on a large model of the same flow
-scenarios that lacks the ``delay_cycles`` and ``pool`` options and the
-rise and pause counts, and counts ``xoff`` input slots during the flood
-only. The ``flow_flood`` columns are those of its
-``RESULT`` line (see Flow control). The large cases ran beside other jobs
-on a loaded machine, so their wall times are long. ``flow_reaction_max_large``
-has not been run, because no large model with those options has been built.
+The small cases were measured by ``make test-top`` (run with
+``TOPDV_JOBS=1``), the large ones by ``dv/run_tests.py --builds large
+--only NAME`` on the model of ``make topdv-large``, both with the
+cycle-by-cycle ``xoff`` checks of the Reference model section. The large
+cases ran beside other jobs on a loaded machine, so their wall times are
+long. ``flow_lossy_lossless_large`` was measured earlier, on a large model
+that lacked the ``delay_cycles`` and ``pool`` options and the rise and pause
+counts and counted ``xoff`` input slots during the flood only.
 
 .. list-table::
    :header-rows: 1
@@ -1095,8 +1096,8 @@ has not been run, because no large model with those options has been built.
      - result
    * - ``flow_lossy_lossless_small``
      - 1,153, none
-     - 17,164 of 23,680
-     - 55,114, 58, 8
+     - 17,198 of 23,769
+     - 55,541, 60, 8
      - passes
    * - ``flow_lossy_lossless_large``
      - 4,830, none
@@ -1105,24 +1106,113 @@ has not been run, because no large model with those options has been built.
      - passes, 2,478 s
    * - ``target_lossless_small``
      - 7,972, none
-     - 61,317 of 74,487
-     - 61,509, 129, 12
+     - 61,306 of 74,479
+     - 57,126, 116, 12
      - passes
    * - ``target_lossless_large``
      - 6,293, none
-     - 279,479 of 316,411
-     - 209,365, not reported
-     - passes, 2,714 s
+     - 279,525 of 317,159
+     - 1,093,331, 222, 12
+     - passes, 1,636 s
    * - ``flow_reaction_max_small``
-     - 14,379, 1,257 (all while the flood lasted)
-     - 33,421 of 39,303
-     - 66,701, 552, 15
-     - fails
+     - 14,379, none
+     - 34,924 of 41,204
+     - 79,377, 386, 16
+     - passes
+   * - ``flow_reaction_max_large``
+     - 14,258, 99 (80 after the flood stopped)
+     - 82,843 of 88,335
+     - 280,913, 163, 32
+     - fails (known issue), 1,444 s
    * - ``flow_reaction_alpha6_small``
-     - 14,366, 1,043 (1,039 after the flood stopped)
-     - 37,009 of 45,274
-     - 124,720, 370, 16
-     - fails
+     - 14,366, none
+     - 36,986 of 45,356
+     - 133,058, 491, 16
+     - passes
+   * - ``flow_xoff_lone_small``
+     - 14,574, none
+     - 29,826 of 36,021
+     - 79,823, 397, 16
+     - passes
+   * - ``flow_xoff_lone_large``
+     - 14,350, 83 (70 after the flood stopped)
+     - 79,993 of 85,348
+     - 280,058, 162, 32
+     - fails (known issue), 680 s
+
+The ``xoff`` checks of the same runs, as counted on their ``RESULT``
+lines (class cycles are input and class pairs times cycles):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - at the limit, high
+     - below XON, low
+     - rises, falls checked
+     - fenced cycles
+   * - ``flow_lossy_lossless_small``
+     - 0
+     - 141,720
+     - 60, 60
+     - 0
+   * - ``target_lossless_small``
+     - 0
+     - 218,936
+     - 116, 116
+     - 0
+   * - ``target_lossless_large``
+     - 0
+     - 2,170,824
+     - 222, 222
+     - 0
+   * - ``flow_reaction_max_small``
+     - 0
+     - 196,848
+     - 389, 389
+     - 0
+   * - ``flow_reaction_max_large``
+     - 0
+     - 42,264
+     - 163, 163
+     - 0
+   * - ``flow_reaction_alpha6_small``
+     - 0
+     - 170,192
+     - 492, 492
+     - 0
+   * - ``flow_xoff_lone_small``
+     - 7,299
+     - 208,520
+     - 398, 398
+     - 0
+   * - ``flow_xoff_lone_large``
+     - 4,421
+     - 48,976
+     - 163, 163
+     - 0
+   * - ``flow_fenced_small``
+     - 0
+     - 289,899
+     - 1, 0
+     - 15,869
+   * - ``flow_fenced_large``
+     - 0
+     - 3,416,227
+     - 1, 0
+     - 51,047
+
+No ``xoff`` check failed in any of these runs. In ``flow_xoff_lone_large``
+the ``xoff`` of input 1 was high whenever its class was certainly at the
+limit, yet 83 lossless cells were lost, the ten that the test prints all on
+inputs that also carry the flood, as in ``flow_reaction_max_large``. The
+loss is therefore not shown to come from an ``xoff`` later than the one
+slot that the specification allows.
+
+In ``flow_fenced`` the fence was read 53 cycles (small) and 41 cycles
+(large) after the injection, ``xoff`` of the input read 0x28 with classes 3
+and 5 lossless, and 0x48, 0, 0x80 and 0x28 after the four applies. The large
+case took 811 s.
 
 .. list-table::
    :header-rows: 1
