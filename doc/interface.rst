@@ -633,16 +633,35 @@ is empty. The headroom condition makes every pause start with the whole
 headroom of the class free. Without it, a rising free pool could lower
 ``xoff`` while cells from the last pause were still charged to the headroom,
 and the cells in flight after the next rise could find it short. ``xoff``
-follows an admission within one slot and a free within two slots, and is low
-for every lossy class.
+is low for every lossy class.
+
+An admission of any class that brings lossless class c to its limit raises
+``xoff[i][c]`` in the cycle after its decision, which is the third cycle
+after the cell's first beat. The limit is judged here on counts that hold
+every earlier admission but may leave out the frees of the last three
+cycles, so a pause can start while a cell freed in those cycles keeps the
+class just below its limit. Such a pause ends by the XON rule above. In the
+slot of an apply the limit may be judged on the previous configuration, as
+the decision may. ``xoff`` follows a free within two slots.
 
 A line card must stop starting cells of a paused class within the reaction
-time that its headroom covers. Cells that arrive while ``xoff`` is high are
-admitted by the rules above, so they take the shared pool while it has room
-and the headroom after that. A lossless cell is lost only when the headroom
-of its class is full, which sets ``INT_STATUS[3]``. A multicast lossless cell
-that arrives while its class is paused takes one headroom cell and is queued
-on every output of its set.
+time that its headroom covers. Let R be the number of cycles from the first
+cycle in which ``xoff[i][c]`` is high to the last cycle in which the line
+card may still start a cell of class c, and h = ``HEADROOM[c]``. Cells start
+at least S cycles apart, so at most ``floor((R + 3) / S)`` cells start after
+the cell whose admission reached the limit and before the line card stops.
+The headroom therefore covers
+
+``R <= (h + 1) x S - 4``
+
+cycles. A line card that reacts within h slots (R = h x S - 1) is covered in
+every build.
+
+Cells that arrive while ``xoff`` is high are admitted by the rules above, so
+they take the shared pool while it has room and the headroom after that. A
+lossless cell is lost only when the headroom of its class is full, which sets
+``INT_STATUS[3]``. A multicast lossless cell that arrives while its class is
+paused takes one headroom cell and is queued on every output of its set.
 
 While input i is fenced (Memory errors), ``xoff[i][c]`` is high for every
 class c that is lossless in the active set and low for every other class,

@@ -157,16 +157,18 @@ sees the counts left by the previous allocation.
    * - stage
      - work
    * - a
-     - per class: ``net < RESERVED_MIN``, ``head < HEADROOM``, the shared use
-       ``max(0, net - RESERVED_MIN)``, the xon margin ``use + XON_HYST -
+     - per class: ``net < RESERVED_MIN``, ``net + 1 < RESERVED_MIN``,
+       ``head < HEADROOM``, the shared use ``max(0, net - RESERVED_MIN)``,
+       the xon margin ``use + XON_HYST -
        RESERVED_MIN - 1`` and ``use <= floor(RESERVED_MIN / 2)``. The sum of
        the reserved minimums and of the headroom of the lossless classes.
    * - b
-     - the shared sum ``S``, the pool ``P`` and, per class, the shared use and
-       the xon margin scaled by alpha
+     - the shared sum ``S``, the pool ``P`` and, per class, the shared use,
+       the shared use plus one and the xon margin scaled by alpha
    * - c
      - per class, the shared rule and the xon point against the free pool,
-       the decision registers and ``xoff``
+       the shared rule with one more shared cell, the decision registers and
+       ``xoff``
 
 No divider or multiplier is used. For integers v and F, ``64 x v < F x
 2^ALPHA`` holds exactly when ``(64 x v) >> ALPHA < F``, so stage b shifts
@@ -185,12 +187,43 @@ reserved nor the shared bit is set.
 Flow control
 ~~~~~~~~~~~~
 
-``xoff[c]`` is set in stage c when class c is lossless and its reserved and
-shared bits are both clear, and cleared when the xon condition holds and
-the limit is not reached. When both hold in one cycle, the limit wins,
-because the next cell would be charged to the headroom. The xoff register
-changes three cycles after the counts, so four cycles after the decision
-that moved them. A refused request of a lossless class, whatever the reason,
+``xoff[c]`` is set when class c is lossless and reaches its limit, and
+cleared when the xon condition holds and the limit is not reached. When both
+hold in one cycle, the limit wins, because the next cell would be charged to
+the headroom.
+
+Stage b shows the counts of a decision three cycles later, which would take
+three cycles off the reaction time that the headroom covers. The limit term of
+the xoff register is therefore taken from stage b with the charge of the
+decision in the same cycle added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - decision in the cycle
+     - limit term of class c
+   * - a cell of class c, not charged to the headroom, with ``net <
+       RESERVED_MIN``
+     - ``net + 1 >= RESERVED_MIN`` and the shared rule fails
+   * - a cell of class c, not charged to the headroom, with ``net >=
+       RESERVED_MIN``
+     - the shared rule fails with one more shared cell of c and ``S + 1``
+   * - a cell of another class d, not charged to the headroom, with
+       ``net[d] >= RESERVED_MIN[d]``
+     - ``net >= RESERVED_MIN`` and the shared rule fails with ``S + 1``
+   * - otherwise
+     - ``net >= RESERVED_MIN`` and the shared rule fails
+
+The counts in the table are those of stage b, which hold every earlier
+admission because requests are at least S cycles apart, and every free up to
+three cycles before the decision. The xoff register so follows an admission
+in the next cycle. For the three cycles in which stage b does not yet hold
+the admitted cell, the xon condition of each class the cell touched (its own
+class, and every class when it raised ``S``) is ignored, so that a stale
+count cannot lower ``xoff`` just after it rose. A free reaches the xoff
+register through the stages, four cycles after the class count falls.
+
+A refused request of a lossless class, whatever the reason,
 gives a one-cycle ``stats.lossless_drop`` pulse with the refused answer.
 
 A configuration applied at a slot start reaches the decision registers

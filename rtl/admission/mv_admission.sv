@@ -101,27 +101,41 @@ module mv_admission
   alpha_t alpha_a_q[NumClasses];
   logic [NumClasses-1:0] lossless_a_q;
   logic [NumClasses-1:0] below_a_q;
+  logic [NumClasses-1:0] below_next_a_q;
   reserve_t reserve_a_q;
 
   // stage b
   shared_t shared_sum_b_q;
   scaled_t room_scaled_b_q[NumClasses];
+  scaled_t room_next_scaled_b_q[NumClasses];
   scaled_t xon_scaled_b_q[NumClasses];
   logic [NumClasses-1:0] xon_any_b_q;
   logic [NumClasses-1:0] lossless_b_q;
   logic [NumClasses-1:0] below_b_q;
+  logic [NumClasses-1:0] below_next_b_q;
   logic [NumClasses-1:0] headroom_room_b_q;
   logic [NumClasses-1:0] headroom_empty_b_q;
   len_t pool_b_q;
 
   // stage c
   logic [NumClasses-1:0] room;
+  logic [NumClasses-1:0] room_own_next;
+  logic [NumClasses-1:0] room_pool_next;
   logic [NumClasses-1:0] xon;
   logic [NumClasses-1:0] below_q;
   logic [NumClasses-1:0] room_q;
   logic [NumClasses-1:0] headroom_room_q;
   logic [NumClasses-1:0] lossless_q;
   logic [NumClasses-1:0] xoff_q;
+
+  // xoff rise on the counts after an admission
+  logic charge_net;
+  logic charge_shared;
+  logic [NumClasses-1:0] reached;
+  logic [NumClasses-1:0] admit_touch;
+  logic [NumClasses-1:0] touch_1_q;
+  logic [NumClasses-1:0] touch_2_q;
+  logic [NumClasses-1:0] xon_settled;
 
   logic dbe_q;
   mem_id_t dbe_mem_q;
@@ -294,6 +308,7 @@ module mv_admission
       drained_a_q <= '0;
       lossless_a_q <= '0;
       below_a_q <= '0;
+      below_next_a_q <= '0;
       reserve_a_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         shared_a_q[c] <= '0;
@@ -309,6 +324,7 @@ module mv_admission
         reserved = cfg.active.reserved_min[c];
         use_now  = net_q[c] + head_q[c];
         below_a_q[c] <= net_q[c] < reserved;
+        below_next_a_q[c] <= {1'b0, net_q[c]} + 1'b1 < {1'b0, reserved};
         headroom_room_a_q[c] <= head_q[c] < cfg.active.headroom[c];
         headroom_empty_a_q[c] <= head_q[c] == '0;
         shared_a_q[c] <= (net_q[c] > reserved) ? net_q[c] - reserved : '0;
@@ -331,12 +347,14 @@ module mv_admission
       xon_any_b_q <= '0;
       lossless_b_q <= '0;
       below_b_q <= '0;
+      below_next_b_q <= '0;
       headroom_room_b_q <= '0;
       headroom_empty_b_q <= '0;
       pool_b_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         room_scaled_b_q[c] <= '0;
-        xon_scaled_b_q[c]  <= '0;
+        room_next_scaled_b_q[c] <= '0;
+        xon_scaled_b_q[c] <= '0;
       end
     end else begin
       shared_t shared_sum;
@@ -345,6 +363,8 @@ module mv_admission
         shared_sum = shared_sum + shared_t'(shared_a_q[c]);
         // 64 x v < F x 2^alpha is (64 x v) >> alpha < F for integers
         room_scaled_b_q[c] <= scaled_t'({shared_a_q[c], FractionBits'(0)}) >> alpha_a_q[c];
+        room_next_scaled_b_q[c] <= scaled_t'({{1'b0, shared_a_q[c]} + 1'b1, FractionBits'(0)})
+            >> alpha_a_q[c];
         // use <= reserved + floor(F x 2^alpha / 64) - hysteresis is
         // 64 x margin - 1 < F x 2^alpha, or margin <= 0
         xon_scaled_b_q[c] <= scaled_t'({margin_a_q[c][MarginWidth-2:0], {FractionBits{1'b1}}})
@@ -354,6 +374,7 @@ module mv_admission
       shared_sum_b_q <= shared_sum;
       lossless_b_q <= lossless_a_q;
       below_b_q <= below_a_q;
+      below_next_b_q <= below_next_a_q;
       headroom_room_b_q <= headroom_room_a_q;
       headroom_empty_b_q <= headroom_empty_a_q;
       pool_b_q <= (reserve_a_q >= reserve_t'(CellsPerInput)) ? '0 :
@@ -365,16 +386,39 @@ module mv_admission
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       room[c] = below_free_pool(room_scaled_b_q[c], shared_sum_b_q, pool_b_q);
-      xon[c]  = headroom_empty_b_q[c]
-          && (xon_any_b_q[c] || below_free_pool(xon_scaled_b_q[c], shared_sum_b_q, pool_b_q));
+      room_own_next[c] = below_free_pool(room_next_scaled_b_q[c], shared_sum_b_q + 1'b1, pool_b_q);
+      room_pool_next[c] = below_free_pool(room_scaled_b_q[c], shared_sum_b_q + 1'b1, pool_b_q);
+      xon[c] = headroom_empty_b_q[c] &&
+          (xon_any_b_q[c] || below_free_pool(xon_scaled_b_q[c], shared_sum_b_q, pool_b_q));
     end
   end
 
+  // The limit pipeline sees an admission three cycles late, so xoff is raised
+  // from the admission itself. The stage b counts, which hold every earlier
+  // admission, are advanced by the charge of this one, and the xon point of a
+  // class the admission touches is ignored until the pipeline has caught up.
+  assign charge_net = admit && !charge_headroom;
+  assign charge_shared = charge_net && !below_b_q[alloc.req_class];
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic own;
+      own = charge_net && (alloc.req_class == class_t'(c));
+      if (own && below_b_q[c]) reached[c] = !below_next_b_q[c] && !room[c];
+      else if (own) reached[c] = !room_own_next[c];
+      else if (charge_shared) reached[c] = !below_b_q[c] && !room_pool_next[c];
+      else reached[c] = !below_b_q[c] && !room[c];
+      admit_touch[c] = charge_shared || (admit && (alloc.req_class == class_t'(c)));
+    end
+  end
+
+  assign xon_settled = xon & ~admit_touch & ~touch_1_q & ~touch_2_q;
+
   // Reaching the limit wins over the xon point when both hold. A class with
   // headroom cells still charged stays paused, so that every pause starts with
-  // its whole headroom. A fenced input
-  // drops every cell and never frees one, so it pauses each lossless class
-  // until reset instead of following its frozen counts.
+  // its whole headroom. A fenced input drops every cell and never frees one,
+  // so it pauses each lossless class until reset instead of following its
+  // frozen counts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       below_q <= '0;
@@ -382,12 +426,16 @@ module mv_admission
       headroom_room_q <= '0;
       lossless_q <= '0;
       xoff_q <= '0;
+      touch_1_q <= '0;
+      touch_2_q <= '0;
     end else begin
       below_q <= below_b_q;
       room_q <= room;
       headroom_room_q <= headroom_room_b_q;
       lossless_q <= lossless_b_q;
-      xoff_q <= lossless_b_q & ({NumClasses{fence_q}} | (~below_b_q & ~room) | (xoff_q & ~xon));
+      xoff_q <= lossless_b_q & ({NumClasses{fence_q}} | reached | (xoff_q & ~xon_settled));
+      touch_1_q <= admit_touch;
+      touch_2_q <= touch_1_q;
     end
   end
 

@@ -11,9 +11,12 @@ module tb_admission;
   localparam int ResetSettle = 8;
 
   // a class count reaches the admission rule within RuleLag cycles, and xoff
-  // follows the counts within one slot
+  // follows the counts within one slot, an admission that reaches a limit
+  // within one cycle
   localparam int RuleLag = SlotCycles;
   localparam int XoffLag = SlotCycles;
+  localparam int XoffFreeLag = 3;
+  localparam int XoffConfigLag = 2;
   localparam int Settle = 3 * SlotCycles;
 
   logic clk = 1'b0;
@@ -113,12 +116,17 @@ module tb_admission;
   int used_total;
   limits_t limits;
   limits_t limits_before;
+  limits_t limits_recent[$];
   int limits_cycle;
   int net_count[NumClasses];
   int head_count[NumClasses];
   uncount_t applied[$];
   unseen_t unseen[$];
   bit xoff_model[NumClasses];
+  bit [NumClasses-1:0] reached_model;
+  bit [NumClasses-1:0] reached_before;
+  int reset_end_cycle;
+  int prompt_rises;
   bit [NumClasses-1:0] xoff_history[$];
   int lossless_drops;
   int xoff_rises;
@@ -244,6 +252,9 @@ module tb_admission;
     applied.delete();
     unseen.delete();
     xoff_history.delete();
+    limits_recent.delete();
+    reached_model = '0;
+    reset_end_cycle = cycle;
     used_total = 0;
     fence_seen = 1'b0;
     dbe_seen = 0;
@@ -430,15 +441,35 @@ module tb_admission;
   endfunction
 
   // xoff of the specification on the counts after this cycle, or the lossless
-  // marks on a fenced input
+  // marks on a fenced input. The limit is judged on counts in which a free
+  // shows XoffFreeLag cycles after the unit lowers its class count, and on the
+  // configuration of XoffConfigLag cycles before, which a rise in the slot of
+  // an apply may use. The xon point is judged on the counts themselves.
   function automatic void step_xoff();
     bit [NumClasses-1:0] now;
+    int nets[NumClasses];
+    int heads[NumClasses];
+    limits_t judged;
+    limits_recent.push_back(limits);
+    while (limits_recent.size() > XoffConfigLag + 1) void'(limits_recent.pop_front());
+    judged = limits_recent[0];
+    for (int c = 0; c < NumClasses; c++) begin
+      nets[c]  = net_count[c];
+      heads[c] = head_count[c];
+    end
+    foreach (applied[index]) begin
+      if (applied[index].cycle > cycle - XoffFreeLag) begin
+        if (applied[index].from_head) heads[applied[index].cls]++;
+        else nets[applied[index].cls]++;
+      end
+    end
     for (int c = 0; c < NumClasses; c++) begin
       bit reached;
       bit low;
-      reached = limit_reached(limits, c, net_count);
-      low = longint'(net_count[c] + head_count[c]) <= xon_point(limits, c, net_count)
-          && head_count[c] == 0;
+      reached = limit_reached(judged, c, nets) && judged.lossless[c];
+      reached_model[c] = limits.lossless[c] && reached;
+      low = longint'(net_count[c] + head_count[c]) <= xon_point(limits, c, net_count) &&
+          head_count[c] == 0;
       xoff_model[c] = limits.lossless[c] && (fence_seen || reached || (xoff_model[c] && !low));
       now[c] = xoff_model[c];
     end
@@ -605,6 +636,17 @@ module tb_admission;
           fail($sformatf("xoff[%0d] %0d against the specification", c, xoff[c]));
       end
     end
+    // an admission that brings a lossless class to its limit raises xoff in
+    // the next cycle, while the configuration is settled
+    if (!fence_seen && !err.dbe[Index] && cycle - limits_cycle > Settle
+        && cycle - reset_end_cycle > Settle) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (reached_model[c] && !xoff[c])
+          fail($sformatf("xoff[%0d] low in the cycle after the class reached its limit", c));
+        if (reached_model[c] && !reached_before[c]) prompt_rises++;
+      end
+    end
+    reached_before = reached_model;
     for (int c = 0; c < NumClasses; c++) begin
       if (xoff[c] && !xoff_last[c]) xoff_rises++;
       if (!xoff[c] && xoff_last[c]) xoff_falls++;
@@ -1690,8 +1732,9 @@ module tb_admission;
         "answers %0d, granted %0d, refused %0d, rule forced %0d admits and %0d refusals, %0d near an empty free list",
         answers, grants, refusals, forced_admits, forced_refusals, free_limited);
     $display(
-        "headroom admits %0d, lossless drops %0d, xoff rises %0d and falls %0d, flush copies %0d, %0d beside a service decrement of the same cell",
-        headroom_admits, lossless_drops, xoff_rises, xoff_falls, flushes, same_cell_flushes);
+        "headroom admits %0d, lossless drops %0d, xoff rises %0d and falls %0d, %0d limits reached with xoff checked in the next cycle, flush copies %0d, %0d beside a service decrement of the same cell",
+        headroom_admits, lossless_drops, xoff_rises, xoff_falls, prompt_rises, flushes,
+        same_cell_flushes);
     if (forced_refusals < 10 || grants < 1000) fail("traffic did not reach the admission limits");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
