@@ -159,9 +159,9 @@ sees the counts left by the previous allocation.
    * - a
      - per class: ``net < RESERVED_MIN``, ``net + 1 < RESERVED_MIN``,
        ``head < HEADROOM``, the shared use ``max(0, net - RESERVED_MIN)``,
-       the xon margin ``use + XON_HYST -
-       RESERVED_MIN - 1`` and ``use <= floor(RESERVED_MIN / 2)``. The sum of
-       the reserved minimums and of the headroom of the lossless classes.
+       the xon margin ``use + XON_HYST - RESERVED_MIN - 1`` and ``use <=
+       floor(RESERVED_MIN / 2)``. The sum of the reserved minimums and of
+       the headroom of the lossless classes.
    * - b
      - the shared sum ``S``, the pool ``P`` and, per class, the shared use,
        the shared use plus one and the xon margin scaled by alpha
@@ -193,8 +193,8 @@ hold in one cycle, the limit wins, because the next cell would be charged to
 the headroom.
 
 Stage b shows the counts of a decision three cycles later, which would take
-three cycles off the reaction time that the headroom covers. The limit term of
-the xoff register is therefore taken from stage b with the charge of the
+three cycles off the reaction time that the headroom covers. The limit term
+of the xoff register is therefore taken from stage b with the charge of the
 decision in the same cycle added:
 
 .. list-table::
@@ -216,8 +216,8 @@ decision in the same cycle added:
 
 The counts in the table are those of stage b, which hold every earlier
 admission because requests are at least S cycles apart, and every free up to
-three cycles before the decision. The xoff register so follows an admission
-in the next cycle. For the three cycles in which stage b does not yet hold
+three cycles before the decision. The xoff register thus follows an
+admission in the next cycle. For the three cycles in which stage b does not yet hold
 the admitted cell, the xon condition of each class the cell touched (its own
 class, and every class when it raised ``S``) is ignored, so that a stale
 count cannot lower ``xoff`` just after it rose. A free reaches the xoff
