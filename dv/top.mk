@@ -40,4 +40,4 @@ test-top-large: $(TOPDV_DIR)/large/Vmv_switch
 test-top-large-short: $(TOPDV_DIR)/large/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds large --tag test
 
-TEST_TARGETS += test-top
+TEST_TARGETS += test-top test-top-large-short

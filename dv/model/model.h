@@ -22,8 +22,9 @@ bool offered_to_admission(CellKind kind);
 
 constexpr int64_t kNever = INT64_MAX / 4;
 
-// xoff follows an admission within one slot and a free within two slots (Flow control)
-constexpr int64_t kXoffAdmitLatency = kSlot;
+// xoff rises three cycles after the first beat of the cell that reaches the limit and follows a free within two
+// slots (Flow control)
+constexpr int64_t kXoffAdmitLatency = 3;
 constexpr int64_t kXoffFreeLatency = 2 * kSlot;
 
 struct Departure {
