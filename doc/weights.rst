@@ -86,6 +86,13 @@ with linear interpolation. 1/m comes from a
 128-entry table. n never exceeds E + 3 and m never exceeds n, which the
 checker asserts.
 
+D and T take four cycles: the exponent products, the table lookup with the
+interpolation product, the interpolation sum with the shift by the whole
+part of the exponent, and T. The constant x is looked up from k in the
+cycle after the visit and registered ahead of the exponent products. The
+case k = 0 and the factor 2^k of the backlog use the same sample of k, so
+every visit is computed with a single k, also when an apply changes it.
+
 Age override
 ------------
 
@@ -150,8 +157,8 @@ their denominators agree above those bits.
 Each logarithm is a leading-one detect plus a 32-entry table of
 log2(1 + i/32) with linear interpolation, kept to 14 fraction bits. The
 difference is truncated to 10 fraction bits. The class length is sampled
-from ``weight.class_len`` seven cycles after the visit, in the cycle of the
-state write, and the key of a queue is written thirteen cycles after its
+from ``weight.class_len`` eight cycles after the visit, in the cycle of the
+state write, and the key of a queue is written fourteen cycles after its
 visit. The floor, the cap, the minimum, the numerator sum, the leading-one
 detect of the numerator and its table each take one cycle from the cycle of
 the state write on, and a last cycle adds the logarithms and writes the key.
@@ -191,8 +198,8 @@ first event, and its key reflects every event at most
      - 8
      - 35
 
-slots old (ceil(E/(S-1)) + 1 + ceil(13/S)). The age lag,
-E + 1 + ceil(13/S), bounds how long after w
+slots old (ceil(E/(S-1)) + 1 + ceil(14/S)). The age lag,
+E + 1 + ceil(14/S), bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate
 fanout-N multicast with a head change on every queue in every slot. The

@@ -19,33 +19,46 @@ module mv_weight_decay
   localparam int ExponentWidth = IntervalWidth + ShiftWidth;
   localparam int WholeWidth = ExponentWidth - ShiftFrac;
   localparam int ExpIndexWidth = 6;
+  localparam int ExpEntries = 1 << ExpIndexWidth;
   localparam int RemainderWidth = 12;
   localparam int StepWidth = 18;
+  localparam int StepPartWidth = StepWidth + RemainderWidth;
   localparam int ProductWidth = 2 * DecayWidth;
   localparam int DroppedWidth = ShiftFrac - ExpIndexWidth - RemainderWidth;
+  localparam int Stages = 3;
 
   // power 0 decays the state over the interval, and power 1 weighs the
   // arrivals, exactly for a single arrival at the start of its span and
   // spread evenly over the span otherwise
   localparam int Powers = 2;
 
-  logic [ShiftWidth-1:0] shift_constant;
+  localparam logic [ExpEntries-1:0][StepWidth-1:0] StepTable = step_values();
+
+  // the shift constant is registered from the configuration one cycle ahead
+  // of the interval, so the table lookup does not share a cycle with the
+  // multiplier. The shift is static between applies, and every use below is
+  // delayed to match.
+  logic [RateShiftWidth-1:0] rate_shift_q[Stages+1];
+  logic [ShiftWidth-1:0] shift_constant_q;
   logic [IntervalWidth-1:0] length[Powers];
   logic [DecayWidth-1:0] power_q[Powers];
-  logic [IntervalWidth-1:0] span_q;
-  logic single_q[2];
-  logic [RateShiftWidth-1:0] rate_shift_q[2];
+  logic [IntervalWidth-1:0] span_q[Stages-1];
+  logic single_q[Stages];
 
-  assign shift_constant = shift_table(rate_shift);
   assign length[0] = interval;
   assign length[1] = (single && (span != '0)) ? span - IntervalWidth'(1) : span;
 
   always_ff @(posedge clk) begin
-    span_q <= span;
+    shift_constant_q <= shift_table(rate_shift);
+    rate_shift_q[0]  <= rate_shift;
+    for (int stage = 1; stage <= Stages; stage++) rate_shift_q[stage] <= rate_shift_q[stage-1];
+  end
+
+  always_ff @(posedge clk) begin
+    span_q[0]   <= span;
     single_q[0] <= single;
-    single_q[1] <= single_q[0];
-    rate_shift_q[0] <= rate_shift;
-    rate_shift_q[1] <= rate_shift_q[0];
+    for (int stage = 1; stage < Stages - 1; stage++) span_q[stage] <= span_q[stage-1];
+    for (int stage = 1; stage < Stages; stage++) single_q[stage] <= single_q[stage-1];
   end
 
   for (genvar power = 0; power < Powers; power++) begin : g_power
@@ -55,56 +68,59 @@ module mv_weight_decay
     logic all_gone_q;
 
     assign exponent = (ExponentWidth - DroppedWidth)'(
-        (ExponentWidth'(length[power]) * ExponentWidth'(shift_constant)) >> DroppedWidth);
+        (ExponentWidth'(length[power]) * ExponentWidth'(shift_constant_q)) >> DroppedWidth);
 
     always_ff @(posedge clk) begin
       exponent_q <= exponent;
-      all_gone_q <= (rate_shift == '0) && (length[power] != '0);
+      all_gone_q <= (rate_shift_q[0] == '0) && (length[power] != '0);
     end
 
-    // 2^-exponent from the table with linear interpolation
+    // 2^-exponent from the table, step times remainder
     logic [WholeWidth-1:0] whole;
     logic [ExpIndexWidth-1:0] exp_index;
     logic [RemainderWidth-1:0] remainder;
-    logic [DecayWidth-1:0] base;
-    logic [DecayWidth-1:0] next;
-    logic [StepWidth-1:0] step;
-    logic [StepWidth+RemainderWidth-1:0] step_part;
-    logic [DecayWidth-1:0] mantissa;
-    logic [DecayWidth-1:0] power_next;
+    logic [DecayWidth-1:0] base_q;
+    logic [StepWidth-1:0] step_part_q;
+    logic [WholeWidth-1:0] whole_q;
+    logic gone_q;
 
     assign whole = exponent_q[ExponentWidth-1:ShiftFrac];
     assign exp_index = exponent_q[ShiftFrac-1-:ExpIndexWidth];
     assign remainder = exponent_q[ShiftFrac-ExpIndexWidth-1-:RemainderWidth];
-    assign base = exp_table({1'b0, exp_index});
-    assign next = exp_table({1'b0, exp_index} + 7'd1);
-    assign step = StepWidth'(base - next);
-    assign step_part = (StepWidth + RemainderWidth)'(step) * (StepWidth + RemainderWidth)'(remainder);
-    assign mantissa = base - DecayWidth'(step_part >> RemainderWidth);
 
-    always_comb begin
-      if (all_gone_q || (whole >= WholeWidth'(DecayWidth))) begin
-        power_next = '0;
-      end else begin
-        power_next = mantissa >> whole;
-      end
+    always_ff @(posedge clk) begin
+      base_q <= exp_table({1'b0, exp_index});
+      step_part_q <= StepWidth'((StepPartWidth'(StepTable[exp_index]) * StepPartWidth'(remainder)) >> RemainderWidth);
+      whole_q <= whole;
+      gone_q <= all_gone_q || (whole >= WholeWidth'(DecayWidth));
     end
 
-    always_ff @(posedge clk) power_q[power] <= power_next;
+    // interpolated mantissa, shifted by the whole part
+    logic [DecayWidth-1:0] mantissa;
+
+    assign mantissa = base_q - DecayWidth'(step_part_q);
+
+    always_ff @(posedge clk) power_q[power] <= gone_q ? '0 : mantissa >> whole_q;
   end
 
   // share D^(m-1) 2^-k of one arrival, or (1 - D^m) / m of each of several
   logic [  DecayWidth-1:0] recip_q;
   logic [ProductWidth-1:0] share_product;
 
-  always_ff @(posedge clk) recip_q <= recip_table(span_q);
+  always_ff @(posedge clk) recip_q <= recip_table(span_q[Stages-2]);
 
   assign share_product = ((ProductWidth'(1) << DecayFrac) - ProductWidth'(power_q[1])) * ProductWidth'(recip_q);
 
   always_ff @(posedge clk) begin
     decay <= power_q[0];
-    share <= single_q[1] ? power_q[1] >> rate_shift_q[1] : DecayWidth'(share_product >> DecayFrac);
+    share <= single_q[Stages-1] ? power_q[1] >> rate_shift_q[Stages] : DecayWidth'(share_product >> DecayFrac);
   end
+
+  function automatic logic [ExpEntries-1:0][StepWidth-1:0] step_values();
+    for (int index = 0; index < ExpEntries; index++) begin
+      step_values[index] = StepWidth'(exp_table(7'(index)) - exp_table(7'(index + 1)));
+    end
+  endfunction
 
   // 2^-(index/64), 24 fraction bits
   function automatic logic [24:0] exp_table(input logic [6:0] index);

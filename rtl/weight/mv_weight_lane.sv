@@ -40,9 +40,9 @@ module mv_weight_lane
   localparam int LogTableFrac = 14;
   localparam int LogSumWidth = LogIntWidth + LogTableFrac + 2;
   localparam int RefreshPhase = 0;
-  localparam int WriteStage = 6;
-  localparam int NumeratorStage = 10;
-  localparam int KeyStage = 12;
+  localparam int WriteStage = 7;
+  localparam int NumeratorStage = 11;
+  localparam int KeyStage = 13;
   localparam int Stages = KeyStage + 1;
   localparam int OutputIndexWidth = EntryWidth - ClassWidth;
   localparam logic [LogWidth-1:0] LogMax = '1;
@@ -340,8 +340,10 @@ module mv_weight_lane
     };
   end
 
-  // decay over the interval and share of the arrival span, three cycles
-  logic [RateShiftWidth-1:0] rate_shift_q[3];
+  // decay over the interval and share of the arrival span, four cycles
+  localparam int DecayStages = 4;
+
+  logic [RateShiftWidth-1:0] rate_shift_q[DecayStages+1];
   decay_t decay;
   decay_t share;
 
@@ -358,21 +360,26 @@ module mv_weight_lane
       .share     (share)
   );
 
-  count_t arrivals_q[3];
-  count_t drops_q[3];
-  entry_t entry_q[3];
+  count_t arrivals_q[DecayStages];
+  count_t drops_q[DecayStages];
+  entry_t entry_q[DecayStages];
 
   always_ff @(posedge clk) begin
     arrivals_q[0] <= arrivals_2_q;
     drops_q[0] <= drops_2_q;
     entry_q[0] <= entry_2_q;
-    rate_shift_q[0] <= rate_shift;
-    for (int stage = 1; stage < 3; stage++) begin
+    for (int stage = 1; stage < DecayStages; stage++) begin
       arrivals_q[stage] <= arrivals_q[stage-1];
       drops_q[stage] <= drops_q[stage-1];
       entry_q[stage] <= entry_q[stage-1];
-      rate_shift_q[stage] <= rate_shift_q[stage-1];
     end
+  end
+
+  // the decay samples the shift one cycle ahead of the interval, and the
+  // drop scale must use the same sample
+  always_ff @(posedge clk) begin
+    rate_shift_q[0] <= rate_shift;
+    for (int stage = 1; stage <= DecayStages; stage++) rate_shift_q[stage] <= rate_shift_q[stage-1];
   end
 
   // decayed state and folded arrivals
@@ -386,19 +393,19 @@ module mv_weight_lane
   backlog_t backlog_decayed_q;
   logic [AddWidth-1:0] arrival_part_q;
   logic [AddWidth-1:0] drop_part_q;
-  logic [RateShiftWidth-1:0] rate_shift_6_q;
-  entry_t entry_6_q;
+  logic [RateShiftWidth-1:0] rate_shift_decay_q;
+  entry_t entry_decay_q;
 
-  assign rate_product = ProductWidth'({entry_q[2].rate, BacklogFrac'(0)}) * ProductWidth'(decay);
-  assign backlog_product = ProductWidth'(entry_q[2].backlog) * ProductWidth'(decay);
+  assign rate_product = ProductWidth'({entry_q[DecayStages-1].rate, BacklogFrac'(0)}) * ProductWidth'(decay);
+  assign backlog_product = ProductWidth'(entry_q[DecayStages-1].backlog) * ProductWidth'(decay);
 
   always_ff @(posedge clk) begin
     rate_decayed_q <= wide_rate_t'(rate_product >> DecayFrac);
     backlog_decayed_q <= backlog_t'(backlog_product >> DecayFrac);
-    arrival_part_q <= AddWidth'(arrivals_q[2]) * AddWidth'(share);
-    drop_part_q <= AddWidth'(drops_q[2]) * AddWidth'(share);
-    rate_shift_6_q <= rate_shift_q[2];
-    entry_6_q <= entry_q[2];
+    arrival_part_q <= AddWidth'(arrivals_q[DecayStages-1]) * AddWidth'(share);
+    drop_part_q <= AddWidth'(drops_q[DecayStages-1]) * AddWidth'(share);
+    rate_shift_decay_q <= rate_shift_q[DecayStages];
+    entry_decay_q <= entry_q[DecayStages-1];
   end
 
   // new rate and backlog, rounded and saturated
@@ -411,11 +418,11 @@ module mv_weight_lane
   assign rate_sum = (AddWidth + 1)'(rate_decayed_q) + (AddWidth + 1)'(arrival_part_q)
       + (AddWidth + 1)'(1 << (DecayFrac - RateFrac - 1));
   assign rate_rounded = (RateWidth + 1)'(rate_sum >> (DecayFrac - RateFrac));
-  assign drop_scaled = (DropShiftWidth'(drop_part_q) << rate_shift_6_q) >> (DecayFrac - BacklogFrac);
+  assign drop_scaled = (DropShiftWidth'(drop_part_q) << rate_shift_decay_q) >> (DecayFrac - BacklogFrac);
   assign backlog_sum = (DropShiftWidth + 1)'(backlog_decayed_q) + (DropShiftWidth + 1)'(drop_scaled);
 
   always_comb begin
-    entry_next = entry_6_q;
+    entry_next = entry_decay_q;
     entry_next.rate = rate_rounded[RateWidth] ? '1 : rate_rounded[RateWidth-1:0];
     entry_next.backlog = (backlog_sum > (DropShiftWidth + 1)'({BacklogWidth{1'b1}})) ? '1
                                                                                    : backlog_t'(backlog_sum);

@@ -2,7 +2,7 @@ module tb_weight;
   import mv_pkg::*;
 
   localparam int LaneQueues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
-  localparam int KeyCycles = 13;
+  localparam int KeyCycles = 14;
   localparam int KeySlots = (KeyCycles + SlotCycles - 1) / SlotCycles;
   localparam int LagSlots = (LaneQueues + SlotCycles - 2) / (SlotCycles - 1) + 1 + KeySlots;
   localparam int AgeLagSlots = LaneQueues + 1 + KeySlots;
