@@ -242,7 +242,7 @@ not depend on the phase of the arrivals against the refresh.
      - one arrival in 25 slots
      - one arrival in 31 slots
    * - 4
-     - 1.95 (queues 1.85 to 2.11)
+     - 1.95 (queues 1.85 to 2.10)
      - 1.80
      - 2.00
    * - 6
@@ -250,6 +250,6 @@ not depend on the phase of the arrivals against the refresh.
      - 1.17
      - 1.21
    * - 8
-     - 1.06 (queues 1.055 to 1.065)
+     - 1.06 (queues 1.055 to 1.064)
      - 1.04
      - 1.05
