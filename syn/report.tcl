@@ -1,6 +1,24 @@
 set clock_port [get_ports clk]
 set inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 set outputs [all_outputs]
+set reg_data_pins [all_registers -data_pins]
+set start_time [clock seconds]
+
+# Paths launched at an input get their own path group and every other path
+# stays in the clock group, so one timing update serves all four classes. A
+# class is then a group and an endpoint set, which needs no filtered search.
+group_path -name from_inputs -from $inputs
+
+proc mv_class { name } {
+  global outputs reg_data_pins
+  switch $name {
+    internal { return [list -path_group core_clock -to $reg_data_pins] }
+    in_to_reg { return [list -path_group from_inputs -to $reg_data_pins] }
+    reg_to_out { return [list -path_group core_clock -to $outputs] }
+    in_to_out { return [list -path_group from_inputs -to $outputs] }
+  }
+  error "no path class $name"
+}
 
 # cells on the data path, counted by their output pins
 proc mv_depth { pins } {
@@ -18,76 +36,81 @@ proc mv_ps { time } {
   return [expr { $time * 1e12 }]
 }
 
-# path classes are separated by false paths on the ports, which keeps the
-# exception lists short
-proc mv_select { name } {
-  global inputs outputs
-  unset_path_exceptions -from $inputs
-  unset_path_exceptions -to $outputs
-  switch $name {
-    internal {
-      set_false_path -from $inputs
-      set_false_path -to $outputs
-    }
-    in_to_reg {
-      set_false_path -to $outputs
-      return [list -from $inputs]
-    }
-    reg_to_out {
-      set_false_path -from $inputs
-      return [list -to $outputs]
-    }
-    in_to_out {
-      return [list -from $inputs -to $outputs]
+# pins from the endpoint back to the start point, without the clock port
+proc mv_path_pins { path_end } {
+  global clock_port
+  set pins [[$path_end path] pins]
+  if { [get_full_name [lindex $pins end]] == [get_full_name $clock_port] } {
+    set pins [lrange $pins 0 end-1]
+  }
+  return $pins
+}
+
+# a launching flop or macro is not counted in the depth
+proc mv_path_depth { pins } {
+  set depth [mv_depth $pins]
+  if { ![get_property [lindex $pins end] is_port] } {
+    incr depth -1
+  }
+  return $depth
+}
+
+# a query without -path_group returns the worst end of each group
+proc mv_worst { path_ends } {
+  set worst {}
+  foreach path_end $path_ends {
+    if { $worst == {} || [$path_end slack] < [$worst slack] } {
+      set worst $path_end
     }
   }
-  return {}
+  return $worst
 }
 
 proc mv_summary { name count } {
-  global clock_port
-  set through [mv_select $name]
+  set class [mv_class $name]
   puts "worst paths of $name: slack, logic depth, start, end"
-  foreach path_end [find_timing_paths -path_delay max {*}$through \
-      -group_path_count $count -endpoint_path_count 1 -sort_by_slack] {
-    # pins run from the endpoint back to the clock port or input, a
-    # launching flop or macro is not counted in the depth
-    set pins [[$path_end path] pins]
-    if { [get_full_name [lindex $pins end]] == [get_full_name $clock_port] } {
-      set pins [lrange $pins 0 end-1]
-    }
-    set start [lindex $pins end]
-    set depth [mv_depth $pins]
-    if { ![get_property $start is_port] } {
-      incr depth -1
-    }
-    puts [format "  %8.1f %4d  %s -> %s" [mv_ps [$path_end slack]] $depth \
-      [get_full_name $start] [get_full_name [lindex $pins 0]]]
+  set path_ends [find_timing_paths -path_delay max {*}$class \
+    -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $path_ends] == 0 } {
+    puts "  no constrained path"
+    return
+  }
+  foreach path_end $path_ends {
+    set pins [mv_path_pins $path_end]
+    puts [format "  %8.1f %4d  %s -> %s" [mv_ps [$path_end slack]] [mv_path_depth $pins] \
+      [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]]]
   }
   puts "worst path of $name"
-  report_checks -path_delay max {*}$through -fields {fanout cap slew} -digits 1
+  report_checks -path_delay max {*}$class -fields {fanout cap slew} -digits 1
 }
 
-set groups {internal in_to_reg reg_to_out in_to_out}
+set classes {internal in_to_reg reg_to_out in_to_out}
 
 # a crossing run leaves out the internal paths
 if { [info exists ::env(MV_PORT_PATHS_ONLY)] } {
-  set groups [lrange $groups 1 end]
+  set classes [lrange $classes 1 end]
 }
 
-foreach name $groups {
+foreach name $classes {
   mv_summary $name 10
 }
-mv_select all
 
 # failing endpoints by unit, named by the first two levels of the endpoint
 puts "failing endpoints by unit: count, worst slack, unit"
-set units [dict create]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 20000 \
+set failing_limit 20000
+set failing [dict create]
+foreach path_end [find_timing_paths -path_delay max -group_path_count $failing_limit \
     -endpoint_path_count 1 -slack_max 0] {
-  set parts [split [get_full_name [$path_end pin]] "/."]
-  set unit [join [lrange $parts 0 [expr { min(1, [llength $parts] - 2) }]] "."]
+  set pin [get_full_name [$path_end pin]]
   set slack [mv_ps [$path_end slack]]
+  if { ![dict exists $failing $pin] || $slack < [dict get $failing $pin] } {
+    dict set failing $pin $slack
+  }
+}
+set units [dict create]
+dict for {pin slack} $failing {
+  set parts [split $pin "/."]
+  set unit [join [lrange $parts 0 [expr { min(1, [llength $parts] - 2) }]] "."]
   if { [dict exists $units $unit] } {
     lassign [dict get $units $unit] count worst
     dict set units $unit [list [incr count] [expr { min($worst, $slack) }]]
@@ -98,33 +121,26 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 20000 \
 dict for {unit entry} $units {
   puts [format "  %6d %8.1f  %s" {*}$entry $unit]
 }
+if { [dict size $failing] >= $failing_limit } {
+  puts "  listing stopped at $failing_limit endpoints of a group"
+}
 
 # worst endpoint of each named register group, as glob patterns on the
 # endpoint pin name
 if { [info exists ::env(MV_ENDPOINT_GROUPS)] } {
   puts "worst endpoint by register group: slack, logic depth, group, end"
-  set data_pins [all_registers -data_pins]
+  set data_names [lmap pin $reg_data_pins { get_full_name $pin }]
   foreach {group pattern} $::env(MV_ENDPOINT_GROUPS) {
-    set pins {}
-    foreach pin $data_pins {
-      if { [string match $pattern [get_full_name $pin]] } {
-        lappend pins $pin
-      }
-    }
+    set pins [lmap index [lsearch -all -glob $data_names $pattern] {
+      lindex $reg_data_pins $index
+    }]
     if { [llength $pins] == 0 } {
       error "no register matches $pattern"
     }
-    set path_end [find_timing_paths -path_delay max -to $pins -group_path_count 1]
-    set path_pins [[$path_end path] pins]
-    if { [get_full_name [lindex $path_pins end]] == [get_full_name $clock_port] } {
-      set path_pins [lrange $path_pins 0 end-1]
-    }
-    set depth [mv_depth $path_pins]
-    if { ![get_property [lindex $path_pins end] is_port] } {
-      incr depth -1
-    }
-    puts [format "  %8.1f %4d  %s %s" [mv_ps [$path_end slack]] $depth $group \
-      [get_full_name [lindex $path_pins 0]]]
+    set path_end [mv_worst [find_timing_paths -path_delay max -to $pins -group_path_count 1]]
+    set path_pins [mv_path_pins $path_end]
+    puts [format "  %8.1f %4d  %s %s" [mv_ps [$path_end slack]] [mv_path_depth $path_pins] \
+      $group [get_full_name [lindex $path_pins 0]]]
   }
 }
 
@@ -137,6 +153,7 @@ report_tns -digits 1
 if { [info exists ::env(MV_BUDGET_FILE)] } {
   set period [get_property [get_clocks core_clock] period]
   set budget [open $::env(MV_BUDGET_FILE) w]
+  set needed {}
   foreach bus $::env(MV_BUDGET_PORTS) {
     set ports [get_ports "$bus $bus\\\[*\\\]"]
     if { [llength $ports] == 0 } {
@@ -144,16 +161,35 @@ if { [info exists ::env(MV_BUDGET_FILE)] } {
     }
     set pattern [format "\[get_ports {%s %s\\\[*\\\]}\]" $bus $bus]
     if { [get_property [lindex $ports 0] direction] == "output" } {
-      set path_end [find_timing_paths -path_delay max -to $ports -group_path_count 1]
+      set path_end [mv_worst [find_timing_paths -path_delay max -to $ports -group_path_count 1]]
       set arrival [mv_ps [$path_end data_arrival_time]]
       puts $budget [format "set_input_delay %.1f -clock core_clock %s" $arrival $pattern]
     } else {
-      set_input_delay 0 -clock core_clock $ports
-      set path_end [find_timing_paths -path_delay max -from $ports -group_path_count 1]
-      set slack [mv_ps [$path_end slack]]
-      puts $budget [format "set_output_delay %.1f -clock core_clock %s" \
-        [expr { $period - $slack }] $pattern]
+      lappend needed $bus $ports $pattern
     }
+  }
+
+  # The worst slack through an input port, with its input delay at zero, is
+  # the time that the port leaves for the other side. Only arrivals in the
+  # cone of these ports are updated.
+  foreach {bus ports pattern} $needed {
+    set_input_delay 0 -clock core_clock $ports
+  }
+  foreach {bus ports pattern} $needed {
+    set slack {}
+    foreach port $ports {
+      set port_slack [get_property $port slack_max]
+      if { $slack == {} || $port_slack < $slack } {
+        set slack $port_slack
+      }
+    }
+    if { $slack == {} || abs($slack) > 1e20 } {
+      error "no constrained path from $bus"
+    }
+    puts $budget [format "set_output_delay %.1f -clock core_clock %s" \
+      [expr { $period - $slack }] $pattern]
   }
   close $budget
 }
+
+puts "report run time: [expr { [clock seconds] - $start_time }] s"
