@@ -95,6 +95,44 @@ foreach name $classes {
   mv_summary $name 10
 }
 
+# worst path through each port bus, named without the bit index
+proc mv_buses { ports } {
+  set buses [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+    dict lappend buses $bus $port
+  }
+  return $buses
+}
+
+puts "worst path to each output bus: slack, logic depth, bus, start"
+dict for {bus ports} [mv_buses $outputs] {
+  set path_end [mv_worst [find_timing_paths -path_delay max -to $ports -group_path_count 1]]
+  if { $path_end == {} } {
+    puts [format "  %8s %4s  %s" none - $bus]
+    continue
+  }
+  set pins [mv_path_pins $path_end]
+  puts [format "  %8.1f %4d  %s %s" [mv_ps [$path_end slack]] [mv_path_depth $pins] $bus \
+    [get_full_name [lindex $pins end]]]
+}
+
+puts "worst slack through each input bus: slack, bus"
+dict for {bus ports} [mv_buses $inputs] {
+  set slack {}
+  foreach port $ports {
+    set port_slack [get_property $port slack_max]
+    if { $slack == {} || $port_slack < $slack } {
+      set slack $port_slack
+    }
+  }
+  if { abs($slack) > 1e20 } {
+    puts [format "  %8s  %s" none $bus]
+  } else {
+    puts [format "  %8.1f  %s" $slack $bus]
+  }
+}
+
 # failing endpoints by unit, named by the first two levels of the endpoint
 puts "failing endpoints by unit: count, worst slack, unit"
 set failing_limit 20000
