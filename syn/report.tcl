@@ -117,16 +117,22 @@ dict for {bus ports} [mv_buses $outputs] {
     [get_full_name [lindex $pins end]]]
 }
 
+# A port without a load reads as minus its input delay, so a port slack below
+# the worst endpoint slack cannot belong to a path and is left out.
+set worst_endpoint [mv_ps [sta::worst_slack_cmd max]]
 puts "worst slack through each input bus: slack, bus"
 dict for {bus ports} [mv_buses $inputs] {
   set slack {}
   foreach port $ports {
     set port_slack [get_property $port slack_max]
+    if { $port_slack < $worst_endpoint - 0.05 } {
+      continue
+    }
     if { $slack == {} || $port_slack < $slack } {
       set slack $port_slack
     }
   }
-  if { abs($slack) > 1e20 } {
+  if { $slack == {} || abs($slack) > 1e20 } {
     puts [format "  %8s  %s" none $bus]
   } else {
     puts [format "  %8.1f  %s" $slack $bus]
