@@ -39,8 +39,40 @@ The scheduler and the crossbar are mapped module by module
 the 32 crossbar slices are each mapped once. The fold stops with an error if
 two instances differ.
 
-Synthesis times were taken on a machine shared with other builds. The timing
-step takes from 1 minute (egress) to over 110 minutes (scheduler).
+``syn/report.tcl`` times each netlist with one timing update. Paths launched
+at an input are placed in their own path group (``from_inputs``) and every
+other path stays in the clock group, so each path class is one group and one
+set of endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - path group
+     - endpoints
+   * - register to register
+     - ``core_clock``
+     - register and macro data pins
+   * - input to register
+     - ``from_inputs``
+     - register and macro data pins
+   * - register to output
+     - ``core_clock``
+     - output ports
+   * - input to output
+     - ``from_inputs``
+     - output ports
+
+The report also gives the worst path to each output bus, the worst slack
+through each input bus, the failing endpoints by unit and, for ``synth``, the
+worst endpoint of each register group named in ``syn/synth.mk``. Earlier
+versions of the script separated the classes by setting and removing false
+paths on the ports, so that every class timed the whole netlist again.
+
+Synthesis times were taken on a machine shared with other builds. On the
+scheduler netlist the first timing update takes 26 minutes in the standalone
+OpenSTA (one thread, 1.8 GB), and the four classes, the bus figures and the
+register groups after it take under one minute together.
 
 Scheduler
 ---------
@@ -84,10 +116,10 @@ two-stage key arbiters of 20-bit ranked keys). It holds 459,777 cells and
 The 64 key arbiters with their ranked-key logic take 33,902 um2 (64%) and
 the rest of the scheduler 19,134 um2 (36%).
 
-The scheduler was synthesized again on the design with the output flush,
-flow control and counters (scheduler input ``cfg.out_active``). Synthesis
-took 905 s and gave the same netlist size and area as the run before, and
-the two path classes that the timing step finished gave the same slack.
+The figures below are from ``make synth`` on the current design, the first
+run in which every path class finished. Synthesis took 1,872 s and gave the
+same cell count and area as the runs before it. The worst slack is
++311.9 ps, the total negative slack is 0 and no endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -107,16 +139,110 @@ the two path classes that the timing step finished gave the same slack.
      - 26
      - ``voq_key`` (417 ps input delay) into the first stage of the grant
        and accept arbiters
+   * - register to output
+     - +698.4
+     - 20
+     - ``u_scheduler/own_out`` to the crossbar source ``src``
+   * - input to output
+     - +311.9
+     - 21
+     - ``out_enable`` through the fanout-extension arbiters (``u_extend``)
+       to ``src``
 
 The register-to-register path reaches the first cell of the arbiter at
 580 ps.
 The tile's keys leave their registers after 98 ps, so the key paths have
-about 300 ps more in the design than the input delay gives them. The
-register-to-output and input-to-output classes had not finished after
-110 minutes of timing on the shared machine when this document was written.
-The run before gave +311.9 ps over 21 cells for the worst of them, from
-``out_enable`` to the crossbar source ``src`` through the fanout-extension
-arbiters.
+about 300 ps more in the design than the input delay gives them.
+
+Every output bus meets timing. The arrival is taken after the clock edge,
+with the 417 ps input delay on every input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - slack (ps)
+     - arrival (ps)
+     - cells
+     - worst start point
+   * - ``match_valid``
+     - +777.8
+     - 888.6
+     - 10
+     - ``phase``
+   * - ``match_out``
+     - +747.0
+     - 919.4
+     - 11
+     - ``phase``
+   * - ``commit_valid``
+     - +1,000.1
+     - 666.3
+     - 6
+     - ``phase``
+   * - ``commit_bitmap``
+     - +414.2
+     - 1,252.2
+     - 19
+     - ``out_enable``
+   * - ``src_valid``
+     - +471.6
+     - 1,194.8
+     - 16
+     - ``out_enable``
+   * - ``src``
+     - +311.9
+     - 1,354.5
+     - 21
+     - ``out_enable``
+
+The worst path of every output starts at an input, so these arrivals carry
+the 417 ps input delay. ``phase`` and ``out_enable`` come from registers in
+the switch. The worst slack through each input bus is +311.9 ps
+(``out_enable``), +416.3 ps (``voq_len``), +486.0 ps (``voq_key``),
++747.0 ps (``phase``), +842.5 ps (``fenced``), +1,346.2 ps
+(``credit_return``) and +1,567.5 ps (``ext_cand``). ``slot_start`` and
+``slot_count`` have no load in the scheduler netlist.
+
+.. list-table:: Worst endpoint of each register group
+   :header-rows: 1
+
+   * - group
+     - slack (ps)
+     - cells
+   * - grant arbiter, first stage
+     - +348.3
+     - 34
+   * - accept arbiter, first stage
+     - +486.0
+     - 26
+   * - credits (``u_reserve``)
+     - +605.9
+     - 22
+   * - committed bitmap
+     - +763.2
+     - 21
+   * - reservations (``u_reserve``)
+     - +795.9
+     - 24
+   * - match registers
+     - +941.9
+     - 16
+   * - engine state
+     - +976.7
+     - 14
+   * - grant and accept arbiters, second stage
+     - +1,023.4
+     - 22
+   * - step counter
+     - +1,279.9
+     - 9
+   * - extension candidates
+     - +1,298.6
+     - 8
+   * - grant and accept pointers
+     - +1,328.9
+     - 14
 
 The engine count stands. A 32-way key arbiter in two register stages fits
 the 2,083 ps cycle with 348 ps to spare, so an iteration takes 5 cycles and
@@ -161,8 +287,20 @@ The key is now formed in its own register stages (see the weight
 document): the floor selection, the cap, the minimum, the numerator sum,
 the leading-one detect and the table of each logarithm, and the final sum.
 The VOQ key is a tree of three levels of prefix comparisons. The run of
-``make synth-tile`` on this RTL had not finished when this was written, so
-the tile's slack, cell count and area are not yet measured on it.
+``make synth-tile`` on this RTL had not finished its timing step when this
+was written, so the tile's slack is not yet measured on it. That run also
+holds the rate-decay block (``mv_weight_decay``) without the pipeline stage
+that its decay and ``rate_shift`` paths need.
+
+Most of the tile's synthesis time is spent in ABC. Modules under the flow's
+keep size (``SYNTH_MINIMUM_KEEP_SIZE``, 1,000 NAND2 equivalents on ASAP7)
+are flattened into their parent, so ``mv_input_tile`` with the replicator,
+the reference counts, the free list, the cell read and the SECDED coders
+reaches ABC as one module of 229,525 gates. The speed script maps it in one
+process, in about 50 minutes of the tile's 75 minutes of Yosys. The kept
+modules (the queue manager, the weight generator and its lanes, the
+ingress, the admission, the cell buffer and the RAM views) take a few
+minutes each.
 
 In the last completed run the register-to-output paths passed with 1,250 ps
 or more under the base constraints, and the read data of the cell buffer
@@ -228,11 +366,13 @@ outputs are registered and leave at least 1,950 ps for the scheduler's side.
 The tile figures above were taken on the tile before the output flush and
 flow control were added. Steps 1 to 3 were not run on the current design,
 so the slack of the crossings themselves is not measured. Each step is one
-timing run of a netlist of 400,000 to 460,000 cells, and ``syn/report.tcl``
-separates its path classes by false paths on the ports, so that every class
-times the whole netlist again. On the shared machine the timing step of
-``make synth`` alone ran for over 110 minutes, and a synthesis of the tile
-for over 90 minutes, so the three steps did not fit the time available.
+timing update of a netlist of 400,000 to 460,000 cells, which took
+26 minutes for the scheduler, and the tile netlist of the current design was
+not ready in time. Under the base constraints the scheduler delivers
+``match_out`` at 919.4 ps and ``commit_bitmap`` at 1,252.2 ps (see above),
+against the 1,186 ps and 1,303 ps that the earlier tile needed, but both
+paths start at an input with the 417 ps input delay and not at a tile
+register.
 
 Crossbar
 --------
@@ -297,8 +437,11 @@ Not run
 
 * The crossing steps of ``make synth-crossing`` (see above).
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
-* ``make synth-tile`` on the RTL with the pipelined weight key had not
-  finished when this was written.
+* The timing step of ``make synth-tile`` on the RTL with the pipelined
+  weight key had not finished when this was written.
+* The timing step of ``make synth-xbar`` was not repeated, so the crossbar
+  still has no worst slack or failing-endpoint list.
+* The egress was not synthesized again on the current design.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``) and
