@@ -286,21 +286,46 @@ failing endpoints was in the weight generator, on two paths:
 The key is now formed in its own register stages (see the weight
 document): the floor selection, the cap, the minimum, the numerator sum,
 the leading-one detect and the table of each logarithm, and the final sum.
-The VOQ key is a tree of three levels of prefix comparisons. The run of
-``make synth-tile`` on this RTL had not finished its timing step when this
-was written, so the tile's slack is not yet measured on it. That run also
-holds the rate-decay block (``mv_weight_decay``) without the pipeline stage
-that its decay and ``rate_shift`` paths need.
+The VOQ key is a tree of three levels of prefix comparisons.
 
-Most of the tile's synthesis time is spent in ABC. Modules under the flow's
-keep size (``SYNTH_MINIMUM_KEEP_SIZE``, 1,000 NAND2 equivalents on ASAP7)
-are flattened into their parent, so ``mv_input_tile`` with the replicator,
-the reference counts, the free list, the cell read and the SECDED coders
-reaches ABC as one module of 229,525 gates. The speed script maps it in one
-process, in about 50 minutes of the tile's 75 minutes of Yosys. The kept
-modules (the queue manager, the weight generator and its lanes, the
-ingress, the admission, the cell buffer and the RAM views) take a few
-minutes each.
+``make synth-tile`` on the current design (weight key pipelined, output
+flush and flow control added) holds 440,754 cells and 363,505 um2. The same
+144 macros take 310,183 um2 and the logic 53,322 um2. The timing step of
+this run had not finished when this was written, so the tile's slack is not
+yet measured on it. The run holds the rate-decay block
+(``mv_weight_decay``) without the pipeline stage that its decay and
+``rate_shift`` paths need, so those paths are expected to fail in it.
+
+.. list-table:: Tile logic by module, without the RAM views
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+   * - ``mv_weight_gen`` (4 lanes)
+     - 215,711
+     - 26,320
+   * - ``mv_voq_mgr``
+     - 184,186
+     - 21,628
+   * - ``mv_fifo`` (ingress elastic buffer)
+     - 16,268
+     - 2,255
+   * - ``mv_admission``
+     - 12,705
+     - 1,638
+   * - ``mv_ingress``
+     - 6,097
+     - 947
+   * - ``mv_cell_buffer``
+     - 4,055
+     - 366
+
+Yosys took 89 minutes for the tile, and 44 minutes of it (2,645 s) were in
+its ``abc`` pass. The queue manager reaches ABC as one module of
+229,525 gates, and the speed script of the flow maps it in one process, so
+that this single run sets the time of the pass. The other modules are mapped
+in parallel within it.
 
 In the last completed run the register-to-output paths passed with 1,250 ps
 or more under the base constraints, and the read data of the cell buffer
