@@ -65,9 +65,7 @@ set of endpoints:
 
 The report also gives the worst path to each output bus, the worst slack
 through each input bus, the failing endpoints by unit and, for ``synth``, the
-worst endpoint of each register group named in ``syn/synth.mk``. Earlier
-versions of the script separated the classes by setting and removing false
-paths on the ports, so that every class timed the whole netlist again.
+worst endpoint of each register group named in ``syn/synth.mk``.
 
 Synthesis times were taken on a machine shared with other builds. On the
 scheduler netlist the first timing update takes 26 minutes in the standalone
@@ -294,7 +292,8 @@ flush and flow control added) holds 440,754 cells and 363,505 um2. The same
 this run had not finished when this was written, so the tile's slack is not
 yet measured on it. The run holds the rate-decay block
 (``mv_weight_decay``) without the pipeline stage that its decay and
-``rate_shift`` paths need, so those paths are expected to fail in it.
+``rate_shift`` paths need, so a failure on those paths in this run belongs
+to the old block.
 
 .. list-table:: Tile logic by module, without the RAM views
    :header-rows: 1
