@@ -70,7 +70,8 @@ worst endpoint of each register group named in ``syn/synth.mk``.
 Synthesis times were taken on a machine shared with other builds. On the
 scheduler netlist the first timing update takes 26 minutes in the standalone
 OpenSTA (one thread, 1.8 GB), and the four classes, the bus figures and the
-register groups after it take under one minute together.
+register groups after it take under one minute together. The whole timing
+step of the tile takes under two minutes.
 
 Scheduler
 ---------
@@ -288,12 +289,48 @@ The VOQ key is a tree of three levels of prefix comparisons.
 
 ``make synth-tile`` on the current design (weight key pipelined, output
 flush and flow control added) holds 440,754 cells and 363,505 um2. The same
-144 macros take 310,183 um2 and the logic 53,322 um2. The timing step of
-this run had not finished when this was written, so the tile's slack is not
-yet measured on it. The run holds the rate-decay block
-(``mv_weight_decay``) without the pipeline stage that its decay and
-``rate_shift`` paths need, so a failure on those paths in this run belongs
-to the old block.
+144 macros take 310,183 um2 and the logic 53,322 um2.
+
+This run holds the rate-decay block (``mv_weight_decay``) without the
+pipeline stage that its decay and ``rate_shift`` paths need, and it fails
+on exactly those paths. The worst slack is -250.8 ps and the total negative
+slack -52,764.5 ps, and all 407 failing endpoints are in the weight
+generator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - -211.8
+     - 47
+     - ``u_decay`` ``exponent_q`` to ``power_q`` (lane 3)
+   * - input to register
+     - -250.8
+     - 45
+     - ``cfg_active`` (``rate_shift``, 417 ps input delay) to the
+       ``u_decay`` ``base`` registers (lane 3)
+   * - register to output
+     - +1,020.1
+     - 10
+     - free-list macro read data through the SECDED check to
+       ``err_sbe_count``
+   * - input to output
+     - +881.8
+     - 8
+     - ``cfg_active`` to ``stats_accepted``
+
+The weight key itself now meets timing, and no endpoint outside the weight
+generator fails. The key outputs ``voq_key``, ``voq_len`` and ``ext_cand``
+leave their registers directly (+1,557.9 ps or more), ``xbar_data`` has
++1,342.4 ps and ``rx_tready`` +1,059.5 ps (from ``sweep_done``). Under the
+base constraints the scheduler inputs have +783.8 ps (``match_out``),
++786.4 ps (``commit_bitmap``), +1,298.1 ps (``match_valid``) and
++1,615.7 ps (``commit_valid``). The timing step took 59 s after the netlist
+was read.
 
 .. list-table:: Tile logic by module, without the RAM views
    :header-rows: 1
@@ -326,11 +363,6 @@ its ``abc`` pass. The queue manager reaches ABC as one module of
 that this single run sets the time of the pass. The other modules are mapped
 in parallel within it.
 
-In the last completed run the register-to-output paths passed with 1,250 ps
-or more under the base constraints, and the read data of the cell buffer
-(``xbar_data``) left the tile through the bank multiplexer with 1,342 ps of
-slack.
-
 Scheduler and tile crossing
 ---------------------------
 
@@ -350,7 +382,7 @@ netlists of ``synth`` and ``synth-tile`` in three steps:
    scheduler's output arrivals (``build/crossing/from_sched.sdc``).
 #. The tile netlist is timed again with the scheduler's figures.
 
-The tile side, from step 1:
+The tile side, from step 1 on the current design:
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +392,7 @@ The tile side, from step 1:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.8 after the clock edge
+     - arrives 108.5 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -369,34 +401,58 @@ The tile side, from step 1:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 131.2
+     - arrives 132.5
    * - ``match_out``
      - in
-     - needs 897.4 before the next edge
+     - needs 882.6 before the next edge
    * - ``match_valid``
      - in
-     - needs 368.0
+     - needs 368.3
    * - ``commit_bitmap``
      - in
-     - needs 780.1
+     - needs 880.0
    * - ``commit_valid``
      - in
-     - needs 42.2
+     - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,186 ps of the
-clock edge and ``commit_bitmap`` within 1,303 ps, wires included. The tile
+The scheduler must therefore deliver ``match_out`` within 1,200.4 ps of the
+clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
-The tile figures above were taken on the tile before the output flush and
-flow control were added. Steps 1 to 3 were not run on the current design,
-so the slack of the crossings themselves is not measured. Each step is one
-timing update of a netlist of 400,000 to 460,000 cells, which took
-26 minutes for the scheduler, and the tile netlist of the current design was
-not ready in time. Under the base constraints the scheduler delivers
-``match_out`` at 919.4 ps and ``commit_bitmap`` at 1,252.2 ps (see above),
-against the 1,186 ps and 1,303 ps that the earlier tile needed, but both
-paths start at an input with the 417 ps input delay and not at a tile
-register.
+Step 2 on the current design fails by -49.2 ps (total -300.3 ps over
+19 endpoints). Every failing path ends at ``commit_bitmap`` and starts at
+``out_enable``, which keeps the base input delay of 417 ps in this step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - input to output
+     - -49.2
+     - 19
+     - ``out_enable`` through the fanout-extension arbiters to
+       ``commit_bitmap`` (needed 880.0 ps before the edge)
+   * - register to output
+     - +320.0
+     - 16
+     - ``u_scheduler/own_out`` to ``commit_bitmap``
+   * - input to register
+     - +605.9
+     - 22
+     - ``out_enable`` to the credit counters (``u_reserve``)
+
+The crossings from the tile registers pass. The worst slack through each
+tile output is +335.8 ps (``voq_len``), +660.6 ps (``fenced``), +804.6 ps
+(``voq_key``) and +1,886.1 ps (``ext_cand``). Into the tile, ``match_out``
+has +281.0 ps and ``match_valid`` +826.1 ps (both from ``phase``), and
+``commit_valid`` +1,366.0 ps. ``out_enable`` comes from the shadowed
+configuration registers, and the failing paths pass if it arrives within
+367.8 ps of the clock edge, wires included. Step 2 had not written its
+budget file when this was written, so step 3 (the tile timed with the
+scheduler's arrivals) was not run.
 
 Crossbar
 --------
@@ -459,10 +515,10 @@ repeated.
 Not run
 -------
 
-* The crossing steps of ``make synth-crossing`` (see above).
+* Step 3 of ``make synth-crossing`` (see above).
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
-* The timing step of ``make synth-tile`` on the RTL with the pipelined
-  weight key had not finished when this was written.
+* ``make synth-tile`` was not run on the rate-decay block with its added
+  pipeline stage.
 * The timing step of ``make synth-xbar`` was not repeated, so the crossbar
   still has no worst slack or failing-endpoint list.
 * The egress was not synthesized again on the current design.
