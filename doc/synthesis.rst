@@ -200,7 +200,7 @@ the 417 ps input delay. ``phase`` and ``out_enable`` come from registers in
 the switch. The worst slack through each input bus is +311.9 ps
 (``out_enable``), +416.3 ps (``voq_len``), +486.0 ps (``voq_key``),
 +747.0 ps (``phase``), +842.5 ps (``fenced``), +1,346.2 ps
-(``credit_return``) and +1,567.5 ps (``ext_cand``). ``slot_start`` and
+(``credit_return``) and +1,567.5 ps (``ext_cand``). ``slot_start`` and part of
 ``slot_count`` have no load in the scheduler netlist.
 
 .. list-table:: Worst endpoint of each register group
