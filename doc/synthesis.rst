@@ -39,8 +39,39 @@ The scheduler and the crossbar are mapped module by module
 the 32 crossbar slices are each mapped once. The fold stops with an error if
 two instances differ.
 
-Synthesis times were taken on a machine shared with other builds. The timing
-step takes from 1 minute (egress) to over 110 minutes (scheduler).
+``syn/report.tcl`` times each netlist with one timing update. Paths launched
+at an input are placed in their own path group (``from_inputs``) and every
+other path stays in the clock group, so each path class is one group and one
+set of endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - path group
+     - endpoints
+   * - register to register
+     - ``core_clock``
+     - register and macro data pins
+   * - input to register
+     - ``from_inputs``
+     - register and macro data pins
+   * - register to output
+     - ``core_clock``
+     - output ports
+   * - input to output
+     - ``from_inputs``
+     - output ports
+
+The report also gives the worst path to each output bus, the worst slack
+through each input bus, the failing endpoints by unit and, for ``synth``, the
+worst endpoint of each register group named in ``syn/synth.mk``.
+
+Synthesis times were taken on a machine shared with other builds. On the
+scheduler netlist the first timing update takes 26 minutes in the standalone
+OpenSTA (one thread, 1.8 GB), and the four classes, the bus figures and the
+register groups after it take under one minute together. The whole timing
+step of the tile takes under two minutes.
 
 Scheduler
 ---------
@@ -84,10 +115,10 @@ two-stage key arbiters of 20-bit ranked keys). It holds 459,777 cells and
 The 64 key arbiters with their ranked-key logic take 33,902 um2 (64%) and
 the rest of the scheduler 19,134 um2 (36%).
 
-The scheduler was synthesized again on the design with the output flush,
-flow control and counters (scheduler input ``cfg.out_active``). Synthesis
-took 905 s and gave the same netlist size and area as the run before, and
-the two path classes that the timing step finished gave the same slack.
+The figures below are from ``make synth`` on the current design, the first
+run in which every path class finished. Synthesis took 1,872 s and gave the
+same cell count and area as the runs before it. The worst slack is
++311.9 ps, the total negative slack is 0 and no endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -107,16 +138,110 @@ the two path classes that the timing step finished gave the same slack.
      - 26
      - ``voq_key`` (417 ps input delay) into the first stage of the grant
        and accept arbiters
+   * - register to output
+     - +698.4
+     - 20
+     - ``u_scheduler/own_out`` to the crossbar source ``src``
+   * - input to output
+     - +311.9
+     - 21
+     - ``out_enable`` through the fanout-extension arbiters (``u_extend``)
+       to ``src``
 
 The register-to-register path reaches the first cell of the arbiter at
 580 ps.
 The tile's keys leave their registers after 98 ps, so the key paths have
-about 300 ps more in the design than the input delay gives them. The
-register-to-output and input-to-output classes had not finished after
-110 minutes of timing on the shared machine when this document was written.
-The run before gave +311.9 ps over 21 cells for the worst of them, from
-``out_enable`` to the crossbar source ``src`` through the fanout-extension
-arbiters.
+about 300 ps more in the design than the input delay gives them.
+
+Every output bus meets timing. The arrival is taken after the clock edge,
+with the 417 ps input delay on every input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - slack (ps)
+     - arrival (ps)
+     - cells
+     - worst start point
+   * - ``match_valid``
+     - +777.8
+     - 888.6
+     - 10
+     - ``phase``
+   * - ``match_out``
+     - +747.0
+     - 919.4
+     - 11
+     - ``phase``
+   * - ``commit_valid``
+     - +1,000.1
+     - 666.3
+     - 6
+     - ``phase``
+   * - ``commit_bitmap``
+     - +414.2
+     - 1,252.2
+     - 19
+     - ``out_enable``
+   * - ``src_valid``
+     - +471.6
+     - 1,194.8
+     - 16
+     - ``out_enable``
+   * - ``src``
+     - +311.9
+     - 1,354.5
+     - 21
+     - ``out_enable``
+
+The worst path of every output starts at an input, so these arrivals carry
+the 417 ps input delay. ``phase`` and ``out_enable`` come from registers in
+the switch. The worst slack through each input bus is +311.9 ps
+(``out_enable``), +416.3 ps (``voq_len``), +486.0 ps (``voq_key``),
++747.0 ps (``phase``), +842.5 ps (``fenced``), +1,346.2 ps
+(``credit_return``) and +1,567.5 ps (``ext_cand``). ``slot_start`` and part of
+``slot_count`` have no load in the scheduler netlist.
+
+.. list-table:: Worst endpoint of each register group
+   :header-rows: 1
+
+   * - group
+     - slack (ps)
+     - cells
+   * - grant arbiter, first stage
+     - +348.3
+     - 34
+   * - accept arbiter, first stage
+     - +486.0
+     - 26
+   * - credits (``u_reserve``)
+     - +605.9
+     - 22
+   * - committed bitmap
+     - +763.2
+     - 21
+   * - reservations (``u_reserve``)
+     - +795.9
+     - 24
+   * - match registers
+     - +941.9
+     - 16
+   * - engine state
+     - +976.7
+     - 14
+   * - grant and accept arbiters, second stage
+     - +1,023.4
+     - 22
+   * - step counter
+     - +1,279.9
+     - 9
+   * - extension candidates
+     - +1,298.6
+     - 8
+   * - grant and accept pointers
+     - +1,328.9
+     - 14
 
 The engine count stands. A 32-way key arbiter in two register stages fits
 the 2,083 ps cycle with 348 ps to spare, so an iteration takes 5 cycles and
@@ -160,14 +285,83 @@ failing endpoints was in the weight generator, on two paths:
 The key is now formed in its own register stages (see the weight
 document): the floor selection, the cap, the minimum, the numerator sum,
 the leading-one detect and the table of each logarithm, and the final sum.
-The VOQ key is a tree of three levels of prefix comparisons. The run of
-``make synth-tile`` on this RTL had not finished when this was written, so
-the tile's slack, cell count and area are not yet measured on it.
+The VOQ key is a tree of three levels of prefix comparisons.
 
-In the last completed run the register-to-output paths passed with 1,250 ps
-or more under the base constraints, and the read data of the cell buffer
-(``xbar_data``) left the tile through the bank multiplexer with 1,342 ps of
-slack.
+``make synth-tile`` on the current design (weight key pipelined, output
+flush and flow control added) holds 440,754 cells and 363,505 um2. The same
+144 macros take 310,183 um2 and the logic 53,322 um2.
+
+This run holds the rate-decay block (``mv_weight_decay``) without the
+pipeline stage that its decay and ``rate_shift`` paths need, and it fails
+on exactly those paths. The worst slack is -250.8 ps and the total negative
+slack -52,764.5 ps, and all 407 failing endpoints are in the weight
+generator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - -211.8
+     - 47
+     - ``u_decay`` ``exponent_q`` to ``power_q`` (lane 3)
+   * - input to register
+     - -250.8
+     - 45
+     - ``cfg_active`` (``rate_shift``, 417 ps input delay) to the
+       ``u_decay`` ``base`` registers (lane 3)
+   * - register to output
+     - +1,020.1
+     - 10
+     - free-list macro read data through the SECDED check to
+       ``err_sbe_count``
+   * - input to output
+     - +881.8
+     - 8
+     - ``cfg_active`` to ``stats_accepted``
+
+The weight key itself now meets timing, and no endpoint outside the weight
+generator fails. The key outputs ``voq_key``, ``voq_len`` and ``ext_cand``
+leave their registers directly (+1,557.9 ps or more), ``xbar_data`` has
++1,342.4 ps and ``rx_tready`` +1,059.5 ps (from ``sweep_done``). Under the
+base constraints the scheduler inputs have +783.8 ps (``match_out``),
++786.4 ps (``commit_bitmap``), +1,298.1 ps (``match_valid``) and
++1,615.7 ps (``commit_valid``). The timing step took 59 s after the netlist
+was read.
+
+.. list-table:: Tile logic by module, without the RAM views
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+   * - ``mv_weight_gen`` (4 lanes)
+     - 215,711
+     - 26,320
+   * - ``mv_voq_mgr``
+     - 184,186
+     - 21,628
+   * - ``mv_fifo`` (ingress elastic buffer)
+     - 16,268
+     - 2,255
+   * - ``mv_admission``
+     - 12,705
+     - 1,638
+   * - ``mv_ingress``
+     - 6,097
+     - 947
+   * - ``mv_cell_buffer``
+     - 4,055
+     - 366
+
+Yosys took 89 minutes for the tile, and 44 minutes of it (2,645 s) were in
+its ``abc`` pass. The queue manager reaches ABC as one module of
+229,525 gates, and the speed script of the flow maps it in one process, so
+that this single run sets the time of the pass. The other modules are mapped
+in parallel within it.
 
 Scheduler and tile crossing
 ---------------------------
@@ -188,7 +382,7 @@ netlists of ``synth`` and ``synth-tile`` in three steps:
    scheduler's output arrivals (``build/crossing/from_sched.sdc``).
 #. The tile netlist is timed again with the scheduler's figures.
 
-The tile side, from step 1:
+The tile side, from step 1 on the current design:
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +392,7 @@ The tile side, from step 1:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.8 after the clock edge
+     - arrives 108.5 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -207,32 +401,58 @@ The tile side, from step 1:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 131.2
+     - arrives 132.5
    * - ``match_out``
      - in
-     - needs 897.4 before the next edge
+     - needs 882.6 before the next edge
    * - ``match_valid``
      - in
-     - needs 368.0
+     - needs 368.3
    * - ``commit_bitmap``
      - in
-     - needs 780.1
+     - needs 880.0
    * - ``commit_valid``
      - in
-     - needs 42.2
+     - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,186 ps of the
-clock edge and ``commit_bitmap`` within 1,303 ps, wires included. The tile
+The scheduler must therefore deliver ``match_out`` within 1,200.4 ps of the
+clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
-The tile figures above were taken on the tile before the output flush and
-flow control were added. Steps 1 to 3 were not run on the current design,
-so the slack of the crossings themselves is not measured. Each step is one
-timing run of a netlist of 400,000 to 460,000 cells, and ``syn/report.tcl``
-separates its path classes by false paths on the ports, so that every class
-times the whole netlist again. On the shared machine the timing step of
-``make synth`` alone ran for over 110 minutes, and a synthesis of the tile
-for over 90 minutes, so the three steps did not fit the time available.
+Step 2 on the current design fails by -49.2 ps (total -300.3 ps over
+19 endpoints). Every failing path ends at ``commit_bitmap`` and starts at
+``out_enable``, which keeps the base input delay of 417 ps in this step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - input to output
+     - -49.2
+     - 19
+     - ``out_enable`` through the fanout-extension arbiters to
+       ``commit_bitmap`` (needed 880.0 ps before the edge)
+   * - register to output
+     - +320.0
+     - 16
+     - ``u_scheduler/own_out`` to ``commit_bitmap``
+   * - input to register
+     - +605.9
+     - 22
+     - ``out_enable`` to the credit counters (``u_reserve``)
+
+The crossings from the tile registers pass. The worst slack through each
+tile output is +335.8 ps (``voq_len``), +660.6 ps (``fenced``), +804.6 ps
+(``voq_key``) and +1,886.1 ps (``ext_cand``). Into the tile, ``match_out``
+has +281.0 ps and ``match_valid`` +826.1 ps (both from ``phase``), and
+``commit_valid`` +1,366.0 ps. ``out_enable`` comes from the shadowed
+configuration registers, and the failing paths pass if it arrives within
+367.8 ps of the clock edge, wires included. Step 2 had not written its
+budget file when this was written, so step 3 (the tile timed with the
+scheduler's arrivals) was not run.
 
 Crossbar
 --------
@@ -295,10 +515,13 @@ repeated.
 Not run
 -------
 
-* The crossing steps of ``make synth-crossing`` (see above).
+* Step 3 of ``make synth-crossing`` (see above).
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
-* ``make synth-tile`` on the RTL with the pipelined weight key had not
-  finished when this was written.
+* ``make synth-tile`` was not run on the rate-decay block with its added
+  pipeline stage.
+* The timing step of ``make synth-xbar`` was not repeated, so the crossbar
+  still has no worst slack or failing-endpoint list.
+* The egress was not synthesized again on the current design.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``) and
