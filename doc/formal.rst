@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-The admission unit, its free list and the scheduler are checked with
-SymbiYosys on the formal build (``rtl/formal.f``: N = 4 ports, C = 16 cells
+The admission unit, its free list, the scheduler and the ingress are
+checked with SymbiYosys on the formal build (``rtl/formal.f``: N = 4 ports, C = 16 cells
 per input, S = 8 cycles per slot, E = 8 egress cells, L = 3 engines). Each
 unit is placed in a harness module in ``formal/`` that drives its ports with free values, keeps
 those values inside the link protocol of the microarchitecture, and tracks
@@ -148,6 +148,55 @@ number of cells held in every egress buffer.
    * - commit phase
      - commit bitmaps are empty outside ``PhCommit``
 
+Ingress
+-------
+
+A cell record in the ingress falls due seven cycles after the last beat of
+its cell is accepted (later for a cell of fewer than S beats), and the
+unit then retires it with no further check of its state.
+``formal/mv_ingress_formal.sv`` checks that the record is decided, mapped
+and drained by then (``a_ready_when_due``, also a concurrent assertion of
+``rtl/ingress/mv_ingress_checker.sv``). The checker is read, so its
+immediate assertions are part of the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - ``rx_tvalid``, ``rx_tdata``, ``rx_tkeep``, ``rx_tlast``, ``rx_tuser``
+     - free in every cycle, which covers every AXI4-Stream source because
+       the unit samples them only on a transfer
+   * - ``sweep_done``
+     - free in every cycle
+   * - ``slot.phase``
+     - any value at reset, then one step per cycle
+   * - ``alloc.rsp_valid``
+     - exactly ``AllocLatency`` cycles after every request and at no other
+       time, with any ``rsp_ok`` and ``rsp_ptr``
+   * - ``lookup.rsp_valid``
+     - 1 to ``GroupLookupMaxLatency`` cycles after every request, with any
+       bitmap
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - lookup spacing
+     - no lookup request while an earlier one is unanswered
+   * - ready when due
+     - ``retire_due`` implies ``retire_ready``
+   * - unit checker
+     - room in the elastic buffer, no bank write in the read phase of its
+       beat, no record opened while busy
+
+The cover statements reach a retirement of an admitted cell, a lookup
+answered in its last allowed cycle, and a retirement in the first cycle
+after the final beat of the cell was drained (step 16), so the delay has no
+spare cycle. With the retirement delay shortened by one cycle in a copy of
+the unit, the bounded check fails ``a_ready_when_due`` at step 15.
+
 Build and engines
 -----------------
 
@@ -182,6 +231,12 @@ short to reach the cases it is meant to check does not pass.
      - bounded, depth 96
      - commits from cycle 28, fanout extension, every input committing,
        an output sent its last credit (cycle 84)
+   * - ``mv_ingress.sby bmc``, ``cover``
+     - smtbmc bitwuzla, smtbmc yices
+     - bounded, depth 24 (``cover`` 40)
+     - retirements of admitted cells, a lookup answered in its last allowed
+       cycle, a retirement just after the final beat drained (all by step
+       16)
 
 A depth of D covers the reset cycle and the D-1 cycles after it. None of
 the results is a full proof. Each ``.sby`` file also holds a ``prove`` task
@@ -189,7 +244,10 @@ with ``abc pdr``, which is left out of ``make formal-proofs`` because it was
 still undecided when stopped: admission after 20 minutes (with a harness
 that did not yet drive flush decrements or the flow-control settings, and
 not run since), the free list
-after 10 minutes and the scheduler after 15 minutes. The deepest bounds
+after 10 minutes and the scheduler after 15 minutes. The ingress ``prove``
+task was stopped undecided after about 40 minutes on a loaded machine,
+with ``abc pdr`` still working on ``a_ready_when_due``, the elastic-buffer
+room and the record reuse assertions. The deepest bounds
 are set by run time, because the solver time per step grows steeply past
 them (about a minute per step for the free list beyond cycle 22).
 
@@ -203,9 +261,10 @@ Results
 
 Measured by ``make formal-proofs``, which runs one task at a time. The
 admission rows come from ``make formal-proofs FORMAL_RUNS="admission:bmc
-admission:cover"`` on a shared, heavily loaded machine, and the other rows
-from an earlier run of the whole target, which then took about seven and a
-half minutes.
+admission:cover"`` on a shared, heavily loaded machine, the ingress rows
+from ``make formal-proofs FORMAL_RUNS="ingress:bmc ingress:cover"`` on the
+same machine, and the other rows from an earlier run of the whole target,
+which then took about seven and a half minutes.
 
 .. list-table::
    :header-rows: 1
@@ -231,3 +290,9 @@ half minutes.
    * - ``mv_sched.sby cover``
      - all 4 cover statements reached
      - 46 s
+   * - ``mv_ingress.sby bmc``
+     - pass, depth 24
+     - 44 s
+   * - ``mv_ingress.sby cover``
+     - all 3 cover statements reached
+     - 11 s

@@ -1142,7 +1142,15 @@ the design. Of the unit's inputs, only a group lookup answered later than
 ``GroupLookupMaxLatency``, which the lookup interface does not allow, could
 lead to that state.
 eqy on ``mv_ingress`` fails on ``retire_ready`` itself (1 of 1,336
-partitions), because the signal differs for free register values, and a
-proof through the assertion would need the lookup timing that the unit
-alone does not have. The row stays in the table as an unresolved survivor,
-so ``make mutants`` fails on it.
+partitions), because the signal differs for free register values.
+
+The ingress harness of the formal build supplies the admission and lookup
+timing that eqy lacks (Formal verification, section Ingress). It asserts
+that a due record is ready, and its cover task reaches a retirement in the
+first cycle after the final beat was drained, so the retirement delay has
+no spare cycle. Within the interface rules, the bounded check finds no
+stimulus that reaches a due record that is not ready, to depth 24 (the
+first retirement comes at step 16). The unbounded ``prove`` task, which
+would show the mutant equivalent, was stopped undecided after about 40
+minutes of ``abc pdr``. The row therefore stays in the table as an
+unresolved survivor, so ``make mutants`` fails on it.

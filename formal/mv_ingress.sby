@@ -1,0 +1,24 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --no-implicit-memories -D MV_BUILD_FORMAL -D FORMAL -F rtl/sources.f rtl/ingress/mv_ingress_checker.sv mv_ingress_formal.sv --top mv_ingress_formal
+prep -top mv_ingress_formal
+
+[files]
+rtl/
+formal/mv_ingress_formal.sv

@@ -49,7 +49,7 @@ make -j4 lint test elab mutants
 | `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
 | `test-top-large` | the large-build top-level tests (outside `make test`, see Known issues) |
 | `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`), outside `make test` until its time on two cores is measured |
-| `formal` | bounded SymbiYosys checks of the admission unit, its free list and the scheduler on the formal build (`doc/formal.rst`) |
+| `formal` | bounded SymbiYosys checks of the admission unit, its free list, the scheduler and the ingress on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
 | `synth-tile`, `synth-egress`, `synth-xbar` | synthesis and static timing of one large-build input tile (memories on ASAP7 macros), one egress unit and the crossbar |
@@ -190,10 +190,11 @@ survivors and nothing else.
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` and `make pnr` are not set up and fail when run.
 - `make formal` runs bounded checks only (admission to depth 48, free list
-  to depth 23, scheduler to depth 96). Full proofs with abc pdr were
-  undecided after 10 to 20 minutes. The admission bounded check takes about
-  20 minutes since the flush decrements were added. The formal target is not
-  part of CI yet.
+  to depth 23, scheduler to depth 96, ingress to depth 24). Full proofs
+  with abc pdr were undecided after 10 to 20 minutes, and the ingress proof
+  of record readiness after about 40 minutes. The admission bounded check
+  takes about 20 minutes since the flush decrements were added. The formal
+  target is not part of CI yet.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
   linted by Verilator and slang.
