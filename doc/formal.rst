@@ -245,9 +245,10 @@ still undecided when stopped: admission after 20 minutes (with a harness
 that did not yet drive flush decrements or the flow-control settings, and
 not run since), the free list
 after 10 minutes and the scheduler after 15 minutes. The ingress ``prove``
-task was stopped undecided after about 40 minutes on a loaded machine,
-with ``abc pdr`` still working on ``a_ready_when_due``, the elastic-buffer
-room and the record reuse assertions. The deepest bounds
+task reached its time limit of 30 minutes on a loaded machine, having
+proved the lookup spacing and the bank-write assertions, with
+``a_ready_when_due``, the elastic-buffer room and the record reuse still
+undecided. The deepest bounds
 are set by run time, because the solver time per step grows steeply past
 them (about a minute per step for the free list beyond cycle 22).
 

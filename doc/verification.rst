@@ -1151,6 +1151,6 @@ first cycle after the final beat was drained, so the retirement delay has
 no spare cycle. Within the interface rules, the bounded check finds no
 stimulus that reaches a due record that is not ready, to depth 24 (the
 first retirement comes at step 16). The unbounded ``prove`` task, which
-would show the mutant equivalent, was stopped undecided after about 40
-minutes of ``abc pdr``. The row therefore stays in the table as an
+would show the mutant equivalent, was still undecided when ``abc pdr``
+reached its time limit of 30 minutes. The row therefore stays in the table as an
 unresolved survivor, so ``make mutants`` fails on it.

@@ -192,7 +192,7 @@ survivors and nothing else.
 - `make formal` runs bounded checks only (admission to depth 48, free list
   to depth 23, scheduler to depth 96, ingress to depth 24). Full proofs
   with abc pdr were undecided after 10 to 20 minutes, and the ingress proof
-  of record readiness after about 40 minutes. The admission bounded check
+  of record readiness after 30 minutes. The admission bounded check
   takes about 20 minutes since the flush decrements were added. The formal
   target is not part of CI yet.
 - `make elab` reads the small and formal builds only, because Yosys takes
