@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -126,8 +127,10 @@ def main():
         target = "test-top" if case["build"] == "small" else "test-top-" + case["build"]
         print(f"NOT RUN {case['name']}  ({case['build']} build, make {target})")
     names = {case["name"] for case in read_cases(arguments.cases)}
+    # mutant rows (M and a number) are listed here too and judged by dv/mutants/run.py
     for name in sorted(set(known) - names):
-        print(f"NOTE  {name} is listed in known issues but is not a test case")
+        if not re.fullmatch(r"M[0-9]+", name):
+            print(f"NOTE  {name} is listed in known issues but is not a test case")
     print(f"{known_failures} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
