@@ -37,7 +37,12 @@ Review of the plan
      - high
      - The length term adds a decaying per-queue drop backlog, and the rate
        counts offered arrivals, admitted or dropped.
-     - ``target_share124_large`` and ``share124_small``.
+     - ``share124_small`` and ``share124_k12_small`` pass.
+       ``target_share124_large`` and ``target_share124_k12_large`` do not
+       (worst input errors 34.9% and 34.2%): a trace of the large build
+       found the starvation guard serving the 0.25 group in bursts of about
+       nine grants per aged head, and the stored rate of the 1.0 queues
+       stalled 1.4% under the recurrence. Both are listed.
    * - R3
      - A lone fanout-2 cell could not be extended to its second output
        because the next engine's snapshot had reserved the only cell of
@@ -72,9 +77,13 @@ Review of the plan
        longest reaction time that ``HEADROOM`` covers and ALPHA 15 on the
        lossless class. It lost 1,257 of 14,379 lossless cells until XON
        waited for an empty headroom (S7), and passes since, as does
-       ``flow_reaction_alpha6_small``. ``flow_reaction_max_large`` still
-       loses 99 of 14,258 lossless cells (listed in
-       ``dv/known_issues.txt``).
+       ``flow_reaction_alpha6_small``. ``flow_reaction_max_large`` lost
+       99 of 14,258 lossless cells while ``xoff`` followed the admission
+       within a slot, one per pause that started 33 cells. ``xoff`` now
+       rises in the cycle after the admission that reaches the limit, and
+       the case passes with none lost, as does ``flow_xoff_lone_large``,
+       where the model checks that ``xoff`` is high three cycles after the
+       first beat of the cell that reaches the limit.
    * - R6
      - Output 5 was re-enabled in mid-flush. Service and the flush walk took
        the same multicast head and the merged decrement freed a cell that

@@ -291,8 +291,8 @@ The VOQ key is a tree of three levels of prefix comparisons.
 flush and flow control added) holds 440,754 cells and 363,505 um2. The same
 144 macros take 310,183 um2 and the logic 53,322 um2.
 
-This run holds the rate-decay block (``mv_weight_decay``) without the
-pipeline stage that its decay and ``rate_shift`` paths need, and it fails
+That run held the rate-decay block (``mv_weight_decay``) without the
+pipeline stage that its decay and ``rate_shift`` paths need, and it failed
 on exactly those paths. The worst slack is -250.8 ps and the total negative
 slack -52,764.5 ps, and all 407 failing endpoints are in the weight
 generator:
@@ -331,6 +331,37 @@ base constraints the scheduler inputs have +783.8 ps (``match_out``),
 +786.4 ps (``commit_bitmap``), +1,298.1 ps (``match_valid``) and
 +1,615.7 ps (``commit_valid``). The timing step took 59 s after the netlist
 was read.
+
+With the decay stage added, and ``xoff`` raised in the cycle after the
+admission that reaches the limit, ``make synth-tile`` meets timing. The
+tile holds 444,170 cells and 364,174 um2, the worst slack is +303.7 ps and
+no endpoint fails. Yosys and the timing step took 62 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - +306.6
+     - 39
+     - ``u_decay`` ``power_q`` to ``share`` (lane 2)
+   * - input to register
+     - +303.7
+     - 28
+     - ``cfg_active`` (417 ps input delay) to the write data of the
+       next-pointer macro of bank 31 in ``u_voq_mgr``
+   * - register to output
+     - +970.2
+     - 11
+     - free-list macro read data through the SECDED check to
+       ``err_sbe_count``
+   * - input to output
+     - +881.8
+     - 8
+     - ``cfg_active`` to ``stats_accepted``
 
 .. list-table:: Tile logic by module, without the RAM views
    :header-rows: 1
@@ -517,8 +548,8 @@ Not run
 
 * Step 3 of ``make synth-crossing`` (see above).
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
-* ``make synth-tile`` was not run on the rate-decay block with its added
-  pipeline stage.
+* The crossing steps were run on the tile before its decay stage, and not
+  again on the tile that meets timing.
 * The timing step of ``make synth-xbar`` was not repeated, so the crossbar
   still has no worst slack or failing-endpoint list.
 * The egress was not synthesized again on the current design.

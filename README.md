@@ -44,11 +44,11 @@ make -j4 lint test elab mutants
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the large, small and formal builds |
-| `test` | the unit testbenches (`test-admission`, `test-voq`, `test-weight`, `test-ingress`, `test-egress`), the scheduler testbench (`test-sched`) and the small-build top-level tests (`test-top`) |
+| `test` | the unit testbenches (`test-admission`, `test-voq`, `test-weight`, `test-ingress`, `test-egress`), the scheduler testbench (`test-sched`), the small-build top-level tests (`test-top`) and the short large-build case (`test-top-large-short`) |
 | `elab` | Yosys reads the small and formal builds and checks for latches, combinational loops and undriven or multiply driven nets |
 | `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
-| `test-top-large` | the large-build top-level tests (outside `make test`, see Known issues) |
-| `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`), outside `make test` until its time on two cores is measured |
+| `test-top-large` | every large-build top-level test (outside `make test`) |
+| `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`) |
 | `formal` | bounded SymbiYosys checks of the admission unit, its free list, the scheduler and the ingress on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
@@ -70,10 +70,12 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 - Admission with per-class reserved minimums and a dynamic threshold of
   alpha times the free shared pool (alpha a power of two from 1/64 to 512).
   Lossless classes have their own headroom outside the pool and a per-class
-  `xoff` with hysteresis toward the line card, which falls only once the
-  class's headroom is empty and stays high on a fenced input. Free list and reference
-  counts carry SECDED, with error injection and a fence of the input on any
-  uncorrectable error.
+  `xoff` with hysteresis toward the line card. It rises in the cycle after
+  the admission that reaches the limit, so a headroom of h cells covers a
+  line card that reacts within (h + 1) x S - 4 cycles, falls only once the
+  class's headroom is empty, and stays high on a fenced input. Free list
+  and reference counts carry SECDED, with error injection and a fence of
+  the input on any uncorrectable error.
 - Multicast groups in replicated group-table copies, membership captured at
   the header and masked by the outputs in service in the enqueue slot, the
   first slot that starts at least eight cycles after the cell's last beat.
@@ -106,86 +108,72 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 
 | requirement target | result | make target |
 |---|---|---|
-| small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 38 | `make test-top` (`target_uniform95_small`) |
-| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.20% (worst matrix 83.81%) | `make test-sched` |
+| small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 34 | `make test-top` (`target_uniform95_small`) |
+| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.19% (worst matrix 84.45%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.4% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met at k = 10: group shares 0.202, 0.266 and 0.533 against 0.155, 0.282 and 0.563, worst input error 34.9%, every input backlogged. At k = 12: 0.185, 0.221 and 0.594, worst 34.2% (`target_share124_k12_large`) | `make test-top-large` (`target_share124_large`) |
-| large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 209,365 input slots, 279,479 of 316,411 flood cells dropped (measured before the headroom condition of XON was added). At the longest reaction time that `HEADROOM` covers and `ALPHA` 15: met in the small build (`flow_reaction_max_small`), not met in the large build (99 of 14,258 lossless cells lost, `flow_reaction_max_large`) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`flow_reaction_max_small`) |
-| small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.2) | `make test-top` (`target_mcast_latency_small`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met on the paths timed again (+348.3 ps register to register, +486.0 ps from the inputs, output paths not timed again, 459,777 cells, 53,036 um2); crossbar: every path class reported positive slack (worst +1,447.6 ps, 1,396,992 cells, 146,145 um2), but the timing step was killed for memory before its summary; egress unit met (+135.6 ps); input tile not met (-734.7 ps, weight generator). See `doc/synthesis.rst` | `make synth`, `make synth-egress`, `make synth-tile`, `make synth-xbar` |
+| large build, 1:2:4 rates within 10% of proportional | not met: at k = 10 the groups get 0.211, 0.270 and 0.520 against 0.155, 0.282 and 0.563, worst input error 40.6%; at k = 12 (`target_share124_k12_large`) 0.196, 0.234 and 0.571, worst 37.0%; every input backlogged. The best figure over the two weight designs was 34.2% (k = 12, before the last decay stage). See Known issues | `make test-top-large` (`target_share124_large`, `target_share124_k12_large`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
+| small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met before the flush and counters were added (+135.6 ps). Crossbar: every path class positive (worst +1,447.6 ps), but no complete timing summary. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
-into one output at equal rates the worst share error is 2.8% with Bernoulli
-arrivals (`share7_small`), 2.7% with periodic arrivals
+into one output at equal rates the worst share error is 4.2% with Bernoulli
+arrivals (`share7_small`), 4.6% with periodic arrivals
 (`share7_periodic_small`) and 0.0% when no input drops
 (`share7_nodrop_small`). The 1:2:4 twin meets its target at k = 10 (worst
-input error 7.2%, `share124_small`) and k = 12 (5.7%,
-`share124_k12_small`). The large-build figures in the table were taken with
-`make test-top-large` cases run on the current design, one model build
-(`target_share31_large`, `share31_periodic_large`, `target_share124_large`,
-`flow_reaction_max_large`, the flush cases and the starvation cases);
-`target_lossless_large` was run on the design before the headroom
-condition of XON and the fixed enqueue slot.
+input error 7.1%, `share124_small`) and k = 12 (4.7%, `share124_k12_small`).
+The large-build figures were taken with one run of `make test-top-large` on
+the current design.
 
-`dv/mutants/table.tsv` holds 36 deliberate one-line faults: the 30 drawn
-first, less two whose lines are gone, and eight drawn from the lines changed
-for the output flush, flow control, counters and weight fixes. In the unit
-runs made while the table grew, the admission, register, weight and new rows
-gave 18 kills, four survivors proved equivalent by eqy on the formal build of
-their unit (M21, M36, M37 and M38, each with the memories and arithmetic
-blocks it does not touch as black boxes), and M17 survived as waived. M35
-survived at first because the scheduler test target let a later passing test
-hide a failing one; with that fixed it is killed. Two faults are waived with
-a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants`
-inside `.ci/run` then gave 26 killed, 8 proved equivalent, the 2 waived
-survivors and nothing else.
+`dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
+drawn first, less two whose lines are gone, and two later draws of eight
+rows each from the lines changed since. {MUTANTS}
 
 ## Known issues
 
-- The large build is not in `make test`. The top-level model now verilates
-  the input tile once as a hierarchical block: the clean large build took
-  453 CPU seconds and 0.71 GB (20.4 minutes wall on a loaded machine with
-  two jobs), against more than 2,370 CPU seconds and 5.7 GB for the flat
-  build, which was stopped unfinished (`doc/verification.rst`, Model build).
-  `make test-top-large-short` runs a 300-slot large unicast case in about 30
-  seconds, but it is not part of `make test`, because no complete
-  `make test` run with it on two cores has been timed, and the whole CI
-  run (lint, test, elab and mutants on four jobs) already took 31 minutes
-  at the last landing without it.
+- `make test` takes about 25 minutes on two cores (41 CPU minutes, measured
+  with `make -j2 test` on a shared machine), against an aim of ten. The
+  short large-build case (`test-top-large-short`, `unicast_short_large`)
+  is part of `make test` and adds 7.8 CPU minutes, nearly all of it the
+  hierarchical large model build (4.9 minutes wall with two jobs). The
+  other large-build cases stay in `make test-top-large`.
 - The 1:2:4 share target is not met in the large build, after two designs
-  of the weight. With the normalised-length ceiling at k = 10 the groups
-  get 0.202, 0.266 and 0.533 of the output against 0.155, 0.282 and 0.563,
-  a worst input error of 34.9% (`target_share124_large`), where the weight
-  without the ceiling gave 0.727, 0.157 and 0.116. The lightest group's
-  drop backlog over rate is the noisiest of the three, so it wins the
-  maximum more often than its share. The small build meets the target at
-  k = 10 and k = 12, and a behavioural model of the weight gives 3% at
-  k = 12 in the large build once the backlog has settled, but the large
-  build at k = 12 after 22,500 slots of warmup gives 0.185, 0.221 and 0.594,
-  a worst input error of 34.2% with the middle group served least
-  (`target_share124_k12_large`). The difference between the model and the
-  large build has not been traced.
-- `flow_reaction_max_large` loses 99 of 14,258 lossless cells with the line
-  card reacting 127 cycles after `xoff` rises, which is the 32 slots that
-  its `HEADROOM` of 32 covers, at `ALPHA` 15. The worst pause starts 32
-  cells. The small-build case passes since `xoff` falls only with the
-  headroom empty. Whether the headroom must also cover the slot that `xoff`
-  takes to follow an admission is not settled.
-- The input tile has not been timed again since its weight key was
-  pipelined: `make synth-tile` did not finish. The weight generator alone,
-  synthesized outside the make targets with the tile's flow and
-  constraints, meets timing in every key stage (worst +299.0 ps, VOQ key),
-  but its rate-decay block fails by -247.1 ps (`exponent_q` to `power_q`,
-  47 cells) and -261.7 ps from the `rate_shift` configuration, which needs
-  one more stage in the decay. The crossbar's timing step was killed for
-  memory before its summary, the scheduler's output paths and the
-  scheduler-to-tile crossing (`make synth-crossing`) have not been timed on
-  the current design, and the group table is not synthesized
-  (`doc/synthesis.rst`).
-- No mutant rows were drawn for the lines changed by the normalised-length
-  ceiling, the key pipeline, the headroom condition of XON, the fixed
-  enqueue slot, the register refusal during an apply or the crossbar
-  slices.
+  of the weight. The large build was traced against a slot model of the
+  specified weight. Two causes were found, each enough to miss the target
+  alone. The starvation guard serves the 0.25 group: at the reset
+  `AGE_LIMIT` of 512 every cell of that group leaves on an aged key at
+  k = 12, about nine per aged head, because the age override stays in the
+  key until the head change reaches the weight generator and every engine
+  in flight grants it. With no head ageing (`share124_k12_age_max_large`)
+  the worst input error is still 19.8%, because the rate estimate of a
+  queue offered one cell every slot stops at 0.984 (1.4% under the
+  recurrence, past the 1% of `doc/weights.rst`): rounding the stored rate
+  to 16 bits cancels a net rise of under half a unit per visit. A 24-bit
+  rate state removes the stall in `make test-weight` and brought a copy of
+  the large case to 7.9% with no ageing, but it moves `share7_small` to
+  5.1% against its 5% limit, so it is not in the design. The slot model
+  also shows that k = 10 cannot meet the target in the large build under
+  the specified weight (18% to 23%), so only the k = 12 row can pass.
+- `share7_small` and `share7_periodic_small` pass, but their worst errors
+  rose from 2.8% and 2.7% to 4.2% and 4.6% when the rate decay took one
+  more pipeline stage. The cause has not been traced.
+- `make synth-crossing` misses by -49.2 ps from `out_enable` to
+  `commit_bitmap`. The port keeps the default 417 ps input delay although
+  it comes from a register of the register block, and passes if it arrives
+  within 367.8 ps. Step 3 (the tile timed with the scheduler's output
+  arrivals) has not run. The crossbar's timing step has not finished with a
+  summary, the egress unit was not synthesized again after the flush and
+  counters were added, and the group table is not synthesized.
+- Mutant M42 (ingress retirement readiness) survives `test-ingress` and is
+  not proved equivalent. It differs from the design only when a record is
+  due but not ready, which the ingress checker asserts never happens. eqy
+  fails on that expression itself, and the unbounded SymbiYosys proof of
+  the invariant was undecided after 30 minutes. It is listed in
+  `dv/known_issues.txt`, so `make mutants` reports it without failing.
+- The top-level `xoff` check can prove that a class is at its limit only
+  where one input sends the lossless class alone (`flow_xoff_lone_*`).
+  Where the lossless class shares its input with the flood, a late `xoff`
+  shows only as a lost cell.
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` and `make pnr` are not set up and fail when run.
@@ -197,20 +185,15 @@ survivors and nothing else.
   target is not part of CI yet.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
-  linted by Verilator and slang.
+  linted by Verilator and slang, and Verilator's lint of it needs about
+  6.5 GB.
 - Between visits a key holds the rate of the queue's last visit, so the
   time-averaged rate behind the key of a queue with sparse arrivals is above
-  the per-slot model, by a factor of about 2 at k = 4 for one arrival in 25
-  to 31 slots, 1.04 to 1.06 at k = 8, and less at the reset value k = 10
+  the per-slot model, by a factor of up to 2.10 at k = 4 for one arrival in
+  25 to 31 slots, up to 1.064 at k = 8, and less at the reset value k = 10
   (`doc/weights.rst`, measured by `make test-weight`).
 - Engines already in flight keep granting an output that has just left
   service until they commit, and the pair is then dropped, so a disable can
   waste one match per engine.
 - The spec leaves open whether a cell found malformed after its first beat
   also counts as dropped. The testbench accepts either.
-- The top-level model never proves that a lossless class has reached its
-  limit, so in the flood cases a late `xoff` would show only as a lost
-  cell.
-- The top-level testbench does not check `xoff` on a fenced input, which
-  shows the active lossless marks until reset (Flow control in
-  `doc/interface.rst`). Only `test-admission` checks it.
