@@ -993,17 +993,16 @@ settle check requires.
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-The table below was measured by ``make test-top-large``'s binary, one case
-at a time, on the design before the normalised-length ceiling. A later model
-of the design with the ceiling, the headroom condition of XON and the exact
-enqueue slot, run six cases at a time with ``dv/run_tests.py``, gave:
-``target_share31_large`` 0.4% and ``share31_periodic_large`` 0.4% (met),
-``target_share124_large`` 34.9% (not met), ``flush_tx_stalled_large``,
-``flush_mask_enqueue_large``, ``starvation_output_large``,
-``starvation_class_large``, ``registers_large`` and ``unicast_short_large``
-passing, and ``flow_reaction_max_large`` losing 99 of 14,258 lossless
-cells. ``target_share124_k12_large`` missed with a worst input error of
-34.2%.
+One run of ``make test-top-large`` on the current design (three cases at
+a time) gave: ``target_share31_large`` 0.4% and ``share31_periodic_large``
+0.4% (met), ``target_lossless_large`` and ``flow_reaction_max_large`` with
+no lossless cell lost, ``flow_xoff_lone_large`` with none lost and 4,414
+checks of ``xoff`` at the limit, ``target_share124_large`` 40.6% and
+``target_share124_k12_large`` 37.0% (not met, listed),
+``share124_k12_age_max_large`` 19.8% (listed), and every traffic, flush,
+counter and register case that had finished when this was written passing.
+The starvation rows below were measured earlier by the same binary, one
+case at a time, on the design before the normalised-length ceiling.
 
 .. list-table::
    :header-rows: 1
@@ -1276,7 +1275,9 @@ the ingress retirement, and were run alone with ``dv/mutants/run.py --jobs
 1 --ids M39 M40 M41 M42 M43 M44 M45 M46``, after the three baselines
 passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
 (M42), with none failing to build. The run took 91 minutes wall on a
-loaded machine. The whole table has not been run since.
+loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
+then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
+as a listed survivor.
 
 .. list-table::
    :header-rows: 1

@@ -127,7 +127,7 @@ the current design.
 
 `dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
 drawn first, less two whose lines are gone, and two later draws of eight
-rows each from the lines changed since. {MUTANTS}
+rows each from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, which survives and is listed (see Known issues).
 
 ## Known issues
 
