@@ -170,6 +170,13 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
   fails on that expression itself, and the unbounded SymbiYosys proof of
   the invariant was undecided after 30 minutes. It is listed in
   `dv/known_issues.txt`, so `make mutants` reports it without failing.
+- `registers_shadow_large` fails: in the phases that check class tiers
+  after a reset and after tiers written but not applied, a cell of the lower
+  tier left 76 cycles before the last cell of the higher tier. It was first
+  run in the whole large-build run on the current design, so it is not
+  known whether it passed before the rate-decay stage made the key one
+  cycle later, and whether the case or the design is wrong is not settled.
+  `registers_shadow_small` passes.
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
