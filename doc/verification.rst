@@ -999,9 +999,8 @@ a time) gave: ``target_share31_large`` 0.4% and ``share31_periodic_large``
 no lossless cell lost, ``flow_xoff_lone_large`` with none lost and 4,414
 checks of ``xoff`` at the limit, ``target_share124_large`` 40.6% and
 ``target_share124_k12_large`` 37.0% (not met, listed),
-``share124_k12_age_max_large`` 19.8% (listed), and every traffic, flush,
-counter and register case that had finished when this was written passing
-except ``registers_shadow_large`` (a lower-tier cell left before the last
+``share124_k12_age_max_large`` 19.8% (listed), and every other traffic, flush, flow,
+counter, error and register case passing (36 passed in all) except ``registers_shadow_large`` (a lower-tier cell left before the last
 higher-tier cell, cause not settled, listed).
 The starvation rows below were measured earlier by the same binary, one
 case at a time, on the design before the normalised-length ceiling.
