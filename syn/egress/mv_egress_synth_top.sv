@@ -16,6 +16,10 @@ module mv_egress_synth_top
     output logic        credit_return,
     output logic        served,
     output class_t      served_class,
+    output logic        discarded,
+    output class_t      discard_class,
+    input  logic        flushing,
+    output logic        egress_busy,
     output logic        tx_tvalid,
     input  logic        tx_tready,
     output data_t       tx_tdata,
@@ -28,6 +32,7 @@ module mv_egress_synth_top
   mv_cell_stream_if cells ();
   mv_credit_if credit ();
   mv_stats_if stats ();
+  mv_flush_if flush ();
 
   // flat ports to the unit's own row of each interface
   assign slot.slot_start = slot_start;
@@ -42,6 +47,10 @@ module mv_egress_synth_top
   assign credit_return = credit.credit_return[Index];
   assign served = stats.served[Index];
   assign served_class = stats.out_class[Index];
+  assign discarded = stats.discarded[Index];
+  assign discard_class = stats.discard_class[Index];
+  assign flush.flushing[Index] = flushing;
+  assign egress_busy = flush.egress_busy[Index];
 
   mv_egress #(
       .Index(Index)
@@ -53,6 +62,7 @@ module mv_egress_synth_top
       .cells    (cells.egress),
       .credit   (credit.egress),
       .stats    (stats.egress),
+      .flush    (flush.egress),
       .tx_tvalid(tx_tvalid),
       .tx_tready(tx_tready),
       .tx_tdata (tx_tdata),
