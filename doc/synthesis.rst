@@ -494,15 +494,15 @@ the 4 first-stage beats of 512 bits (one 8-to-1 selection per bundle of
 8 inputs) and the output beat. ``make synth-xbar`` maps one slice and uses it
 for all 32. The slice holds 43,656 cells and 4,567 um2, of which 2,580
 flip-flops take 940 um2. The crossbar holds 1,396,992 cells and
-146,145 um2, nearly three times the area of the scheduler. Yosys took
-150 s and 0.3 GB. The synthesis step took 394 s in all, with a peak of
-3.3 GB when OpenROAD reads the netlist.
+146,145 um2, nearly three times the area of the scheduler. On the current
+design Yosys took 91 s and 0.3 GB, and the synthesis step took 185 s in
+all, with a peak of 3.4 GB when OpenROAD reads the netlist. The cell count
+and area are the same as in the run before it.
 
-The timing step reported the worst paths of all four path classes with
-wide margin, and was then killed for memory (4.3 GB, on a machine with no
-memory left) before it listed failing endpoints and printed the worst slack
-and total negative slack. The crossbar is therefore not signed off by this
-run, although every class it reported has positive slack:
+The timing step of ``make synth-xbar`` on the current design runs to
+completion. The worst slack is +1,447.6 ps, the total negative slack is 0
+and no endpoint fails. The report took 325 s after the netlist was read,
+and OpenSTA peaked at 4.3 GB, which it reaches in the first timing update.
 
 .. list-table::
    :header-rows: 1
@@ -525,7 +525,11 @@ run, although every class it reported has positive slack:
      - 0
      - ``out_data_q`` straight to ``out_data``
 
-No path runs from an input to an output. Before placement the select
+No path runs from an input to an output. Every output bus leaves a
+register (+1,567.1 ps or more). The worst slack through each input bus is
++1,447.6 ps (``phase``), +1,467.0 ps (``in_valid``), +1,497.1 ps
+(``in_data``) and +1,567.1 ps (``src`` and ``src_valid``). ``slot_start``
+and ``slot_count`` have no load in the crossbar. Before placement the select
 register of a slice drives 2,048 selections through a buffer tree of six
 levels without wire load, so this margin will shrink with layout. The
 selection itself is four cells deep.
@@ -534,14 +538,53 @@ Egress
 ------
 
 ``make synth-egress`` maps egress unit 0 of the large build with its
-256-by-512-bit beat buffer on 16 ``fakeregfile_128x64``. It holds 36,881
-cells and 8,663 um2 (4,403 um2 of macros) and meets timing. The worst path
-runs from the configured DRR quantum (``cfg_active``, 417 ps input delay) to
-the deficit counters of ``u_drr`` with +135.6 ps over 33 cells. The worst
-register-to-register path, from the class cell count ``count_q`` to the same
-deficit counters, has +451.5 ps over 34 cells. This run was taken before the
-output flush, flow control and counters were added and has not been
-repeated.
+256-by-512-bit beat buffer on 16 ``fakeregfile_128x64``. On the current
+design, with the output flush, flow control and discard counts, it holds
+39,384 cells and 8,946 um2. The macros take 4,403 um2 and the logic
+4,543 um2, of which 3,005 flip-flops take 1,095 um2. It meets timing with a
+worst slack of +96.5 ps, the total negative slack is 0 and no endpoint
+fails. Synthesis took 210 s and the report 6 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - +374.5
+     - 36
+     - class cell count ``count_q`` through the top-tier selection and the
+       round skip of ``u_drr`` into its deficit counters ``deficit_q``
+   * - input to register
+     - +96.5
+     - 35
+     - ``cfg_active`` (``drr_quantum`` of class 2, 417 ps input delay) to
+       the deficit counters of ``u_drr``
+   * - register to output
+     - +867.6
+     - 13
+     - ``count_q`` to ``egress_busy``
+   * - input to output
+     - +590.4
+     - 13
+     - ``cfg_active`` (``class_tier`` of class 7) to ``egress_busy``
+
+The run before the flush was added gave +135.6 ps and +451.5 ps on the
+same two paths into the deficit counters. ``cfg_active`` comes from the
+shadowed configuration registers, so the worst path has more time in the
+design than the input delay gives it.
+
+The worst slack through each input bus is +96.5 ps (``cfg_active``),
++936.2 ps (``flushing``), +945.3 ps (``in_valid``), +948.8 ps
+(``in_first``), +995.3 ps (``in_last``), +1,482.6 ps (``tx_tready``) and
++1,562.8 ps (``in_data``). The slot inputs have no load in the egress unit.
+Every output bus has +590.4 ps or more: ``egress_busy`` +590.4 ps,
+``tx_tvalid`` +1,040.6 ps (from ``flushing``), ``credit_return``
++1,177.3 ps, ``discarded`` +1,181.5 ps, ``discard_class`` +1,236.3 ps,
+``tx_tdata`` +1,309.2 ps and ``tx_tlast`` +1,453.6 ps. ``tx_tkeep`` is
+constant.
 
 Not run
 -------
@@ -550,9 +593,6 @@ Not run
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
 * The crossing steps were run on the tile before its decay stage, and not
   again on the tile that meets timing.
-* The timing step of ``make synth-xbar`` was not repeated, so the crossbar
-  still has no worst slack or failing-endpoint list.
-* The egress was not synthesized again on the current design.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``) and
