@@ -441,13 +441,20 @@ Tests
      - three single-bit errors in each memory, each brought to a read
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
        no fence, no cell lost
-   * - ``registers_shadow_small``
+   * - ``registers_shadow_{small,large}``
      - reset values of the new registers, refused ``DRR_QUANTUM`` write
        and refused apply, ``OUT_ENABLE`` with and without apply, tiers
        swapped in the shadow and then applied, quanta, rate and age changed
        under traffic, back-to-back accesses
-     - strict priority follows the active tiers only, a refused apply
-       changes nothing, ``OUT_ACTIVE`` does not change before the slot start
+     - strict priority follows the active tiers only (see Tier order), a
+       refused apply changes nothing, ``OUT_ACTIVE`` does not change before
+       the slot start
+   * - ``egress_tier_stall_{small,large}``
+     - output 3 stalled, a class 0 cell presented, a second class 0 cell
+       and then three class 7 cells brought into the egress buffer, the
+       port started 16 slots later
+     - after the presented cell, the three class 7 cells leave before the
+       second class 0 cell
    * - ``reset_flush_xoff_small``
      - reset while a flush runs and ``xoff`` is high, a register write in
        the first cycle after reset
@@ -579,6 +586,29 @@ since reset, which is longer than ``AGE_LIMIT`` in the large build and with
 as a note unless ``idle_rule=1`` is given, as in ``age_idle_queue_small``,
 which holds the probe to the same rule as every other cell: it has not
 waited, so it must not win over the higher tier.
+
+Tier order
+----------
+
+The tier checks of ``registers_shadow`` and ``egress_tier_stall`` send
+their cells to output 3 while its ``tx_tready`` is held low. The order of
+service across inputs is left to the scheduler, which may take a lower-tier
+cell first (keys lag the queues, and engines in flight grant a VOQ for a
+class that an earlier engine has already taken). The checks therefore hold
+the port until ``BUF_USED`` reads zero at every input, so that every cell
+has left its queues, and then four more slots. The interface specification
+gives no time from a cell leaving its input to its arrival in the egress
+buffer. The four slots cover the crossbar timing of the microarchitecture,
+in which the last beat reaches the egress unit S + 3 cycles after the
+dequeue and the buffer cell is freed after its read. Once the port runs,
+the cell presented while it stalled leaves first, and then every cell of
+the higher active tier must leave before any cell of the lower, because
+the Transmit section serves the highest tier with a waiting cell first.
+
+The check was run against a reversed expectation (class 0 first at the
+reset tiers and class 7 first after the swap) on ``registers_shadow_small``
+and failed in both phases, with class 7 and then class 0 reported as the
+lower tier that left first.
 
 Multicast latency
 -----------------
@@ -750,6 +780,9 @@ The tests are built to reach these points. Each is observed at the ports.
      - ``ecc_double_*``
    * - refused ``DRR_QUANTUM`` write and refused apply
      - ``registers_shadow``
+   * - a higher tier reaching the egress buffer after a lower-tier cell
+       while the port holds a cell
+     - ``egress_tier_stall``
    * - reset with a flush running and ``xoff`` high
      - ``reset_flush_xoff``
 
@@ -1000,8 +1033,13 @@ no lossless cell lost, ``flow_xoff_lone_large`` with none lost and 4,414
 checks of ``xoff`` at the limit, ``target_share124_large`` 40.6% and
 ``target_share124_k12_large`` 37.0% (not met, listed),
 ``share124_k12_age_max_large`` 19.8% (listed), and every other traffic, flush, flow,
-counter, error and register case passing (36 passed in all) except ``registers_shadow_large`` (a lower-tier cell left before the last
-higher-tier cell, cause not settled, listed).
+counter, error and register case passing (36 passed in all) except
+``registers_shadow_large`` (a lower-tier cell left before the last
+higher-tier cell, listed). The cause was traced later with the port held
+until every input was empty (see Tier order): the egress sends a class 0
+cell that reached its buffer behind the presented cell ahead of 19 class 7
+cells that arrived while the port stalled, as ``egress_tier_stall`` shows
+in both builds.
 The starvation rows below were measured earlier by the same binary, one
 case at a time, on the design before the normalised-length ceiling.
 

@@ -68,6 +68,7 @@ int main(int argc, char** argv) {
       {"ecc_double", scenario_ecc_double},
       {"ecc_single", scenario_ecc_single},
       {"registers_shadow", scenario_registers_shadow},
+      {"egress_tier_stall", scenario_egress_tier_stall},
       {"reset_flush_xoff", scenario_reset_flush_xoff},
       {"share_weighted", scenario_share_weighted},
       {"starvation", scenario_starvation},

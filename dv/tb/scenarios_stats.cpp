@@ -1,7 +1,6 @@
 #include <algorithm>
 #include <cstdio>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "Vmv_switch.h"
@@ -95,6 +94,76 @@ int run_counter_traffic(Env& env, Options& options, bool every_slot) {
   env.run(2);
   if (env.top().irq) env.model().error("irq high after INT_STATUS was cleared");
   return result || env.model().errors() != 0;
+}
+
+// A cell that has left its input is in the egress buffer within three slots, so four slots after every BUF_USED reads
+// zero all the cells of a stalled output wait there together. The bound comes from the crossbar timing in the
+// microarchitecture, because the interface specification gives none.
+const int kCrossingSlots = 4;
+
+int64_t wait_inputs_empty(Env& env, const std::vector<uint64_t>& tags) {
+  env.run_until(
+      [&] {
+        for (uint64_t tag : tags)
+          if (env.model().record(tag).last_cycle < 0) return false;
+        return true;
+      },
+      4000 * kSlot, "the cells to be received");
+
+  // one slot on, admission has charged every cell and none can have left its input yet
+  env.run(kSlot);
+  env.run_until(
+      [&] {
+        for (int input = 0; input < kPorts; ++input)
+          if (buf_used(env, input) != 0) return false;
+        return true;
+      },
+      static_cast<int64_t>(kBufferCells) * kSlot, "every cell to leave its input");
+  int64_t empty = env.cycle();
+  env.run(kCrossingSlots * kSlot);
+  return empty;
+}
+
+// every copy of the higher tier leaves before any of the lower tier, except the cell presented while the port stalled
+void check_tier_order(Env& env, const std::vector<uint64_t>& high_tags, const std::vector<uint64_t>& low_tags,
+                      const char* what) {
+  struct Leaving {
+    int64_t cycle;
+    int input;
+    int cls;
+  };
+  std::vector<Leaving> high;
+  std::vector<Leaving> low;
+  for (uint64_t tag : high_tags)
+    for (const Departure& departure : env.model().record(tag).departures)
+      high.push_back({departure.cycle, env.model().record(tag).input, env.model().record(tag).header.cls});
+  for (uint64_t tag : low_tags)
+    for (const Departure& departure : env.model().record(tag).departures)
+      low.push_back({departure.cycle, env.model().record(tag).input, env.model().record(tag).header.cls});
+  auto earlier = [](const Leaving& left, const Leaving& right) { return left.cycle < right.cycle; };
+  std::sort(high.begin(), high.end(), earlier);
+  std::sort(low.begin(), low.end(), earlier);
+  if (high.empty() || low.empty()) {
+    env.model().error("%s: no cell of one tier left", what);
+    return;
+  }
+  if (high.front().cycle < low.front().cycle)
+    high.erase(high.begin());
+  else
+    low.erase(low.begin());
+  if (high.empty() || low.empty() || high.back().cycle < low.front().cycle) return;
+
+  env.model().error("%s: the class %d cell of input %d (lower tier) left at cycle %lld, before the class %d cell of "
+                    "input %d (higher tier) at %lld",
+                    what, low.front().cls, low.front().input, static_cast<long long>(low.front().cycle), high.back().cls,
+                    high.back().input, static_cast<long long>(high.back().cycle));
+  std::vector<Leaving> order = high;
+  order.insert(order.end(), low.begin(), low.end());
+  std::sort(order.begin(), order.end(), earlier);
+  std::string classes;
+  for (const Leaving& leaving : order) classes += static_cast<char>('0' + leaving.cls);
+  std::printf("RESULT %s %s: classes in departure order after the presented cell %s\n", env.test_name.c_str(), what,
+              classes.c_str());
 }
 
 }  // namespace
@@ -373,38 +442,15 @@ int scenario_registers_shadow(Env& env, Options& options) {
       low_tags.push_back(env.send(index % kPorts, unicast(output, 0)));
       high_tags.push_back(env.send((index + 1) % kPorts, unicast(output, 7)));
     }
-    wait_received(env, 4000 * kSlot);
-    env.run(40 * kSlot);
-    int64_t last_first = 0;
-    int64_t first_second = INT64_MAX;
+    std::vector<uint64_t> tags = low_tags;
+    tags.insert(tags.end(), high_tags.begin(), high_tags.end());
+    wait_inputs_empty(env, tags);
     env.tx(output).ready_probability = 1;
     env.drain(drain_limit());
-    // the cell presented while the port stalled goes first whatever its tier
-    int64_t presented = INT64_MAX;
-    for (const std::vector<uint64_t>* group : {&low_tags, &high_tags})
-      for (uint64_t tag : *group)
-        for (const Departure& departure : env.model().record(tag).departures) presented = std::min(presented, departure.cycle);
-    const std::vector<uint64_t>& first_group = high_first ? high_tags : low_tags;
-    const std::vector<uint64_t>& second_group = high_first ? low_tags : high_tags;
-    for (uint64_t tag : first_group)
-      for (const Departure& departure : env.model().record(tag).departures)
-        if (departure.cycle != presented) last_first = std::max(last_first, departure.cycle);
-    for (uint64_t tag : second_group)
-      for (const Departure& departure : env.model().record(tag).departures)
-        if (departure.cycle != presented) first_second = std::min(first_second, departure.cycle);
-    if (last_first > first_second) {
-      env.model().error("%s: a class of the lower tier left at cycle %lld before the last cell of the higher tier at %lld",
-                        what, static_cast<long long>(first_second), static_cast<long long>(last_first));
-      std::vector<std::pair<int64_t, int>> order;
-      for (const std::vector<uint64_t>* group : {&low_tags, &high_tags})
-        for (uint64_t tag : *group)
-          for (const Departure& departure : env.model().record(tag).departures)
-            order.push_back({departure.cycle, env.model().record(tag).header.cls});
-      std::sort(order.begin(), order.end());
-      std::string classes;
-      for (const auto& entry : order) classes += static_cast<char>('0' + entry.second);
-      std::printf("RESULT %s %s: classes in departure order %s\n", env.test_name.c_str(), what, classes.c_str());
-    }
+    if (high_first)
+      check_tier_order(env, high_tags, low_tags, what);
+    else
+      check_tier_order(env, low_tags, high_tags, what);
   };
   order_test(true, "reset tiers");
   uint32_t swapped = 0;
@@ -439,6 +485,34 @@ int scenario_registers_shadow(Env& env, Options& options) {
   }
   env.write(reg::kXonHyst, 8);
   env.drain(drain_limit());
+  env.check_buffers_free();
+  return env.finish(true);
+}
+
+// a lower-tier cell queued behind the cell held on a stalled port, then higher-tier cells
+
+int scenario_egress_tier_stall(Env& env, Options& options) {
+  int high_cells = options.integer("high_cells", 3);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int output = 3;
+  env.tx(output).ready_probability = 0;
+  std::vector<uint64_t> low_tags;
+  for (int index = 0; index < 2; ++index) {
+    low_tags.push_back(env.send(0, unicast(output, 0)));
+    wait_inputs_empty(env, {low_tags.back()});
+  }
+  std::vector<uint64_t> high_tags;
+  for (int index = 0; index < high_cells; ++index) high_tags.push_back(env.send(1 + index % (kPorts - 1), unicast(output, 7)));
+  int64_t empty = wait_inputs_empty(env, high_tags);
+  env.run(16 * kSlot);
+  std::printf("RESULT %s inputs empty at cycle %lld, port started at %lld\n", env.test_name.c_str(),
+              static_cast<long long>(empty), static_cast<long long>(env.cycle()));
+
+  env.tx(output).ready_probability = 1;
+  env.drain(drain_limit());
+  check_tier_order(env, high_tags, low_tags, "cells behind a stalled port");
   env.check_buffers_free();
   return env.finish(true);
 }
