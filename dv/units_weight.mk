@@ -5,7 +5,7 @@ WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
   rtl/if/mv_sched_if.sv rtl/if/mv_group_lookup_if.sv rtl/if/mv_group_cfg_if.sv \
   rtl/if/mv_enq_req_if.sv rtl/if/mv_voq_enq_if.sv rtl/if/mv_refcnt_if.sv rtl/if/mv_stats_if.sv \
   rtl/common/mv_ram_1r1w.sv rtl/common/mv_popcount.sv rtl/top/mv_slot_timer.sv \
-  rtl/replicator/mv_group_table.sv rtl/replicator/mv_group_table_checker.sv \
+  rtl/replicator/mv_group_copy.sv rtl/replicator/mv_group_table.sv rtl/replicator/mv_group_table_checker.sv \
   rtl/replicator/mv_replicator.sv rtl/replicator/mv_replicator_checker.sv \
   rtl/weight/mv_weight_log.sv rtl/weight/mv_weight_decay.sv rtl/weight/mv_weight_lane.sv \
   rtl/weight/mv_weight_gen.sv rtl/weight/mv_weight_checker.sv \

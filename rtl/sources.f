@@ -32,6 +32,7 @@ admission/mv_admission.sv
 admission/mv_admission_release.sv
 admission/mv_free_list.sv
 admission/mv_refcount.sv
+replicator/mv_group_copy.sv
 replicator/mv_group_table.sv
 replicator/mv_replicator.sv
 voq/mv_voq_mgr.sv

@@ -28,14 +28,18 @@ module mv_group_table
 
   assign group_cfg.sweep_done = !sweeping_q;
 
-  // shared write port of every copy
+  // A write reaches the memories one cycle after wr_valid. The sweep therefore
+  // presents the next group, and the copies hold group 0 from reset, so that
+  // the sweep still ends after NumGroups cycles.
+  logic next_sweeping;
   logic write_enable;
   group_t write_group;
   port_mask_t write_bitmap;
 
-  assign write_enable = sweeping_q || group_cfg.wr_valid;
-  assign write_group  = sweeping_q ? sweep_group_q : group_cfg.wr_group;
-  assign write_bitmap = sweeping_q ? '0 : group_cfg.wr_bitmap;
+  assign next_sweeping = sweeping_q && sweep_group_q != group_t'(NumGroups - 1);
+  assign write_enable  = next_sweeping || group_cfg.wr_valid;
+  assign write_group   = next_sweeping ? sweep_group_q + group_t'(1) : group_cfg.wr_group;
+  assign write_bitmap  = next_sweeping ? '0 : group_cfg.wr_bitmap;
 
   // lane turn, every copy serves lane copy*LanesPerCopy+turn
   turn_t turn_q;
@@ -105,17 +109,15 @@ module mv_group_table
       end
     end
 
-    mv_ram_1r1w #(
-        .Depth(NumGroups),
-        .Width(NumPorts)
-    ) u_ram (
-        .clk    (clk),
-        .wr_en  (write_enable),
-        .wr_addr(write_group),
-        .wr_data(write_bitmap),
-        .rd_en  (read_enable),
-        .rd_addr(read_group),
-        .rd_data(copy_data[copy])
+    mv_group_copy u_copy (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .wr_en    (write_enable),
+        .wr_group (write_group),
+        .wr_bitmap(write_bitmap),
+        .rd_en    (read_enable),
+        .rd_group (read_group),
+        .rd_bitmap(copy_data[copy])
     );
   end
 
@@ -144,17 +146,15 @@ module mv_group_table
     end
   end
 
-  mv_ram_1r1w #(
-      .Depth(NumGroups),
-      .Width(NumPorts)
-  ) u_register_ram (
-      .clk    (clk),
-      .wr_en  (write_enable),
-      .wr_addr(write_group),
-      .wr_data(write_bitmap),
-      .rd_en  (group_cfg.rd_req),
-      .rd_addr(group_cfg.rd_group),
-      .rd_data(register_data)
+  mv_group_copy u_register_copy (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en    (write_enable),
+      .wr_group (write_group),
+      .wr_bitmap(write_bitmap),
+      .rd_en    (group_cfg.rd_req),
+      .rd_group (group_cfg.rd_group),
+      .rd_bitmap(register_data)
   );
 
   assign group_cfg.rd_valid  = register_read_q;
