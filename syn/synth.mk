@@ -2,7 +2,7 @@ SYNTH_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 BUILD_DIR ?= build
 CROSSING_DIR = $(BUILD_DIR)/crossing
 
-.PHONY: synth synth-arb synth-tile synth-xbar synth-egress synth-crossing synth-ram-check
+.PHONY: synth synth-arb synth-tile synth-xbar synth-egress synth-group synth-crossing synth-ram-check
 
 # the whole scheduler of the large build, mapped module by module, with the
 # worst endpoint of each pipeline register group
@@ -36,6 +36,10 @@ synth-xbar:
 
 synth-egress:
 	$(SYNTH_DIR)run_synth.sh $(BUILD_DIR)/egress egress
+
+# the multicast group table of the large build, every copy on asap7 macros
+synth-group:
+	$(SYNTH_DIR)run_synth.sh $(BUILD_DIR)/group group
 
 # the scheduler and tile netlists of synth and synth-tile timed against each
 # other: the tile's outputs are registered, so its budget comes first, and the

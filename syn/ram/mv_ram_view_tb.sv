@@ -1,7 +1,7 @@
 module mv_ram_view_tb;
 
   localparam int Cycles = 20000;
-  localparam int Shapes = 8;
+  localparam int Shapes = 9;
 
   logic clk;
   logic run;
@@ -88,6 +88,16 @@ module mv_ram_view_tb;
       .run(run),
       .reads(reads[7]),
       .errors(errors[7])
+  );
+  mv_ram_view_check #(
+      .Depth  (4096),
+      .Width  (32),
+      .OnePort(1'b0)
+  ) u_group_table (
+      .clk(clk),
+      .run(run),
+      .reads(reads[8]),
+      .errors(errors[8])
   );
 
   initial begin
