@@ -32,6 +32,9 @@ and a false path from ``rst_n``. Synthesis output stays in ``build/``.
    * - ``synth-egress``
      - ``mv_egress``
      - ``syn/egress/mv_egress_synth_top.sv``
+   * - ``synth-group``
+     - ``mv_group_table``
+     - ``syn/group/mv_group_synth_top.sv``
 
 The scheduler and the crossbar are mapped module by module
 (``SYNTH_HIERARCHICAL``). Identical instances are folded into one module by
@@ -543,11 +546,66 @@ deficit counters, has +451.5 ps over 34 cells. This run was taken before the
 output flush, flow control and counters were added and has not been
 repeated.
 
+Group table
+-----------
+
+``make synth-group`` maps the group table of the large build with its eight
+lookup copies and the copy that serves register reads. Every copy holds
+4,096 x 32 bits on 32 ``fakeregfile_128x64`` macros, banked by the upper five
+group bits, and uses 32 bits of each 64-bit row. ``make synth-ram-check``
+checks the view of this shape against a reference memory (16,345 reads, no
+mismatch). The table holds 20,413 cells and 81,458 um2, of which the
+288 macros take 79,254 um2 and the logic 2,203 um2 (892 flip-flops). It
+meets timing with a worst slack of +889.9 ps, and no endpoint fails. Yosys
+took 79 s and the timing step 27 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - slack (ps)
+     - cells
+     - worst path
+   * - register to register
+     - +1,212.4
+     - 5
+     - lane turn ``turn_q`` through the read selection of copy 4 to the
+       read address of its macros
+   * - input to register
+     - +889.9
+     - 5
+     - ``lookup_req`` (417 ps input delay) through the read selection of
+       copy 0 to the read address of its macros
+   * - register to output
+     - +1,217.8
+     - 6
+     - macro read data of copy 1 through the bank selection to
+       ``lookup_rsp_bitmap``
+
+No path runs from an input to an output. The read address of a copy drives
+32 macro pins from one gate, which takes 540 ps of the first two paths
+before placement. The worst slack through the other inputs is +980.9 ps
+(``lookup_group``), +1,426.5 ps (``cfg_rd_group``), +1,469.2 ps
+(``cfg_rd_req``) and +1,510.1 ps or more on the write port.
+``cfg_rd_bitmap`` has +1,263.1 ps.
+
+The first run failed by -7,597.4 ps because one write port was shared by all
+copies, so the write group and bitmap drove 288 macro pins (1,440 fF) from
+one gate. Every copy now registers its own write (``mv_group_copy``), so
+each write register drives the 32 macros of one copy. A write therefore
+reaches the memories one cycle after ``wr_valid``. The behaviour at the
+ports is unchanged, because a lookup reads the table at least two cycles
+after the first beat of its cell and a register read follows the completed
+write by at least two cycles. The sweep presents each group one cycle early
+and the copies hold the write of group 0 from reset, so the sweep still ends
+after G cycles. Yosys merges the nine identical registers into one when the
+design is flattened, which failed by -381.8 ps, so this run keeps every
+module (``SYNTH_HIERARCHICAL`` with a minimum keep size of 0).
+
 Not run
 -------
 
 * Step 3 of ``make synth-crossing`` (see above).
-* The group table (9 copies of 4,096 x 32 bits) was not synthesized.
 * The crossing steps were run on the tile before its decay stage, and not
   again on the tile that meets timing.
 * The timing step of ``make synth-xbar`` was not repeated, so the crossbar
