@@ -557,7 +557,7 @@ checks the view of this shape against a reference memory (16,345 reads, no
 mismatch). The table holds 20,413 cells and 81,458 um2, of which the
 288 macros take 79,254 um2 and the logic 2,203 um2 (892 flip-flops). It
 meets timing with a worst slack of +889.9 ps, and no endpoint fails. Yosys
-took 79 s and the timing step 27 s.
+took about 80 s and the timing step under 30 s.
 
 .. list-table::
    :header-rows: 1
