@@ -3,7 +3,7 @@ FORMAL_DIR ?= $(BUILD_DIR)/formal
 SBY ?= sby
 
 # unit:task pairs from formal/mv_<unit>.sby
-FORMAL_RUNS ?= admission:bmc admission:cover free_list:bmc free_list:cover sched:bmc sched:cover ingress:bmc ingress:cover
+FORMAL_RUNS ?= admission:bmc admission:cover free_list:bmc free_list:cover sched:bmc sched:cover ingress:prove ingress:bmc ingress:cover
 
 .PHONY: formal-proofs
 

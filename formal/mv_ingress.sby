@@ -5,13 +5,14 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 8
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
 

@@ -115,6 +115,79 @@ module mv_ingress_formal
     end
   end
 
+  // The readiness rule as the design writes it. Every retirement follows it,
+  // so a copy of the unit with another readiness expression that passes this
+  // proof retires in the same cycles and has the same outputs.
+  logic ready_as_designed;
+
+  assign ready_as_designed = dut.rec_decided_q[dut.retire_tag_q]
+      && dut.rec_mapped_q[dut.retire_tag_q] && dut.rec_ended_q[dut.retire_tag_q]
+      && dut.rec_drained_q[dut.retire_tag_q];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) a_retire_as_designed : assert (dut.retire == (dut.retire_due && ready_as_designed));
+  end
+
+  // the answer models against the unit's own wait state
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_alloc_model : assert (alloc_request_q == dut.alloc_wait_q);
+      a_lookup_model : assert (lookup_pending_q == dut.lookup_wait_q);
+      a_lookup_age : assert (!lookup_pending_q || (lookup_age_q != '0
+          && lookup_age_q <= age_t'(GroupLookupMaxLatency)));
+      a_lookup_deadline : assert (!lookup_pending_q || int'(lookup_age_q)
+          + int'(dut.rec_wait_q[dut.lookup_tag_q]) >= dut.OpenWait);
+    end
+  end
+
+  // the checker's record invariants, which make a_ready_when_due inductive
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_oldest_window : assert (dut.u_ingress_checker.g_records.oldest_window);
+      a_open_hold : assert (dut.u_ingress_checker.g_records.open_hold);
+      a_beat_current : assert (dut.u_ingress_checker.g_records.beat_current);
+      a_head_hold : assert (dut.u_ingress_checker.g_records.head_hold);
+      a_head_current : assert (dut.u_ingress_checker.g_records.head_current);
+      a_head_undecided : assert (dut.u_ingress_checker.g_records.head_undecided);
+      a_alloc_stages : assert (dut.u_ingress_checker.g_records.alloc_stages);
+      a_overrun_in_cell : assert (dut.u_ingress_checker.g_records.overrun_in_cell);
+      a_in_cell_busy : assert (dut.u_ingress_checker.g_records.in_cell_busy);
+      a_previous_window : assert (dut.u_ingress_checker.g_records.previous_window);
+      a_current_wait : assert (dut.u_ingress_checker.g_records.current_wait);
+      a_current_wait_late : assert (dut.u_ingress_checker.g_records.current_wait_late);
+      a_current_ended : assert (dut.u_ingress_checker.g_records.current_ended);
+      a_busy_window : assert (dut.u_ingress_checker.g_records.busy_window);
+      a_record_decided : assert (&dut.u_ingress_checker.g_records.record_decided);
+      a_record_admitted : assert (&dut.u_ingress_checker.g_records.record_admitted);
+      a_record_mapped : assert (&dut.u_ingress_checker.g_records.record_mapped);
+      a_lookup_record : assert (dut.u_ingress_checker.g_records.lookup_record);
+      a_elastic_pointers : assert (dut.u_ingress_checker.g_records.elastic_pointers);
+      a_beat_flags : assert (dut.u_ingress_checker.g_records.beat_flags);
+      a_unpushed_beat : assert (dut.u_ingress_checker.g_records.unpushed_beat);
+      a_overrun_late : assert (dut.u_ingress_checker.g_records.overrun_late);
+      a_beat_count : assert (dut.u_ingress_checker.g_records.beat_count);
+      a_push_order : assert (dut.u_ingress_checker.g_records.push_order);
+      a_in_cell_last : assert (dut.u_ingress_checker.g_records.in_cell_last);
+      a_previous_last : assert (dut.u_ingress_checker.g_records.previous_last);
+      a_current_last : assert (dut.u_ingress_checker.g_records.current_last);
+      a_final_pending : assert (dut.u_ingress_checker.g_records.final_pending);
+      a_drained_current : assert (dut.u_ingress_checker.g_records.drained_current);
+      a_drained_previous : assert (dut.u_ingress_checker.g_records.drained_previous);
+      a_undrained_previous : assert (dut.u_ingress_checker.g_records.undrained_previous);
+      a_undrained_current : assert (dut.u_ingress_checker.g_records.undrained_current);
+      a_entry_owner : assert (&dut.u_ingress_checker.g_records.entry_owner);
+      a_entry_last_beat : assert (&dut.u_ingress_checker.g_records.entry_last_beat);
+      a_entry_order : assert (&dut.u_ingress_checker.g_records.entry_order);
+      a_previous_drain : assert (dut.u_ingress_checker.g_records.previous_drain);
+      a_current_drain : assert (dut.u_ingress_checker.g_records.current_drain);
+      a_early_count : assert (dut.u_ingress_checker.g_records.early_count);
+      a_early_drain : assert (dut.u_ingress_checker.g_records.early_drain);
+      a_late_short_drain : assert (dut.u_ingress_checker.g_records.late_short_drain);
+      a_tight_lag : assert (dut.u_ingress_checker.g_records.tight_lag);
+      a_ended_drain : assert (dut.u_ingress_checker.g_records.ended_drain);
+    end
+  end
+
   // retirements, one with its last beat drained in the cycle before
   logic retire_drained_q;
 
