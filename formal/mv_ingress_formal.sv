@@ -133,9 +133,11 @@ module mv_ingress_formal
     if (rst_n) begin
       a_alloc_model : assert (alloc_request_q == dut.alloc_wait_q);
       a_lookup_model : assert (lookup_pending_q == dut.lookup_wait_q);
-      a_lookup_age : assert (!lookup_pending_q || (lookup_age_q != '0
+      a_lookup_age :
+      assert (!lookup_pending_q || (lookup_age_q != '0
           && lookup_age_q <= age_t'(GroupLookupMaxLatency)));
-      a_lookup_deadline : assert (!lookup_pending_q || int'(lookup_age_q)
+      a_lookup_deadline :
+      assert (!lookup_pending_q || int'(lookup_age_q)
           + int'(dut.rec_wait_q[dut.lookup_tag_q]) >= dut.OpenWait);
     end
   end

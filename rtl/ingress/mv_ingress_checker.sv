@@ -7,33 +7,33 @@ module mv_ingress_checker
     parameter int ElasticDepth = 6,
     parameter int ElasticWidth = 8
 ) (
-    input logic   clk,
-    input logic   rst_n,
+    input logic clk,
+    input logic rst_n,
     input phase_t phase,
-    input logic   sweep_done,
-    input logic   rx_tvalid,
-    input logic   rx_tready,
-    input data_t  rx_tdata,
-    input keep_t  rx_tkeep,
-    input logic   rx_tlast,
-    input logic   rx_tuser,
-    input logic   in_cell,
-    input logic   accept_first,
-    input logic   alloc_req,
-    input logic   alloc_rsp_valid,
-    input logic   lookup_req,
-    input logic   lookup_wait,
-    input logic   lookup_rsp_valid,
-    input logic   elastic_push,
-    input logic   elastic_full,
-    input logic   write_en,
-    input beat_t  write_beat,
-    input logic   record_open,
-    input logic   record_busy,
-    input logic   retire_due,
-    input logic   retire_ready,
-    input logic   enq_valid,
-    input logic   malformed,
+    input logic sweep_done,
+    input logic rx_tvalid,
+    input logic rx_tready,
+    input data_t rx_tdata,
+    input keep_t rx_tkeep,
+    input logic rx_tlast,
+    input logic rx_tuser,
+    input logic in_cell,
+    input logic accept_first,
+    input logic alloc_req,
+    input logic alloc_rsp_valid,
+    input logic lookup_req,
+    input logic lookup_wait,
+    input logic lookup_rsp_valid,
+    input logic elastic_push,
+    input logic elastic_full,
+    input logic write_en,
+    input beat_t write_beat,
+    input logic record_open,
+    input logic record_busy,
+    input logic retire_due,
+    input logic retire_ready,
+    input logic enq_valid,
+    input logic malformed,
     /* verilator lint_off UNUSEDSIGNAL */
     // record state, read only in builds with an eight-cycle slot
     input logic [$clog2(SlotCycles)-1:0] start_hold,
@@ -76,11 +76,9 @@ module mv_ingress_checker
     end
   end
 
-
-  // Record pipeline invariants, written for the eight-cycle slot of the small
-  // and formal builds. Together with the harness's model of the admission and
-  // lookup answers they make a_ready_when_due inductive, so the formal harness
-  // asserts each of them in immediate form.
+  // Record pipeline invariants for the eight-cycle slot of the small and formal
+  // builds. With the formal harness's answer models they make a_ready_when_due
+  // inductive, and the harness asserts each of them in immediate form.
   if (SlotCycles == 8) begin : g_records
     localparam int TagWidth = $clog2(Records);
     localparam int HoldWidth = $clog2(SlotCycles);
@@ -114,12 +112,12 @@ module mv_ingress_checker
     assign elapsed = SlotCycles - int'(start_hold);
 
     // elastic buffer entries, oldest first
-    logic entry_valid[ElasticDepth];
-    logic entry_final[ElasticDepth];
-    tag_t entry_tag[ElasticDepth];
-    beat_t entry_beat[ElasticDepth];
-    logic last_final;
-    tag_t last_tag;
+    logic  entry_valid[ElasticDepth];
+    logic  entry_final[ElasticDepth];
+    tag_t  entry_tag  [ElasticDepth];
+    beat_t entry_beat [ElasticDepth];
+    logic  last_final;
+    tag_t  last_tag;
     beat_t last_beat;
 
     always_comb begin
@@ -349,48 +347,90 @@ module mv_ingress_checker
     end
 
 `ifndef SYNTHESIS
-    a_oldest_window : assert property (@(posedge clk) disable iff (!rst_n) oldest_window);
-    a_open_hold : assert property (@(posedge clk) disable iff (!rst_n) open_hold);
-    a_beat_current : assert property (@(posedge clk) disable iff (!rst_n) beat_current);
-    a_head_hold : assert property (@(posedge clk) disable iff (!rst_n) head_hold);
-    a_head_current : assert property (@(posedge clk) disable iff (!rst_n) head_current);
-    a_head_undecided : assert property (@(posedge clk) disable iff (!rst_n) head_undecided);
-    a_alloc_stages : assert property (@(posedge clk) disable iff (!rst_n) alloc_stages);
-    a_overrun_in_cell : assert property (@(posedge clk) disable iff (!rst_n) overrun_in_cell);
-    a_in_cell_busy : assert property (@(posedge clk) disable iff (!rst_n) in_cell_busy);
-    a_previous_window : assert property (@(posedge clk) disable iff (!rst_n) previous_window);
-    a_current_wait : assert property (@(posedge clk) disable iff (!rst_n) current_wait);
-    a_current_wait_late : assert property (@(posedge clk) disable iff (!rst_n) current_wait_late);
-    a_current_ended : assert property (@(posedge clk) disable iff (!rst_n) current_ended);
-    a_busy_window : assert property (@(posedge clk) disable iff (!rst_n) busy_window);
-    a_record_decided : assert property (@(posedge clk) disable iff (!rst_n) &record_decided);
-    a_record_admitted : assert property (@(posedge clk) disable iff (!rst_n) &record_admitted);
-    a_record_mapped : assert property (@(posedge clk) disable iff (!rst_n) &record_mapped);
-    a_lookup_record : assert property (@(posedge clk) disable iff (!rst_n) lookup_record);
-    a_elastic_pointers : assert property (@(posedge clk) disable iff (!rst_n) elastic_pointers);
-    a_beat_flags : assert property (@(posedge clk) disable iff (!rst_n) beat_flags);
-    a_unpushed_beat : assert property (@(posedge clk) disable iff (!rst_n) unpushed_beat);
-    a_overrun_late : assert property (@(posedge clk) disable iff (!rst_n) overrun_late);
-    a_beat_count : assert property (@(posedge clk) disable iff (!rst_n) beat_count);
-    a_push_order : assert property (@(posedge clk) disable iff (!rst_n) push_order);
-    a_in_cell_last : assert property (@(posedge clk) disable iff (!rst_n) in_cell_last);
-    a_previous_last : assert property (@(posedge clk) disable iff (!rst_n) previous_last);
-    a_current_last : assert property (@(posedge clk) disable iff (!rst_n) current_last);
-    a_final_pending : assert property (@(posedge clk) disable iff (!rst_n) final_pending);
-    a_drained_current : assert property (@(posedge clk) disable iff (!rst_n) drained_current);
-    a_drained_previous : assert property (@(posedge clk) disable iff (!rst_n) drained_previous);
-    a_undrained_previous : assert property (@(posedge clk) disable iff (!rst_n) undrained_previous);
-    a_undrained_current : assert property (@(posedge clk) disable iff (!rst_n) undrained_current);
-    a_entry_owner : assert property (@(posedge clk) disable iff (!rst_n) &entry_owner);
-    a_entry_last_beat : assert property (@(posedge clk) disable iff (!rst_n) &entry_last_beat);
-    a_entry_order : assert property (@(posedge clk) disable iff (!rst_n) &entry_order);
-    a_previous_drain : assert property (@(posedge clk) disable iff (!rst_n) previous_drain);
-    a_current_drain : assert property (@(posedge clk) disable iff (!rst_n) current_drain);
-    a_early_count : assert property (@(posedge clk) disable iff (!rst_n) early_count);
-    a_early_drain : assert property (@(posedge clk) disable iff (!rst_n) early_drain);
-    a_late_short_drain : assert property (@(posedge clk) disable iff (!rst_n) late_short_drain);
-    a_tight_lag : assert property (@(posedge clk) disable iff (!rst_n) tight_lag);
-    a_ended_drain : assert property (@(posedge clk) disable iff (!rst_n) ended_drain);
+    a_oldest_window :
+    assert property (@(posedge clk) disable iff (!rst_n) oldest_window);
+    a_open_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) open_hold);
+    a_beat_current :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_current);
+    a_head_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) head_hold);
+    a_head_current :
+    assert property (@(posedge clk) disable iff (!rst_n) head_current);
+    a_head_undecided :
+    assert property (@(posedge clk) disable iff (!rst_n) head_undecided);
+    a_alloc_stages :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_stages);
+    a_overrun_in_cell :
+    assert property (@(posedge clk) disable iff (!rst_n) overrun_in_cell);
+    a_in_cell_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) in_cell_busy);
+    a_previous_window :
+    assert property (@(posedge clk) disable iff (!rst_n) previous_window);
+    a_current_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) current_wait);
+    a_current_wait_late :
+    assert property (@(posedge clk) disable iff (!rst_n) current_wait_late);
+    a_current_ended :
+    assert property (@(posedge clk) disable iff (!rst_n) current_ended);
+    a_busy_window :
+    assert property (@(posedge clk) disable iff (!rst_n) busy_window);
+    a_record_decided :
+    assert property (@(posedge clk) disable iff (!rst_n) &record_decided);
+    a_record_admitted :
+    assert property (@(posedge clk) disable iff (!rst_n) &record_admitted);
+    a_record_mapped :
+    assert property (@(posedge clk) disable iff (!rst_n) &record_mapped);
+    a_lookup_record :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_record);
+    a_elastic_pointers :
+    assert property (@(posedge clk) disable iff (!rst_n) elastic_pointers);
+    a_beat_flags :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_flags);
+    a_unpushed_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) unpushed_beat);
+    a_overrun_late :
+    assert property (@(posedge clk) disable iff (!rst_n) overrun_late);
+    a_beat_count :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_count);
+    a_push_order :
+    assert property (@(posedge clk) disable iff (!rst_n) push_order);
+    a_in_cell_last :
+    assert property (@(posedge clk) disable iff (!rst_n) in_cell_last);
+    a_previous_last :
+    assert property (@(posedge clk) disable iff (!rst_n) previous_last);
+    a_current_last :
+    assert property (@(posedge clk) disable iff (!rst_n) current_last);
+    a_final_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) final_pending);
+    a_drained_current :
+    assert property (@(posedge clk) disable iff (!rst_n) drained_current);
+    a_drained_previous :
+    assert property (@(posedge clk) disable iff (!rst_n) drained_previous);
+    a_undrained_previous :
+    assert property (@(posedge clk) disable iff (!rst_n) undrained_previous);
+    a_undrained_current :
+    assert property (@(posedge clk) disable iff (!rst_n) undrained_current);
+    a_entry_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) &entry_owner);
+    a_entry_last_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) &entry_last_beat);
+    a_entry_order :
+    assert property (@(posedge clk) disable iff (!rst_n) &entry_order);
+    a_previous_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) previous_drain);
+    a_current_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) current_drain);
+    a_early_count :
+    assert property (@(posedge clk) disable iff (!rst_n) early_count);
+    a_early_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) early_drain);
+    a_late_short_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) late_short_drain);
+    a_tight_lag :
+    assert property (@(posedge clk) disable iff (!rst_n) tight_lag);
+    a_ended_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) ended_drain);
 `endif
   end
 
