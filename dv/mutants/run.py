@@ -38,7 +38,8 @@ depth 5
 
 def load_equivalent():
     # an optional third column names modules the mutant leaves alone, which
-    # both sides then keep as the same black boxes
+    # both sides then keep as the same black boxes, or the task when the
+    # second column names a SymbiYosys file
     tops = {}
     if EQUIVALENT.exists():
         for line in EQUIVALENT.read_text().splitlines():
@@ -49,7 +50,21 @@ def load_equivalent():
     return tops
 
 
+def prove_by_sby(copy, script, tasks, timeout):
+    # the unit's proof on the mutated copy, whose harness asserts the rule as
+    # the design writes it wherever the mutated line is read
+    work = copy.parent / "sby"
+    try:
+        result = subprocess.run(["sby", "-f", "-d", str(work), script, *tasks], cwd=copy, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    status = work / "status"
+    return result.returncode == 0 and status.exists() and status.read_text().split()[:1] == ["PASS"]
+
+
 def prove_equivalent(copy, row, top, boxes, timeout):
+    if top.endswith(".sby"):
+        return prove_by_sby(copy, top, boxes, timeout)
     # the formal build of the unit alone, original against mutant
     mutated = (copy / row["file"]).read_text()
     if any(f"module {box}" in mutated for box in boxes):
@@ -141,7 +156,8 @@ def run_one(row, timeout):
         if result.returncode == 0:
             top, boxes = load_equivalent().get(row["id"], (None, []))
             if top and prove_equivalent(copy, row, top, boxes, timeout):
-                print(f"{row['id']} survived {row['test']}, proved equivalent by eqy on {top}", flush=True)
+                method = f"SymbiYosys ({top} {' '.join(boxes)})" if top.endswith(".sby") else f"eqy on {top}"
+                print(f"{row['id']} survived {row['test']}, proved equivalent by {method}", flush=True)
                 return "equivalent"
             print(f"{row['id']} survived {row['test']}", flush=True)
             return "survived"
