@@ -187,15 +187,74 @@ immediate assertions are part of the check.
      - no lookup request while an earlier one is unanswered
    * - ready when due
      - ``retire_due`` implies ``retire_ready``
+   * - retirement rule
+     - ``retire`` equals ``retire_due`` and the four record flags as the
+       design writes them (``a_retire_as_designed``)
+   * - answer models
+     - the harness's admission and lookup requests in flight match the
+       unit's own wait state, and the age of a lookup in flight plus the
+       wait of its record is at least ``OpenWait`` (12)
+   * - record invariants
+     - every invariant of the checker's ``g_records`` block (below)
    * - unit checker
      - room in the elastic buffer, no bank write in the read phase of its
        beat, no record opened while busy
+
+The ``prove`` task shows ``a_ready_when_due`` for every reachable state.
+The assertion alone is not inductive, so
+``rtl/ingress/mv_ingress_checker.sv`` states what the unit keeps true
+between a cell's first beat and its retirement, for builds whose slot is
+eight cycles (the small and formal builds). Each invariant is a concurrent
+assertion there, so the unit testbench checks them in the small and formal
+builds, and the harness asserts each in immediate form. With them,
+k-induction to depth 8 proves every assertion of the harness. The large
+build's testbench does not check them. The current cell is the one of
+``rx_tag_q``, and the previous cell is the one before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - invariant
+   * - receive stages
+     - ``start_hold_q`` counts the first S cycles of the current cell, so
+       the record opening, the header check, both admission stages and the
+       current record's wait (``start_hold_q`` + 6) are fixed by it. The
+       beat, head and admission stages carry the current tag.
+   * - record window
+     - only the previous and the current record can be busy, and
+       ``retire_tag_q`` points at the oldest busy one. A busy previous
+       record has ended, and its wait is at most ``start_hold_q`` - 2.
+   * - decision and lookup
+     - a busy record that is not yet decided or mapped is the current one
+       in the stage that will set the flag, or the record of the lookup in
+       flight, whose wait is at least 4
+   * - elastic order
+     - the buffer holds beats of the previous cell and then of the current
+       cell, each cell in beat order up to its final beat, the beat stage
+       and ``beat_index_q`` continue the last entry, and a record is
+       drained exactly when its final beat has left
+   * - drain schedule
+     - counting one cycle per beat, one blocked cycle where the head beat
+       meets its bank's read phase, and the cycles until an undecided cell
+       is decided, the previous cell's final beat leaves within its wait,
+       the current cell's last queued beat within ``EndWait`` (5) cycles,
+       and within its wait once the cell has ended
+   * - stalls
+     - in the first S cycles every cycle without a new beat shortens that
+       schedule unless the queue ran empty, a cell whose final beat is not
+       beat S-1 drains within ``EndWait`` - 1 cycles once its slot has
+       passed, and a schedule of exactly ``EndWait`` cycles ends in a phase
+       in which the next cell's first beat is not blocked
 
 The cover statements reach a retirement of an admitted cell, a lookup
 answered in its last allowed cycle, and a retirement in the first cycle
 after the final beat of the cell was drained (step 16), so the delay has no
 spare cycle. With the retirement delay shortened by one cycle in a copy of
-the unit, the bounded check fails ``a_ready_when_due`` at step 15.
+the unit, both the bounded check and the proof fail at step 3 on the drain
+schedule (``a_current_drain``, ``a_early_drain``). Before the invariants
+were added, the bounded check of that copy failed ``a_ready_when_due`` at
+step 15.
 
 Build and engines
 -----------------
@@ -231,6 +290,10 @@ short to reach the cases it is meant to check does not pass.
      - bounded, depth 96
      - commits from cycle 28, fanout extension, every input committing,
        an output sent its last credit (cycle 84)
+   * - ``mv_ingress.sby prove``
+     - smtbmc bitwuzla
+     - full proof, k-induction to depth 8
+     - every reachable state
    * - ``mv_ingress.sby bmc``, ``cover``
      - smtbmc bitwuzla, smtbmc yices
      - bounded, depth 24 (``cover`` 40)
@@ -238,17 +301,15 @@ short to reach the cases it is meant to check does not pass.
        cycle, a retirement just after the final beat drained (all by step
        16)
 
-A depth of D covers the reset cycle and the D-1 cycles after it. None of
-the results is a full proof. Each ``.sby`` file also holds a ``prove`` task
-with ``abc pdr``, which is left out of ``make formal-proofs`` because it was
-still undecided when stopped: admission after 20 minutes (with a harness
-that did not yet drive flush decrements or the flow-control settings, and
-not run since), the free list
-after 10 minutes and the scheduler after 15 minutes. The ingress ``prove``
-task reached its time limit of 30 minutes on a loaded machine, having
-proved the lookup spacing and the bank-write assertions, with
-``a_ready_when_due``, the elastic-buffer room and the record reuse still
-undecided. The deepest bounds
+A depth of D covers the reset cycle and the D-1 cycles after it. The
+ingress ``prove`` task is the only full proof. The other ``.sby`` files
+also hold a ``prove`` task with ``abc pdr``, which is left out of ``make
+formal-proofs`` because it was still undecided when stopped: admission
+after 20 minutes (with a harness that did not yet drive flush decrements or
+the flow-control settings, and not run since), the free list after 10
+minutes and the scheduler after 15 minutes. Before the record invariants
+were added, the ingress ``prove`` task ran ``abc pdr`` and reached its time
+limit of 30 minutes undecided. The deepest bounds
 are set by run time, because the solver time per step grows steeply past
 them (about a minute per step for the free list beyond cycle 22).
 
@@ -263,9 +324,9 @@ Results
 Measured by ``make formal-proofs``, which runs one task at a time. The
 admission rows come from ``make formal-proofs FORMAL_RUNS="admission:bmc
 admission:cover"`` on a shared, heavily loaded machine, the ingress rows
-from ``make formal-proofs FORMAL_RUNS="ingress:bmc ingress:cover"`` on the
-same machine, and the other rows from an earlier run of the whole target,
-which then took about seven and a half minutes.
+from ``make formal-proofs FORMAL_RUNS="ingress:prove ingress:bmc
+ingress:cover"`` on a shared machine, and the other rows from an earlier
+run of the whole target, which then took about seven and a half minutes.
 
 .. list-table::
    :header-rows: 1
@@ -291,9 +352,12 @@ which then took about seven and a half minutes.
    * - ``mv_sched.sby cover``
      - all 4 cover statements reached
      - 46 s
+   * - ``mv_ingress.sby prove``
+     - pass, k-induction to depth 8
+     - 12 s
    * - ``mv_ingress.sby bmc``
      - pass, depth 24
-     - 44 s
+     - 86 s
    * - ``mv_ingress.sby cover``
      - all 3 cover statements reached
      - 11 s

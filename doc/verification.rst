@@ -1260,7 +1260,10 @@ and formal builds, and run against its test. A row that does not lint,
 times out or has lost its line is a failure of the run, never a kill. A
 survivor listed in ``dv/mutants/equivalent.tsv`` is checked with eqy
 (strategy ``sat``, depth 5) against the unmutated unit in the formal build,
-with the modules named in that list kept as black boxes on both sides. At
+with the modules named in that list kept as black boxes on both sides. A
+row of that list that names a SymbiYosys file instead runs the named task
+of that file on the mutated copy, and the survivor counts as equivalent
+when the task reports PASS. At
 most two survivors can be waived in ``dv/mutants/waivers.tsv``, each with
 its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
@@ -1278,7 +1281,10 @@ passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
 (M42), with none failing to build. The run took 91 minutes wall on a
 loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
 then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
-as a listed survivor.
+as a listed survivor. Once the ingress proof was complete,
+``dv/mutants/run.py --jobs 1 --ids M42`` passed its baseline, and M42
+survived ``test-ingress`` and was proved equivalent (under five minutes
+wall).
 
 .. list-table::
    :header-rows: 1
@@ -1302,7 +1308,7 @@ as a listed survivor.
    * - M42
      - ingress, retirement readiness
      - ``test-ingress``
-     - survived, not proved equivalent
+     - survived, proved equivalent by SymbiYosys
    * - M43
      - weight, length ceiling shift
      - ``test-weight``
@@ -1328,21 +1334,17 @@ as black boxes (3,953 partitions, 26 minutes wall when run alone).
 M42 turns the readiness of the retiring record into ``decided && mapped ||
 ended && drained``. ``retire_ready`` is read only where a due record
 retires, and the mutant differs from the design only when a due record is
-not ready, a state that the ingress checker asserts never occurs. While
-that assertion holds, the mutant retires every record in the same cycle as
-the design. Of the unit's inputs, only a group lookup answered later than
-``GroupLookupMaxLatency``, which the lookup interface does not allow, could
-lead to that state.
-eqy on ``mv_ingress`` fails on ``retire_ready`` itself (1 of 1,336
-partitions), because the signal differs for free register values.
+not ready. eqy on ``mv_ingress`` fails on ``retire_ready`` itself (1 of
+1,336 partitions), because the signal differs for free register values.
 
-The ingress harness of the formal build supplies the admission and lookup
-timing that eqy lacks (Formal verification, section Ingress). It asserts
-that a due record is ready, and its cover task reaches a retirement in the
-first cycle after the final beat was drained, so the retirement delay has
-no spare cycle. Within the interface rules, the bounded check finds no
-stimulus that reaches a due record that is not ready, to depth 24 (the
-first retirement comes at step 16). The unbounded ``prove`` task, which
-would show the mutant equivalent, was still undecided when ``abc pdr``
-reached its time limit of 30 minutes. The row therefore stays in the table
-as an unresolved survivor and is listed in ``dv/known_issues.txt``.
+The row is therefore checked with the ``prove`` task of
+``formal/mv_ingress.sby`` (Formal verification, section Ingress), run on
+the mutated copy. The task shows by k-induction that in every reachable
+state, under the interface timing of the admission and lookup answers,
+``retire`` equals ``retire_due`` and the readiness rule as the design
+writes it (``a_retire_as_designed``). In the mutated copy ``retire`` is
+``retire_due`` and the mutated expression, so the copy retires in the same
+cycles as the design, and since nothing else reads ``retire_ready`` its
+outputs are the same. The equivalence holds within those interface rules.
+A group lookup answered later than ``GroupLookupMaxLatency``, which the
+lookup interface does not allow, could still tell the two apart.

@@ -95,6 +95,9 @@ module mv_ingress_checker
     localparam int PreviousMargin = SlotCycles - OpenShift;
     localparam int LookupWait = OpenWait - GroupLookupMaxLatency;
 
+    // a beat pushed into an empty buffer leaves within two cycles
+    localparam int RefillFinish = 2;
+
     typedef logic [TagWidth-1:0] tag_t;
 
     tag_t current;
@@ -334,7 +337,8 @@ module mv_ingress_checker
 
       // a cell that stalled since its first beat drains sooner, unless its queue ran empty
       early_drain = start_hold == '0 || queued == 0
-          || current_finish + elapsed <= EndWait + int'(beat_index) || current_finish <= 2;
+          || current_finish + elapsed <= EndWait + int'(beat_index)
+          || current_finish <= RefillFinish;
       late_short_drain = start_hold != '0 || !rec_busy[current] || rec_drained[current]
           || queued == 0 || (in_cell && overrun)
           || (!in_cell && (pending_push ? beat : last_beat) == LastBeat)

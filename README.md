@@ -49,7 +49,7 @@ make -j4 lint test elab mutants
 | `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
 | `test-top-large` | every large-build top-level test (outside `make test`) |
 | `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`) |
-| `formal` | bounded SymbiYosys checks of the admission unit, its free list, the scheduler and the ingress on the formal build (`doc/formal.rst`) |
+| `formal` | SymbiYosys on the formal build: a full proof that an ingress record is ready when it falls due, and bounded checks of the admission unit, its free list, the scheduler and the ingress (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
 | `synth-tile`, `synth-egress`, `synth-xbar` | synthesis and static timing of one large-build input tile (memories on ASAP7 macros), one egress unit and the crossbar |
@@ -127,7 +127,7 @@ the current design.
 
 `dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
 drawn first, less two whose lines are gone, and two later draws of eight
-rows each from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, which survives and is listed (see Known issues).
+rows each from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, then a listed survivor. M42 has since been proved equivalent by the ingress proof of `make formal`, run on its mutated copy by `dv/mutants/run.py --ids M42` (`doc/verification.rst`).
 
 ## Known issues
 
@@ -164,12 +164,6 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
   arrivals) has not run. The crossbar's timing step has not finished with a
   summary, the egress unit was not synthesized again after the flush and
   counters were added, and the group table is not synthesized.
-- Mutant M42 (ingress retirement readiness) survives `test-ingress` and is
-  not proved equivalent. It differs from the design only when a record is
-  due but not ready, which the ingress checker asserts never happens. eqy
-  fails on that expression itself, and the unbounded SymbiYosys proof of
-  the invariant was undecided after 30 minutes. It is listed in
-  `dv/known_issues.txt`, so `make mutants` reports it without failing.
 - `registers_shadow_large` fails: in the phases that check class tiers
   after a reset and after tiers written but not applied, a cell of the lower
   tier left 76 cycles before the last cell of the higher tier. It was first
@@ -184,12 +178,12 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` and `make pnr` are not set up and fail when run.
-- `make formal` runs bounded checks only (admission to depth 48, free list
-  to depth 23, scheduler to depth 96, ingress to depth 24). Full proofs
-  with abc pdr were undecided after 10 to 20 minutes, and the ingress proof
-  of record readiness after 30 minutes. The admission bounded check
-  takes about 20 minutes since the flush decrements were added. The formal
-  target is not part of CI yet.
+- Apart from the ingress proof of record readiness, `make formal` runs
+  bounded checks only (admission to depth 48, free list to depth 23,
+  scheduler to depth 96, ingress to depth 24). Full proofs of the other
+  units with abc pdr were undecided after 10 to 20 minutes. The admission
+  bounded check takes about 20 minutes since the flush decrements were
+  added. The formal target is not part of CI yet.
 - `make elab` reads the small and formal builds only, because Yosys takes
   over 20 minutes to flatten and check the large build. The large build is
   linted by Verilator and slang, and Verilator's lint of it needs about
