@@ -1283,7 +1283,7 @@ loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
 then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
 as a listed survivor. Once the ingress proof was complete,
 ``dv/mutants/run.py --jobs 1 --ids M42`` passed its baseline, and M42
-survived ``test-ingress`` and was proved equivalent (under five minutes
+survived ``test-ingress`` and was proved equivalent (about five minutes
 wall).
 
 .. list-table::
