@@ -362,6 +362,12 @@ every queue without such a cell. Within a matched input and output the class
 served is chosen by the same order: age first, then tier, then normalised
 length, then the lower class number.
 
+The age override counts for one grant of its head cell. Once a matching in
+flight has granted a VOQ on an aged key, or holds it matched, the other
+matchings rank that VOQ by tier and normalised length alone until the served
+cell's head change has reached the key. An aged head cell therefore takes one
+slot of its output, and the cells behind it are served by weight.
+
 A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its
 head, when that output's egress buffer has room. These outputs are given out

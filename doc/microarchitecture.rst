@@ -348,7 +348,9 @@ State shared by the engines:
   every commit that sends a cell to j and incremented by every
   ``credit_return[j]`` pulse;
 * ``gp[j]``, the grant pointer of output j, and ``ap[i]``, the accept
-  pointer of input i, both reset to 0.
+  pointer of input i, both reset to 0;
+* ``hold[i][j]``, set while the grant arbiters ignore the age bit of VOQ
+  (i, j), reset to 0.
 
 Snapshot at T0. Let ``committed[i][j]`` be the commit bitmaps of the current
 slot (zero when there was no commit). Output j is available when it is
@@ -362,7 +364,8 @@ Iteration r (0, 1, 2):
 
 * grant, keys sampled at T0+1+5r: every unmatched output j picks, among the
   unmatched inputs that request it, the input with the largest
-  ``{voq_key[i][j], i >= gp[j]}``, ties to the lower index;
+  ``{voq_key[i][j], i >= gp[j]}``, ties to the lower index. Bit 18 of the
+  key is taken as zero where ``hold[i][j]`` is set;
 * accept, keys sampled at T0+3+5r: every unmatched input picks, among the
   outputs that granted it, the output with the largest
   ``{voq_key[i][j], j >= ap[i]}``, ties to the lower index;
@@ -370,6 +373,24 @@ Iteration r (0, 1, 2):
   matched to input i, the engine drops its reservations on (i', j) for every
   other input i' it requested. In iteration 0 only, ``gp[j] = (i+1) mod N``
   and ``ap[i] = (j+1) mod N`` for every accepted pair.
+
+Age hold. A grant stage claims every pair among its requests (unmatched
+input and output) whose key has bit 18 set and whose ``hold`` is clear.
+``hold[i][j]`` is set in cycle X+1 when, in cycle X:
+
+* a grant stage claims (i, j) in cycle X or in one of the three cycles
+  before it;
+* an engine that has not committed holds (i, j) matched, including the pairs
+  accepted in an update in cycle X;
+* (i, j) is set in the ``commit_bitmap`` of one of the last two ``PhCommit``
+  cycles before X.
+
+Otherwise it is cleared. A claim lasts until the accept of its grant is
+known, a match until its commit, and a commit until the head change of the
+served cell has cleared the override in the class key. An aged key so wins
+one grant for its head cell instead of one in every engine in flight. The
+accept stages use the key as sampled, because they only choose among
+outputs that have already granted.
 
 Every value is taken as it stands at the start of the cycle that samples
 it, so a ``credit_return`` pulse or a counter change in cycle X is first

@@ -66,7 +66,8 @@ the next cycle.
      - snapshot and reservations, with the commit of slot s subtracted
    * - T0+1+5r
      - ``voq_key``
-     - grant of iteration r
+     - grant of iteration r, with the age bit of held pairs cleared, and
+       claims of aged pairs
    * - T0+3+5r
      - ``voq_key``
      - accept of iteration r
@@ -85,6 +86,10 @@ the next cycle.
    * - every cycle
      - ``credit_return``
      - credit increment
+
+The model forms ``hold`` at the end of every cycle from the claims of that
+cycle and the three before it, the matches of the engines still in flight
+after the cycle's updates, and the commit bitmaps of the last two commits.
 
 ``commit_valid`` is expected equal to the ``match_valid`` of the same slot.
 An output is counted as matched in the extension pass only when its primary

@@ -103,6 +103,12 @@ sees less, which can only happen when the wait wrapped past 2^16 slots. The
 override stays set until the next head change, so the wrap of the 16-bit
 timestamps never clears it.
 
+A head change clears the override bit of the class key in the cycle after it
+reaches the lane, without waiting for the visit that it causes. A visit whose
+queue was captured before the head change writes its key without the
+override, because its wait belongs to the cell that left. The stored state
+keeps its override until that next visit.
+
 Key
 ---
 

@@ -44,6 +44,7 @@ sched/mv_sched_engine.sv
 sched/mv_sched_extend.sv
 sched/mv_sched_max_arb.sv
 sched/mv_sched_reserve.sv
+sched/mv_sched_age_hold.sv
 sched/mv_scheduler.sv
 xbar/mv_cell_buffer.sv
 xbar/mv_cell_read.sv

@@ -9,6 +9,8 @@ constexpr int kIterationCycles = 5;
 constexpr int kGrantOffset = 1;
 constexpr int kAcceptOffset = 3;
 constexpr int kUpdateOffset = 5;
+constexpr int kClaimCycles = kUpdateOffset - kGrantOffset;
+constexpr int kHoldCommits = 2;
 
 bool bit(uint32_t mask, int index) { return (mask >> index) & 1u; }
 
@@ -80,6 +82,9 @@ void SchedulerModel::reset() {
   grant_ptr_.assign(n_, 0);
   accept_ptr_.assign(n_, 0);
   committed_.assign(n_, 0);
+  hold_.assign(n_, 0);
+  claim_history_.assign(kClaimCycles - 1, std::vector<uint32_t>(n_, 0));
+  commit_history_.assign(kHoldCommits, std::vector<uint32_t>(n_, 0));
   match_due = commit_due = false;
 }
 
@@ -123,15 +128,20 @@ SchedulerModel::Engine SchedulerModel::snapshot(uint64_t cycle, uint64_t slot,
   return engine;
 }
 
-void SchedulerModel::grant_stage(Engine& engine, const CycleInputs& in) const {
+// the grant arbiters ignore the age bit of a held pair, and a grant request
+// that still carries it claims the pair
+void SchedulerModel::grant_stage(Engine& engine, const CycleInputs& in, std::vector<uint32_t>& claim) const {
+  const uint32_t age_bit = 1u << (p_.key_width - 1);
   for (int j = 0; j < n_; ++j) {
     engine.grant[j] = -1;
     if (engine.output_match[j] >= 0) continue;
     uint64_t best = 0;
     for (int i = 0; i < n_; ++i) {
       if (engine.input_match[i] >= 0 || !engine.request[i * n_ + j]) continue;
-      uint64_t value = (static_cast<uint64_t>(in.voq_key[i * n_ + j]) << 1) |
-                       (i >= grant_ptr_[j] ? 1u : 0u);
+      uint32_t key = in.voq_key[i * n_ + j];
+      if (bit(hold_[i], j)) key &= ~age_bit;
+      if (key & age_bit) claim[i] |= 1u << j;
+      uint64_t value = (static_cast<uint64_t>(key) << 1) | (i >= grant_ptr_[j] ? 1u : 0u);
       if (engine.grant[j] < 0 || value > best) {
         engine.grant[j] = i;
         best = value;
@@ -246,10 +256,11 @@ void SchedulerModel::step(uint64_t cycle, const CycleInputs& in) {
   if (starting) fresh = snapshot(cycle, slot, in);
 
   std::vector<std::pair<Engine*, int>> updates;
+  std::vector<uint32_t> claim(n_, 0);
   for (Engine& engine : engines_) {
     if (&engine == committing) continue;
     int iteration = iteration_at(cycle, engine.t0, kGrantOffset);
-    if (iteration >= 0) grant_stage(engine, in);
+    if (iteration >= 0) grant_stage(engine, in, claim);
     iteration = iteration_at(cycle, engine.t0, kAcceptOffset);
     if (iteration >= 0) accept_stage(engine, in);
     iteration = iteration_at(cycle, engine.t0, kUpdateOffset);
@@ -258,6 +269,7 @@ void SchedulerModel::step(uint64_t cycle, const CycleInputs& in) {
 
   // writes
   for (auto& [engine, iteration] : updates) update_stage(*engine, iteration);
+  update_hold(claim, committing);
 
   if (commit_due && committing) {
     for (int j = 0; j < n_; ++j)
@@ -270,4 +282,28 @@ void SchedulerModel::step(uint64_t cycle, const CycleInputs& in) {
     if (bit(in.credit_return, j)) ++credit_[j];
 
   if (starting) engines_.push_back(std::move(fresh));
+}
+
+// a pair stays held from a claim until its accept is known, while an engine
+// holds it matched, and for two commits after it was served
+void SchedulerModel::update_hold(const std::vector<uint32_t>& claim, const Engine* committing) {
+  std::vector<uint32_t> next = claim;
+  for (const auto& history : claim_history_)
+    for (int i = 0; i < n_; ++i) next[i] |= history[i];
+  for (const auto& history : commit_history_)
+    for (int i = 0; i < n_; ++i) next[i] |= history[i];
+  for (const Engine& engine : engines_)
+    for (int i = 0; i < n_; ++i)
+      if (engine.input_match[i] >= 0) next[i] |= 1u << engine.input_match[i];
+
+  claim_history_.push_front(claim);
+  claim_history_.pop_back();
+  if (commit_due) {
+    std::vector<uint32_t> served(n_, 0);
+    if (committing)
+      for (int i = 0; i < n_; ++i) served[i] = bit(commit.valid, i) ? commit.bitmap[i] : 0;
+    commit_history_.push_front(served);
+    commit_history_.pop_back();
+  }
+  hold_ = next;
 }

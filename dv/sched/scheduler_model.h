@@ -14,6 +14,7 @@ struct SchedulerParams {
   int phase_bind = 1;
   int phase_commit = 2;
   int phase_snapshot = 3;
+  int key_width = 19;
 };
 
 // values on the scheduler inputs in one cycle, pair (i, j) at i*ports+j
@@ -76,7 +77,8 @@ class SchedulerModel {
   int pend(int input, int output) const;
   int pend_out(int output) const;
   Engine snapshot(uint64_t cycle, uint64_t slot, const CycleInputs& in) const;
-  void grant_stage(Engine& engine, const CycleInputs& in) const;
+  void grant_stage(Engine& engine, const CycleInputs& in, std::vector<uint32_t>& claim) const;
+  void update_hold(const std::vector<uint32_t>& claim, const Engine* committing);
   void accept_stage(Engine& engine, const CycleInputs& in) const;
   void update_stage(Engine& engine, int iteration);
   MatchView present(const Engine* engine, const CycleInputs& in) const;
@@ -89,4 +91,9 @@ class SchedulerModel {
   std::vector<int> grant_ptr_;
   std::vector<int> accept_ptr_;
   std::vector<uint32_t> committed_;
+
+  // age hold, [input] masks of outputs
+  std::vector<uint32_t> hold_;
+  std::deque<std::vector<uint32_t>> claim_history_;
+  std::deque<std::vector<uint32_t>> commit_history_;
 };

@@ -220,6 +220,7 @@ bool Bench::start() {
   params_.latency = l_;
   params_.egress_cells = e_;
   params_.phase_snapshot = options_.snapshot_phase;
+  params_.key_width = key_width_;
   model_ = std::make_unique<SchedulerModel>(params_);
 
   in_.voq_len.assign(n_ * n_, 0);

@@ -191,6 +191,24 @@ module mv_scheduler
     end
   end
 
+  // pairs matched by an engine that has not committed yet
+  port_mask_t engine_pairs[NumPorts];
+
+  always_comb begin
+    engine_pairs = '{default: '0};
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      for (int in = 0; in < NumPorts; in++) begin
+        if (busy[engine] && engine_matched[engine][in])
+          engine_pairs[in][engine_match_out[engine][in]] = 1'b1;
+      end
+    end
+    if (engine_update != '0) begin
+      for (int in = 0; in < NumPorts; in++) engine_pairs[in] = engine_pairs[in] | accepted_pair[in];
+    end
+  end
+
+  port_mask_t age_hold[NumPorts];
+
   // grant bank, one arbiter per output over inputs
   port_mask_t grant_by_out[NumPorts];
   key_t key_by_out[NumPorts][NumPorts];
@@ -202,7 +220,10 @@ module mv_scheduler
     for (int out = 0; out < NumPorts; out++) begin
       for (int in = 0; in < NumPorts; in++) begin
         grant_by_out[out][in] = grant_request[in][out];
-        key_by_out[out][in]   = sched.voq_key[in][out];
+        key_by_out[out][in] = {
+          sched.voq_key[in][out][KeyWidth-1] && !age_hold[in][out],
+          sched.voq_key[in][out][KeyWidth-2:0]
+        };
       end
     end
   end
@@ -373,6 +394,21 @@ module mv_scheduler
       committed <= commit_bitmap;
     end
   end
+
+  // age override held off while the head cell is already granted
+  mv_sched_age_hold #(
+      .ClaimCycles(UpdateStep - GrantStep)
+  ) u_age_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .grant_issue  (grant_issue != '0),
+      .grant_request(grant_request),
+      .voq_key      (sched.voq_key),
+      .matched      (engine_pairs),
+      .commit       (at_commit),
+      .commit_bitmap(commit_bitmap),
+      .hold         (age_hold)
+  );
 
   // unit outputs
   assign sched.match_valid = match_valid;

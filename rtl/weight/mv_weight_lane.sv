@@ -560,11 +560,30 @@ module mv_weight_lane
     end
   end
 
+  // head changes that reach a visit after its capture
+  logic [Stages-1:0] head_moved_q;
+
+  always_ff @(posedge clk) begin
+    head_moved_q[0] <= 1'b0;
+    for (int stage = 1; stage < Stages; stage++) begin
+      head_moved_q[stage] <= head_moved_q[stage-1] || head_hit[stage_entry_q[stage-1]];
+    end
+  end
+
+  // a head change clears the override at once, and a visit captured before
+  // it cannot set the override again, so an aged key never outlives its head
+  logic key_aged;
+
+  assign key_aged = aged_key && !head_moved_q[KeyStage] && !head_hit[stage_entry_q[KeyStage]];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int entry = 0; entry < Entries; entry++) key_q[entry] <= '0;
-    end else if (stage_valid_q[KeyStage]) begin
-      key_q[stage_entry_q[KeyStage]] <= {aged_key, tier_key, key_log};
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (head_hit[entry]) key_q[entry][KeyWidth-1] <= 1'b0;
+      end
+      if (stage_valid_q[KeyStage]) key_q[stage_entry_q[KeyStage]] <= {key_aged, tier_key, key_log};
     end
   end
 

@@ -13,6 +13,7 @@ export VERILOG_FILES = \
 	$(MV_ROOT)/rtl/sched/mv_sched_arb_bank.sv \
 	$(MV_ROOT)/rtl/sched/mv_sched_engine.sv \
 	$(MV_ROOT)/rtl/sched/mv_sched_reserve.sv \
+	$(MV_ROOT)/rtl/sched/mv_sched_age_hold.sv \
 	$(MV_ROOT)/rtl/sched/mv_sched_extend.sv \
 	$(MV_ROOT)/rtl/sched/mv_scheduler.sv \
 	$(MV_ROOT)/syn/sched/mv_sched_synth_top.sv

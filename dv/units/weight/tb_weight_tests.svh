@@ -962,3 +962,42 @@ task automatic test_age_sweep();
   $display("age sweep: override at most %0d slots after the limit, %0d with a visit just before it (bound %0d)",
            worst, worst_visited, AgeLagSlots);
 endtask
+
+// a head change clears the override in the next cycle, also with a visit of
+// the queue in flight when the change arrives
+task automatic test_age_clear();
+  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int Limit = 100;
+  int kept;
+  int unaged;
+
+  cfg.active.age_limit = 16'(Limit);
+  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = len_t'(1);
+  repeat (Limit + AgeLagSlots + 2) next_slot();
+
+  kept = 0;
+  unaged = 0;
+  for (int q = 0; q < Queues; q++) begin
+    if (!aged(q / NumClasses, q % NumClasses)) unaged++;
+    if (q % 2 == 0) begin
+      to_phase(PhEnqueue);
+      arrival.valid = 1'b1;
+      arrival.dropped = 1'b0;
+      arrival.cls = class_t'(q % NumClasses);
+      arrival.bitmap = port_mask_t'(1) << (q / NumClasses);
+      @(posedge clk);
+      #1 arrival.valid = 1'b0;
+    end
+    pulse_head(q / NumClasses, q % NumClasses);
+    for (int cycle = 0; cycle < (LagSlots + 4) * SlotCycles; cycle++) begin
+      if (aged(q / NumClasses, q % NumClasses)) kept++;
+      @(posedge clk);
+      #1;
+    end
+  end
+  check(unaged == 0, $sformatf("%0d queues not aged before their head change", unaged));
+  check(kept == 0, $sformatf("override seen in %0d cycles after a head change", kept));
+
+  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+  $display("age clear: %0d queues, override kept in %0d cycles", Queues, kept);
+endtask

@@ -1,0 +1,60 @@
+module mv_sched_age_hold
+  import mv_pkg::*;
+#(
+    parameter int ClaimCycles = 4
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       grant_issue,
+    input  port_mask_t grant_request[NumPorts],
+    input  key_t       voq_key      [NumPorts][NumPorts],
+    input  port_mask_t matched      [NumPorts],
+    input  logic       commit,
+    input  port_mask_t commit_bitmap[NumPorts],
+    output port_mask_t hold         [NumPorts]
+);
+
+  localparam int CommitSlots = 2;
+
+  port_mask_t claim[NumPorts];
+  port_mask_t claim_q[ClaimCycles-1][NumPorts];
+  port_mask_t committed_q[CommitSlots][NumPorts];
+  port_mask_t hold_next[NumPorts];
+
+  // grants issued on an aged key
+  always_comb begin
+    for (int in = 0; in < NumPorts; in++) begin
+      for (int out = 0; out < NumPorts; out++) begin
+        claim[in][out] = grant_issue && grant_request[in][out] && voq_key[in][out][KeyWidth-1]
+            && !hold[in][out];
+      end
+    end
+  end
+
+  // a claim lasts until its accept is known, a match until its commit, and a
+  // commit until the head change has reached the key
+  always_comb begin
+    for (int in = 0; in < NumPorts; in++) begin
+      hold_next[in] = claim[in] | matched[in];
+      for (int stage = 0; stage < ClaimCycles - 1; stage++) hold_next[in] |= claim_q[stage][in];
+      for (int slot = 0; slot < CommitSlots; slot++) hold_next[in] |= committed_q[slot][in];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claim_q <= '{default: '0};
+      committed_q <= '{default: '0};
+      hold <= '{default: '0};
+    end else begin
+      claim_q[0] <= claim;
+      for (int stage = 1; stage < ClaimCycles - 1; stage++) claim_q[stage] <= claim_q[stage-1];
+      if (commit) begin
+        committed_q[0] <= commit_bitmap;
+        for (int slot = 1; slot < CommitSlots; slot++) committed_q[slot] <= committed_q[slot-1];
+      end
+      hold <= hold_next;
+    end
+  end
+
+endmodule
