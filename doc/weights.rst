@@ -75,9 +75,17 @@ the whole interval instead would place an arrival that was visited
 promptly in the middle of a long interval, and the next refresh would then
 decay the rate below the model. The slot f is kept per queue as the low six
 bits of the slot count, which is unambiguous because a queue with a pending
-arrival is visited within the event lag. The rate is a 16-bit fraction of
-one cell per slot, rounded to nearest and saturating at 0xFFFF. The backlog
-has 16 integer and 8 fraction bits and saturates.
+arrival is visited within the event lag. The backlog has 16 integer and 8
+fraction bits and saturates.
+
+The rate is stored as a 24-bit fraction of one cell per slot and saturates
+at 0xFFFFFF. The key and the floor comparison use it rounded to nearest to
+16 bits, saturating at 0xFFFF, and this rounded value is registered with the
+state write. The eight low bits must be kept in the state because a visit
+changes the rate by less than half a unit of 2^-16 once the rate is close to
+its final value. With k = 12 and two arrivals per visit that happens above a
+rate of about 0.984, and a state rounded to 16 bits would stay there instead
+of reaching the model rate.
 
 Each power of 1 - 2^-k is computed as 2^(-j x) with exponent j (n, m or
 m - 1) and x = -log2(1 - 2^-k) from a 16-entry table with 28 fraction

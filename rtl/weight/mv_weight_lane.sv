@@ -33,6 +33,8 @@ module mv_weight_lane
   localparam int BacklogFrac = 8;
   localparam int BacklogWidth = 16 + BacklogFrac;
   localparam int RateFrac = RateWidth;
+  localparam int StoredRateWidth = RateWidth + 8;
+  localparam int StoredRateFrac = StoredRateWidth;
   localparam int WideRateWidth = DecayFrac + 1;
   localparam int CapWidth = LenWidth + BacklogFrac;
   localparam int ShiftedWidth = RateWidth + (1 << CeilingWidth) - 1;
@@ -54,13 +56,14 @@ module mv_weight_lane
   typedef logic [DecayWidth-1:0] decay_t;
   typedef logic [BacklogWidth-1:0] backlog_t;
   typedef logic [WideRateWidth-1:0] wide_rate_t;
+  typedef logic [StoredRateWidth-1:0] stored_rate_t;
   typedef logic [CapWidth-1:0] cap_t;
   typedef logic [NumeratorWidth-1:0] numerator_t;
   typedef logic [LogIntWidth+LogTableFrac-1:0] log_fine_t;
   typedef logic [LogTableFrac-1:0] log_step_t;
 
   typedef struct packed {
-    logic [RateWidth-1:0] rate;
+    stored_rate_t rate;
     slot_count_t stamp;
     backlog_t backlog;
     slot_count_t head_since;
@@ -396,7 +399,8 @@ module mv_weight_lane
   logic [RateShiftWidth-1:0] rate_shift_decay_q;
   entry_t entry_decay_q;
 
-  assign rate_product = ProductWidth'({entry_q[DecayStages-1].rate, BacklogFrac'(0)}) * ProductWidth'(decay);
+  assign rate_product = (ProductWidth'(entry_q[DecayStages-1].rate) << (DecayFrac - StoredRateFrac))
+      * ProductWidth'(decay);
   assign backlog_product = ProductWidth'(entry_q[DecayStages-1].backlog) * ProductWidth'(decay);
 
   always_ff @(posedge clk) begin
@@ -408,27 +412,39 @@ module mv_weight_lane
     entry_decay_q <= entry_q[DecayStages-1];
   end
 
-  // new rate and backlog, rounded and saturated
+  // new rate and backlog, saturated
   logic [AddWidth:0] rate_sum;
+  logic [StoredRateWidth:0] rate_stored;
+  logic [AddWidth:0] rate_sum_rounded;
   logic [RateWidth:0] rate_rounded;
   logic [DropShiftWidth-1:0] drop_scaled;
   logic [DropShiftWidth:0] backlog_sum;
   entry_t entry_next;
 
-  assign rate_sum = (AddWidth + 1)'(rate_decayed_q) + (AddWidth + 1)'(arrival_part_q)
+  assign rate_sum = (AddWidth + 1)'(rate_decayed_q) + (AddWidth + 1)'(arrival_part_q);
+  assign rate_stored = (StoredRateWidth + 1)'(rate_sum >> (DecayFrac - StoredRateFrac));
+
+  // the key takes the rate rounded to 16 bits, formed from the same terms in
+  // parallel so the denominator cycle gains no carry chain
+  assign rate_sum_rounded = (AddWidth + 1)'(rate_decayed_q) + (AddWidth + 1)'(arrival_part_q)
       + (AddWidth + 1)'(1 << (DecayFrac - RateFrac - 1));
-  assign rate_rounded = (RateWidth + 1)'(rate_sum >> (DecayFrac - RateFrac));
+  assign rate_rounded = (RateWidth + 1)'(rate_sum_rounded >> (DecayFrac - RateFrac));
   assign drop_scaled = (DropShiftWidth'(drop_part_q) << rate_shift_decay_q) >> (DecayFrac - BacklogFrac);
   assign backlog_sum = (DropShiftWidth + 1)'(backlog_decayed_q) + (DropShiftWidth + 1)'(drop_scaled);
 
   always_comb begin
     entry_next = entry_decay_q;
-    entry_next.rate = rate_rounded[RateWidth] ? '1 : rate_rounded[RateWidth-1:0];
+    entry_next.rate = rate_stored[StoredRateWidth] ? '1 : rate_stored[StoredRateWidth-1:0];
     entry_next.backlog = (backlog_sum > (DropShiftWidth + 1)'({BacklogWidth{1'b1}})) ? '1
                                                                                    : backlog_t'(backlog_sum);
   end
 
-  always_ff @(posedge clk) write_stage_q <= entry_next;
+  logic [RateWidth-1:0] key_rate_q;
+
+  always_ff @(posedge clk) begin
+    write_stage_q <= entry_next;
+    key_rate_q <= rate_rounded[RateWidth] ? '1 : rate_rounded[RateWidth-1:0];
+  end
 
   // denominator, class length and backlog of the key
   logic [OutputIndexWidth-1:0] key_output;
@@ -444,7 +460,7 @@ module mv_weight_lane
   assign key_class  = stage_entry_q[WriteStage][ClassWidth-1:0];
 
   always_comb begin
-    denominator = write_stage_q.rate;
+    denominator = key_rate_q;
     if (denominator < rate_floor) denominator = rate_floor;
     if (denominator == '0) denominator = RateWidth'(1);
   end

@@ -165,6 +165,7 @@ module tb_weight;
     test_ceiling();
     test_decay();
     test_bias();
+    test_climb();
     test_age();
     test_age_sweep();
     test_age_clear();

@@ -755,7 +755,8 @@ for (genvar lane = 0; lane < (NumPorts + 7) / 8; lane++) begin : g_bias_monitor
       output_index = lane * 8 + int'(u_weight.g_lane[lane].u_lane.write_entry) / NumClasses;
       stamp = u_weight.g_lane[lane].u_lane.write_data.stamp;
       if (slot_count_t'(stamp - bias_start) < slot_count_t'(16'h8000)) begin
-        bias_visit_rtl[output_index] += real'(u_weight.g_lane[lane].u_lane.write_data.rate) / 65536.0;
+        bias_visit_rtl[output_index] += real'(u_weight.g_lane[lane].u_lane.write_data.rate)
+            / $pow(2.0, real'($bits(u_weight.g_lane[lane].u_lane.write_data.rate)));
         bias_visit_model[output_index] += bias_model[int'(stamp) % BiasHistory][output_index];
         bias_visits[output_index]++;
       end
@@ -961,6 +962,139 @@ task automatic test_age_sweep();
   age_sweep(1'b1, worst_visited);
   $display("age sweep: override at most %0d slots after the limit, %0d with a visit just before it (bound %0d)",
            worst, worst_visited, AgeLagSlots);
+endtask
+
+// rate of a queue with an arrival in every slot, climbing towards one cell
+// per slot over many time constants
+localparam int ClimbClass = 5;
+localparam int ClimbLength = BiasLength;
+localparam int ClimbHistory = 128;
+localparam int ClimbWindow = LagSlots + 1;
+localparam real ClimbTolerance = 0.01;
+
+real climb_model[ClimbHistory];
+int climb_output;
+logic climb_measuring = 1'b0;
+int climb_writes;
+int climb_failures;
+real climb_worst_state;
+real climb_last_state;
+real climb_last_model;
+
+// every state write of the queue, against the model at its stamp
+always @(posedge clk) begin
+  if (climb_measuring && u_weight.g_lane[0].u_lane.write_enable
+      && !u_weight.g_lane[0].u_lane.clearing_q
+      && (int'(u_weight.g_lane[0].u_lane.write_entry)
+          == climb_output * NumClasses + ClimbClass)) begin
+    real stored;
+    real expected;
+    real error;
+    stored = real'(u_weight.g_lane[0].u_lane.write_data.rate)
+        / $pow(2.0, real'($bits(u_weight.g_lane[0].u_lane.write_data.rate)));
+    expected = climb_model[int'(u_weight.g_lane[0].u_lane.write_data.stamp) % ClimbHistory];
+    error = stored - expected;
+    if (error < 0.0) error = -error;
+    if (error / expected > climb_worst_state) climb_worst_state = error / expected;
+    climb_writes++;
+    climb_last_state = stored;
+    climb_last_model = expected;
+    if (error > expected * ClimbTolerance + 2.0 / 65536.0) begin
+      climb_failures++;
+      if (climb_failures <= 5) begin
+        $display("climb: stored rate %f against %f at stamp %0d", stored, expected,
+                 u_weight.g_lane[0].u_lane.write_data.stamp);
+      end
+    end
+  end
+end
+
+// the queue must not have had an arrival before, so its rate starts at zero
+task automatic climb_run(input int output_index, input logic [3:0] shift, input int slots);
+  real rate;
+  real worst_key;
+  int key_checks;
+
+  cfg.active.rate_shift = shift;
+  rate = 0.0;
+  worst_key = 0.0;
+  key_checks = 0;
+  climb_writes = 0;
+  climb_failures = 0;
+  climb_worst_state = 0.0;
+  for (int index = 0; index < ClimbHistory; index++) climb_model[index] = 0.0;
+
+  climb_output = output_index;
+  weight.class_len[output_index][ClimbClass] = len_t'(ClimbLength);
+
+  for (int slot_index = 0; slot_index < slots; slot_index++) begin
+    to_phase(PhEnqueue);
+    climb_measuring = 1'b1;
+    arrival.valid = 1'b1;
+    arrival.dropped = 1'b0;
+    arrival.cls = class_t'(ClimbClass);
+    arrival.bitmap = '0;
+    arrival.bitmap[output_index] = 1'b1;
+    rate = rate + (1.0 - rate) / real'(1 << shift);
+    climb_model[int'(slot.slot_count) % ClimbHistory] = rate;
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+    to_phase(PhDequeue);
+
+    // rate behind the key against the model window
+    if (slot_index >= ClimbWindow) begin
+      real rate_low;
+      real rate_high;
+      real key_low;
+      real key_high;
+      real observed;
+      rate_low = 2.0;
+      rate_high = 0.0;
+      for (int age = 0; age < ClimbWindow; age++) begin
+        real past;
+        past = climb_model[(int'(slot.slot_count) - age + ClimbHistory) % ClimbHistory];
+        if (past < rate_low) rate_low = past;
+        if (past > rate_high) rate_high = past;
+      end
+      observed = key_log(weight.class_key[output_index][ClimbClass]);
+      key_low = model_log(real'(ClimbLength), 0.0, rate_high * (1.0 + ClimbTolerance) + 2.0 / 65536.0, 1'b1)
+          - 3.0 / 1024.0;
+      key_high = model_log(real'(ClimbLength), 0.0, rate_low * (1.0 - ClimbTolerance) - 2.0 / 65536.0, 1'b0)
+          + 3.0 / 1024.0;
+      check(observed >= key_low && observed <= key_high, $sformatf(
+            "climb k=%0d slot %0d key %f outside [%f, %f]", shift, slot_index, observed, key_low, key_high));
+      key_checks++;
+    end
+  end
+  climb_measuring = 1'b0;
+  repeat (3) next_slot();
+
+  check(climb_writes > slots / 4, $sformatf("climb k=%0d: %0d state writes", shift, climb_writes));
+  check(climb_failures == 0, $sformatf("climb k=%0d: %0d of %0d state writes off the model by over %.2f%%",
+        shift, climb_failures, climb_writes, 100.0 * ClimbTolerance));
+  $display("climb k=%0d: %0d slots, %0d state writes, worst %.4f%% off the model, last write %.6f against %.6f",
+           shift, slots, climb_writes, 100.0 * climb_worst_state, climb_last_state, climb_last_model);
+endtask
+
+task automatic test_climb();
+  logic [3:0] saved_shift;
+  logic [RateWidth-1:0] saved_floor;
+  logic [AgeWidth-1:0] saved_age_limit;
+  saved_shift = cfg.active.rate_shift;
+  saved_floor = cfg.active.rate_floor;
+  saved_age_limit = cfg.active.age_limit;
+  cfg.active.rate_floor = 16'h0001;
+  cfg.active.length_ceiling = NoCeiling;
+  cfg.active.age_limit = 16'hFFFF;
+  climb_run(1, 4'd12, 8 << 12);
+  climb_run(2, 4'd10, 8 << 10);
+  weight.class_len[1][ClimbClass] = '0;
+  weight.class_len[2][ClimbClass] = '0;
+  cfg.active.rate_shift = saved_shift;
+  cfg.active.rate_floor = saved_floor;
+  cfg.active.age_limit = saved_age_limit;
+  cfg.active.length_ceiling = 5'd8;
+  $display("climb: done");
 endtask
 
 // a head change clears the override in the next cycle, also with a visit of
