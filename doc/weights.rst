@@ -84,7 +84,7 @@ at 0xFFFFFF. The key and the floor comparison use it rounded to nearest to
 state write. The eight low bits must be kept in the state because a visit
 changes the rate by less than half a unit of 2^-16 once the rate is close to
 its final value. With k = 12 and two arrivals per visit that happens above a
-rate of about 0.984, and a state rounded to 16 bits would stay there instead
+rate of about 0.98, and a state rounded to 16 bits would stay there instead
 of reaching the model rate.
 
 Each power of 1 - 2^-k is computed as 2^(-j x) with exponent j (n, m or
@@ -233,6 +233,9 @@ arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
 units of 2^-16) of the model rate at some slot of the last event-lag
 window, the backlog lies within 1% of the model backlog in the same window,
 and L lies within 3 units of 2^-10 of the exact logarithm of those values.
+The rate written by each visit lies within the same tolerance of the model
+rate at its stamp, however long the run, also as the rate approaches one
+cell per slot.
 A queue whose arrivals are further apart than the event lag is seen between
 them only by the refresh, so for it the window is the last age lag.
 Several arrivals that are uneven within their span are averaged over it.
