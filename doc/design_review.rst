@@ -37,12 +37,11 @@ Review of the plan
      - high
      - The length term adds a decaying per-queue drop backlog, and the rate
        counts offered arrivals, admitted or dropped.
-     - ``share124_small`` and ``share124_k12_small`` pass.
-       ``target_share124_large`` and ``target_share124_k12_large`` do not
-       (worst input errors 34.9% and 34.2%): a trace of the large build
-       found the starvation guard serving the 0.25 group in bursts of about
-       nine grants per aged head, and the stored rate of the 1.0 queues
-       stalled 1.4% under the recurrence. Both are listed.
+     - ``share124_small``, ``share124_k12_small`` and
+       ``target_share124_k12_large`` (worst input error 6.5%) pass, after an
+       aged key was limited to one grant per head cell and the rate state
+       widened to 24 bits. ``target_share124_large`` (k = 10) misses at
+       22.8% and is listed.
    * - R3
      - A lone fanout-2 cell could not be extended to its second output
        because the next engine's snapshot had reserved the only cell of

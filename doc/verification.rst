@@ -896,15 +896,15 @@ tests 16 minutes wall on two workers (377 CPU seconds).
        over 10,000 slots
      - ``target_share31_large``
      - each input's share within 5% of 1/31
-     - met: 0.0322 to 0.0324, worst error 0.4% (input 16), every input
+     - met: 0.0322 to 0.0324, worst error 0.4% (input 14), every input
        backlogged, no drop in the window (k = 10, w = 8)
    * - large build, three input groups at rates 1:2:4 into one output
      - ``target_share124_large``
      - each input's share within 10% of proportional
-     - not met at k = 10: groups 0.202, 0.266 and 0.533 against 0.155,
-       0.282 and 0.563, worst input error 34.9% (input 1), every input
-       backlogged. At k = 12 (``target_share124_k12_large``): 0.185,
-       0.221 and 0.594, worst input error 34.2% (input 28)
+     - met at k = 12 (``target_share124_k12_large``): groups 0.158, 0.281
+       and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%
+       (input 13), every input backlogged. Not met at k = 10: 0.182, 0.287
+       and 0.531, worst input error 22.8% (input 13)
    * - large build, a lossless class while a lossy class floods the same
        inputs into one output over 10,000 slots
      - ``target_lossless_large``
@@ -940,8 +940,9 @@ The directed and diagnostic figures of the same run are listed below.
 Fair-sharing results
 ~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make test-top`` with the normalised-length ceiling in the
-weight at w = 8. In every case output 0 carried 10,000 cells in the 10,000
+Measured on the current design by ``dv/run_tests.py --builds small``, the
+runner of ``make test-top``, on the model that ``make topdv-small`` builds,
+with the normalised-length ceiling in the weight at w = 8. In every case output 0 carried 10,000 cells in the 10,000
 measured slots, and every input was provably backlogged through the whole
 window.
 
@@ -955,13 +956,13 @@ window.
      - least provably queued
    * - ``share7_small``
      - 10
-     - 0.1396 to 0.1469 against 1/7 (0.1429)
-     - 2.8% (input 6)
+     - 0.1385 to 0.1466 against 1/7 (0.1429)
+     - 3.0% (input 7)
      - 233 cells
    * - ``share7_periodic_small``
      - 10
-     - 0.1405 to 0.1467 against 1/7
-     - 2.7% (input 7)
+     - 0.1407 to 0.1447 against 1/7
+     - 1.5% (input 2)
      - 245 cells
    * - ``share7_nodrop_small``
      - 10
@@ -970,31 +971,45 @@ window.
      - 104 cells
    * - ``share124_small``
      - 10
-     - groups 0.208, 0.264 and 0.528 against 0.200, 0.267 and 0.533
-     - 7.2% (input 1)
-     - 374 cells
+     - groups 0.209, 0.264 and 0.526 against 0.200, 0.267 and 0.533
+     - 6.8% (input 1)
+     - 365 cells
    * - ``share124_k12_small``
      - 12
-     - groups 0.191, 0.257 and 0.553 against 0.200, 0.267 and 0.533
-     - 5.7% (input 2)
-     - 368 cells
+     - groups 0.198, 0.263 and 0.539 against 0.200, 0.267 and 0.533
+     - 3.4% (input 2)
+     - 375 cells
 
 ``share7_nodrop_small`` was measured on the same build by
 ``dv/run_tests.py --builds small --only share7_nodrop_small``. Its keys
 tie, and the rotating pointers split the output exactly. The queues of the
 other two equal-share cases reach the class limit of 464 cells between
-slots 7,100 and 7,500, inside the window, and drop from then on (905 and
+slots 7,100 and 7,500, inside the window, and drop from then on (920 and
 1,006 cells dropped in the window), so the drop backlogs order them for the
-rest of the window. In the 1:2:4 cases the lightest group
-started dropping at slot 2,237 (k = 10) and 2,238 (k = 12), which is 5,763
-and 18,762 slots before the window against the 4,096 and 16,384 that the
-settle check requires.
+rest of the window. ``share7_small`` gave 5.1% with the 24-bit rate state
+alone and 3.0% once an aged key counted for one grant, on the same seed.
+The age rule changes nothing unless a head ages, so heads do pass
+``AGE_LIMIT`` in this case, most likely after the first inputs start to
+drop and win the output until the others drop too. Before the rule each
+such head left with several cells behind it, which made the case move with
+small changes of the rate estimate. No per-cell trace of this case was
+taken. In the 1:2:4 cases the lightest group started dropping by slot
+2,230 (k = 10) and 2,189 (k = 12), which is 5,770 and 18,811 slots before
+the window against the 4,096 and 16,384 that the settle check requires.
 
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-One run of ``make test-top-large`` on the current design (three cases at
-a time) gave: ``target_share31_large`` 0.4% and ``share31_periodic_large``
+The five share rows were run again on the current design by
+``dv/run_tests.py --builds large --only`` with two workers:
+``target_share31_large`` 0.4% and ``share31_periodic_large`` 0.2% (met),
+``target_share124_k12_large`` 6.5% (met) and ``target_share124_large``
+22.8% (not met, listed). ``share124_k12_age_max_large`` had not finished
+when these figures were written.
+
+One run of ``make test-top-large`` on the design before the age rule and
+the 24-bit rate state (three cases at a time) gave:
+``target_share31_large`` 0.4% and ``share31_periodic_large``
 0.4% (met), ``target_lossless_large`` and ``flow_reaction_max_large`` with
 no lossless cell lost, ``flow_xoff_lone_large`` with none lost and 4,414
 checks of ``xoff`` at the limit, ``target_share124_large`` 40.6% and

@@ -109,21 +109,24 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | requirement target | result | make target |
 |---|---|---|
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 34 | `make test-top` (`target_uniform95_small`) |
-| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 94.19% (worst matrix 84.45%) | `make test-sched` |
-| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.4% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | not met: at k = 10 the groups get 0.211, 0.270 and 0.520 against 0.155, 0.282 and 0.563, worst input error 40.6%; at k = 12 (`target_share124_k12_large`) 0.196, 0.234 and 0.571, worst 37.0%; every input backlogged. The best figure over the two weight designs was 34.2% (k = 12, before the last decay stage). See Known issues | `make test-top-large` (`target_share124_large`, `target_share124_k12_large`) |
+| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.54% (worst matrix 79.62%) | `make test-sched` |
+| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
+| large build, 1:2:4 rates within 10% of proportional | met at k = 12 (`target_share124_k12_large`): the groups get 0.158, 0.281 and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%, every input backlogged. Not met at k = 10: 0.182, 0.287 and 0.531, worst 22.8% (see Known issues) | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met before the flush and counters were added (+135.6 ps). Crossbar: every path class positive (worst +1,447.6 ps), but no complete timing summary. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
-into one output at equal rates the worst share error is 4.2% with Bernoulli
-arrivals (`share7_small`), 4.6% with periodic arrivals
+into one output at equal rates the worst share error is 3.0% with Bernoulli
+arrivals (`share7_small`), 1.5% with periodic arrivals
 (`share7_periodic_small`) and 0.0% when no input drops
 (`share7_nodrop_small`). The 1:2:4 twin meets its target at k = 10 (worst
-input error 7.1%, `share124_small`) and k = 12 (4.7%, `share124_k12_small`).
-The large-build figures were taken with one run of `make test-top-large` on
-the current design.
+input error 6.8%, `share124_small`) and k = 12 (3.4%, `share124_k12_small`).
+These and the five large-build share rows were measured on the current
+design with `dv/run_tests.py`, the runner of `make test-top` and
+`make test-top-large`, one case list at a time. The other large-build
+figures come from one run of `make test-top-large` on the design before the
+age rule and the 24-bit rate state.
 
 `dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
 drawn first, less two whose lines are gone, and two later draws of eight
@@ -137,26 +140,14 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
   is part of `make test` and adds 7.8 CPU minutes, nearly all of it the
   hierarchical large model build (4.9 minutes wall with two jobs). The
   other large-build cases stay in `make test-top-large`.
-- The 1:2:4 share target is not met in the large build, after two designs
-  of the weight. The large build was traced against a slot model of the
-  specified weight. Two causes were found, each enough to miss the target
-  alone. The starvation guard serves the 0.25 group: at the reset
-  `AGE_LIMIT` of 512 every cell of that group leaves on an aged key at
-  k = 12, about nine per aged head, because the age override stays in the
-  key until the head change reaches the weight generator and every engine
-  in flight grants it. With no head ageing (`share124_k12_age_max_large`)
-  the worst input error is still 19.8%, because the rate estimate of a
-  queue offered one cell every slot stops at 0.984 (1.4% under the
-  recurrence, past the 1% of `doc/weights.rst`): rounding the stored rate
-  to 16 bits cancels a net rise of under half a unit per visit. A 24-bit
-  rate state removes the stall in `make test-weight` and brought a copy of
-  the large case to 7.9% with no ageing, but it moves `share7_small` to
-  5.1% against its 5% limit, so it is not in the design. The slot model
-  also shows that k = 10 cannot meet the target in the large build under
-  the specified weight (18% to 23%), so only the k = 12 row can pass.
-- `share7_small` and `share7_periodic_small` pass, but their worst errors
-  rose from 2.8% and 2.7% to 4.2% and 4.6% when the rate decay took one
-  more pipeline stage. The cause has not been traced.
+- The 1:2:4 share target is met only at k = 12. At k = 10
+  (`target_share124_large`) the worst input error is 22.8%. A slot model of
+  the specified weight with the large build's grant lag of 5 slots misses at
+  k = 10 by 18% to 23%, so the rate time constant is too short there. Two
+  earlier causes are fixed: an aged key now counts for one grant of its
+  head cell instead of one in every engine in flight (40.6% at k = 10 and
+  37.0% at k = 12 before), and the rate state keeps 24 fraction bits, so
+  the rate of a queue offered one cell every slot no longer stops at 0.984.
 - `make synth-crossing` misses by -49.2 ps from `out_enable` to
   `commit_bitmap`. The port keeps the default 417 ps input delay although
   it comes from a register of the register block, and passes if it arrives
