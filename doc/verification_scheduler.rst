@@ -277,3 +277,10 @@ seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
    * - ``share_lag``
      - 0.88%, 0.95%, 1.08%
      - 4.52%, 7.57% (fails), 5.45% (fails)
+
+These figures predate later scheduler changes. ``make test-sched`` on the
+current design gives at seed 1 ``share`` 0.32% and 2.04%, ``share_tie``
+0.04% and 0.44%, and ``share_lag`` 1.16% and 6.33% (fails) on the small and
+large builds. The large build before the age hold gives the same 2.04% and
+6.33%, because these keys never carry the age bit. Seeds 2 and 3 were not
+run again.
