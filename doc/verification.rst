@@ -988,6 +988,8 @@ slots 7,100 and 7,500, inside the window, and drop from then on (920 and
 1,006 cells dropped in the window), so the drop backlogs order them for the
 rest of the window. ``share7_small`` gave 5.1% with the 24-bit rate state
 alone and 3.0% once an aged key counted for one grant, on the same seed.
+With the age rule and the earlier 16-bit rate state the two cases gave 3.7%
+and 2.2%, against 4.2% and 4.6% with neither.
 The age rule changes nothing unless a head ages, so heads do pass
 ``AGE_LIMIT`` in this case, most likely after the first inputs start to
 drop and win the output until the others drop too. Before the rule each
