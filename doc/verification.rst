@@ -1006,8 +1006,9 @@ The five share rows were run again on the current design by
 ``dv/run_tests.py --builds large --only`` with two workers:
 ``target_share31_large`` 0.4% and ``share31_periodic_large`` 0.2% (met),
 ``target_share124_k12_large`` 6.5% (met) and ``target_share124_large``
-22.8% (not met, listed). ``share124_k12_age_max_large`` had not finished
-when these figures were written.
+22.8% (not met, listed). ``share124_k12_age_max_large``, where no head
+ages, gave groups 0.157, 0.281 and 0.562 and a worst input error of 7.2%
+(input 1), so it no longer misses.
 
 One run of ``make test-top-large`` on the design before the age rule and
 the 24-bit rate state (three cases at a time) gave:
