@@ -66,7 +66,8 @@ the next cycle.
      - snapshot and reservations, with the commit of slot s subtracted
    * - T0+1+5r
      - ``voq_key``
-     - grant of iteration r
+     - grant of iteration r, with the age bit of held pairs cleared, and
+       claims of aged pairs
    * - T0+3+5r
      - ``voq_key``
      - accept of iteration r
@@ -85,6 +86,10 @@ the next cycle.
    * - every cycle
      - ``credit_return``
      - credit increment
+
+The model forms ``hold`` at the end of every cycle from the claims of that
+cycle and the three before it, the matches of the engines still in flight
+after the cycle's updates, and the commit bitmaps of the last two commits.
 
 ``commit_valid`` is expected equal to the ``match_valid`` of the same slot.
 An output is counted as matched in the extension pass only when its primary
@@ -243,11 +248,15 @@ passes on both builds with the model agreeing in every slot.
    * - result
      - value
    * - mean matched / maximum weight (large build, 10,000 matrices)
-     - 0.9417
+     - 0.9254
    * - lowest single-matrix ratio
-     - 0.8415
+     - 0.7962
    * - mean matching size
-     - 30.70 of 32
+     - 30.71 of 32
+
+Half of the random keys carry the age bit, so the age hold clears it on
+many pairs that earlier matrices left matched in other engines. Before the
+hold the ratio was 0.9417 (lowest 0.8415).
 
 The worst share error of the four windows, as a fraction of 1/(N-1), at
 seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
@@ -268,3 +277,10 @@ seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
    * - ``share_lag``
      - 0.88%, 0.95%, 1.08%
      - 4.52%, 7.57% (fails), 5.45% (fails)
+
+These figures predate later scheduler changes. ``make test-sched`` on the
+current design gives at seed 1 ``share`` 0.32% and 2.04%, ``share_tie``
+0.04% and 0.44%, and ``share_lag`` 1.16% and 6.33% (fails) on the small and
+large builds. The large build before the age hold gives the same 2.04% and
+6.33%, because these keys never carry the age bit. Seeds 2 and 3 were not
+run again.

@@ -75,9 +75,17 @@ the whole interval instead would place an arrival that was visited
 promptly in the middle of a long interval, and the next refresh would then
 decay the rate below the model. The slot f is kept per queue as the low six
 bits of the slot count, which is unambiguous because a queue with a pending
-arrival is visited within the event lag. The rate is a 16-bit fraction of
-one cell per slot, rounded to nearest and saturating at 0xFFFF. The backlog
-has 16 integer and 8 fraction bits and saturates.
+arrival is visited within the event lag. The backlog has 16 integer and 8
+fraction bits and saturates.
+
+The rate is stored as a 24-bit fraction of one cell per slot and saturates
+at 0xFFFFFF. The key and the floor comparison use it rounded to nearest to
+16 bits, saturating at 0xFFFF, and this rounded value is registered with the
+state write. The eight low bits must be kept in the state because a visit
+changes the rate by less than half a unit of 2^-16 once the rate is close to
+its final value. With k = 12 and two arrivals per visit that happens above a
+rate of about 0.98, and a state rounded to 16 bits would stay there instead
+of reaching the model rate.
 
 Each power of 1 - 2^-k is computed as 2^(-j x) with exponent j (n, m or
 m - 1) and x = -log2(1 - 2^-k) from a 16-entry table with 28 fraction
@@ -102,6 +110,12 @@ slot of the last head change. A visit sets the override when w exceeds
 sees less, which can only happen when the wait wrapped past 2^16 slots. The
 override stays set until the next head change, so the wrap of the 16-bit
 timestamps never clears it.
+
+A head change clears the override bit of the class key in the cycle after it
+reaches the lane, without waiting for the visit that it causes. A visit whose
+queue was captured before the head change writes its key without the
+override, because its wait belongs to the cell that left. The stored state
+keeps its override until that next visit.
 
 Key
 ---
@@ -219,6 +233,9 @@ arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
 units of 2^-16) of the model rate at some slot of the last event-lag
 window, the backlog lies within 1% of the model backlog in the same window,
 and L lies within 3 units of 2^-10 of the exact logarithm of those values.
+The rate written by each visit lies within the same tolerance of the model
+rate at its stamp, however long the run, also as the rate approaches one
+cell per slot.
 A queue whose arrivals are further apart than the event lag is seen between
 them only by the refresh, so for it the window is the last age lag.
 Several arrivals that are uneven within their span are averaged over it.

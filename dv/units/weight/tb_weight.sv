@@ -165,8 +165,10 @@ module tb_weight;
     test_ceiling();
     test_decay();
     test_bias();
+    test_climb();
     test_age();
     test_age_sweep();
+    test_age_clear();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");
