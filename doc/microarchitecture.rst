@@ -385,20 +385,27 @@ Commit in slot s+L:
 * ``PhMatch``: ``match_valid[i]`` and ``match_out[i]`` for every matched
   pair whose input is not fenced and whose output is still enabled, both
   taken in the ``PhMatch`` cycle. No commit is made in slots 0 to L-1;
-* ``PhBind``: the tiles return ``ext_cand``;
-* ``PhCommit``: every enabled output j that is not matched in this commit,
-  with ``credit[j] > pend_out[j] - own_out[j]``, is given to the first input
-  i, in rotating order from ``slot_count mod N``, with ``match_valid[i]``,
-  ``ext_cand[i][j]`` and ``voq_len[i][j] > pend[i][j] - own[i][j]``, where
-  ``own`` is the committing engine's own reservation. Lengths, reservations
-  and credits are those of the ``PhCommit`` cycle, and an output counts as
-  matched only through a pair presented in ``PhMatch``, so the output of a
-  pair dropped for a fenced input can still be extended. The scheduler presents
-  ``commit_valid[i]`` equal to ``match_valid[i]``, ``commit_bitmap[i]`` (the
-  matched output and every extension) and the
-  crossbar source of every served output, decrements ``credit`` for every
-  served output and drops every reservation the committing engine still
-  holds.
+* ``PhBind``: the tiles return ``ext_cand``, and the scheduler takes the
+  output enables for the extension;
+* ``PhCommit``: every output j that was enabled in ``PhBind`` and is not
+  matched in this commit, with ``credit[j] > pend_out[j] - own_out[j]``, is
+  given to the first input i, in rotating order from ``slot_count mod N``,
+  with ``match_valid[i]``, ``ext_cand[i][j]`` and
+  ``voq_len[i][j] > pend[i][j] - own[i][j]``, where ``own`` is the committing
+  engine's own reservation. Lengths, reservations and credits are those of
+  the ``PhCommit`` cycle, and an output counts as matched only through a pair
+  presented in ``PhMatch``, so the output of a pair dropped for a fenced
+  input can still be extended. The scheduler presents ``commit_valid[i]``
+  equal to ``match_valid[i]``, ``commit_bitmap[i]`` (the matched output and
+  every extension) and the crossbar source of every served output,
+  decrements ``credit`` for every served output and drops every reservation
+  the committing engine still holds.
+
+The extension takes its enables from a register loaded in ``PhBind``, so
+that its arbiters do not start from the enable logic of the switch.
+``cfg.out_active`` changes only at the edges into phases 0 and 1 (see the
+flush controller below), so the enables of ``PhBind`` and ``PhCommit`` are
+always the same. ``mv_sched_checker`` asserts this.
 
 Cell read, crossbar and egress
 ------------------------------

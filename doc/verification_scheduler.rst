@@ -77,10 +77,10 @@ the next cycle.
      - ``fenced``, ``out_enable``
      - ``match_valid``, ``match_out``
    * - ``PhBind`` of slot s+L
-     - ``ext_cand``
+     - ``ext_cand``, ``out_enable``
      - none
    * - ``PhCommit`` of slot s+L
-     - ``voq_len``, ``out_enable``, ``slot_count``
+     - ``voq_len``, ``slot_count``
      - extension, ``commit_bitmap``, ``src``, credit use, reservation release
    * - every cycle
      - ``credit_return``
@@ -106,7 +106,9 @@ does not hold.
 Emulated queues apply the dequeues of a commit from the next ``PhMatch`` and
 arrivals in ``PhEnqueue``. Where lengths are random instead, they are redrawn
 every cycle and kept at one or more in the snapshot cycle for every pair of
-the slot's commit. Credits are returned only for cells that were sent.
+the slot's commit. Credits are returned only for cells that were sent. Enable
+changes are made in phase 0 only, as in the switch, because the scheduler
+requires ``out_enable`` to hold from ``PhBind`` to ``PhCommit``.
 
 .. list-table::
    :header-rows: 1

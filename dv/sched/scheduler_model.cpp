@@ -206,7 +206,7 @@ CommitView SchedulerModel::extend(const Engine* engine, const CycleInputs& in) c
   uint32_t primary_outputs = view.src_valid;
   int first = static_cast<int>(in.slot_count % static_cast<uint32_t>(n_));
   for (int j = 0; j < n_; ++j) {
-    if (!bit(in.out_enable, j) || bit(primary_outputs, j)) continue;
+    if (!bit(engine->ext_enable, j) || bit(primary_outputs, j)) continue;
     if (credit_[j] <= pend_out(j) - static_cast<int>(bit(engine->reserve_out, j))) continue;
     for (int k = 0; k < n_; ++k) {
       int i = (first + k) % n_;
@@ -238,7 +238,10 @@ void SchedulerModel::step(uint64_t cycle, const CycleInputs& in) {
     match = present(committing, in);
     if (committing) committing->presented = match;
   }
-  if (phase == p_.phase_bind && committing) committing->ext_cand = in.ext_cand;
+  if (phase == p_.phase_bind && committing) {
+    committing->ext_cand = in.ext_cand;
+    committing->ext_enable = in.out_enable;
+  }
   if (commit_due) commit = extend(committing, in);
 
   bool starting = phase == p_.phase_snapshot;

@@ -71,6 +71,7 @@ class SchedulerModel {
     std::vector<int> accept;
     MatchView presented;
     std::vector<uint32_t> ext_cand;
+    uint32_t ext_enable = 0;
   };
 
   int pend(int input, int output) const;

@@ -31,7 +31,8 @@ module mv_sched_checker
     input port_mask_t                  commit_valid,
     input port_mask_t                  commit_bitmap[  NumPorts],
     input port_mask_t                  src_valid,
-    input port_t                       src          [  NumPorts]
+    input port_t                       src          [  NumPorts],
+    input port_mask_t                  out_active
 );
 
   // pipeline stages hold one engine at most
@@ -127,6 +128,14 @@ module mv_sched_checker
       !at_commit |-> commit_valid == '0 && src_valid == '0)
   else $error("commit outside its phase");
 
+  // the extension takes the enables of PhBind
+  port_mask_t last_active;
+
+  always_ff @(posedge clk) last_active <= out_active;
+
+  assert property (@(posedge clk) disable iff (!rst_n) at_commit |-> out_active == last_active)
+  else $error("out_active changed between PhBind and PhCommit");
+
   // a commit follows a presented match and includes the matched output
   port_mask_t last_match_valid;
   port_t last_match_out[NumPorts];
@@ -217,5 +226,6 @@ bind mv_scheduler mv_sched_checker #(
     .commit_valid (commit_valid),
     .commit_bitmap(commit_bitmap),
     .src_valid    (src_valid),
-    .src          (src)
+    .src          (src),
+    .out_active   (cfg.out_active)
 );

@@ -315,14 +315,20 @@ module mv_scheduler
     end
   end
 
-  // extension candidates
-  port_mask_t ext_cand_q[NumPorts];
+  // extension candidates and free outputs
+  port_mask_t ext_cand_q [NumPorts];
+  port_mask_t ext_free_q;
 
+  // The free outputs are taken in PhBind so that the extension starts from a
+  // register. out_active changes only into phases 0 and 1, so PhCommit would
+  // see the same value.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ext_cand_q <= '{default: '0};
+      ext_free_q <= '0;
     end else if (at_bind) begin
       ext_cand_q <= sched.ext_cand;
+      ext_free_q <= cfg.out_active & ~matched_out_q;
     end
   end
 
@@ -341,7 +347,7 @@ module mv_scheduler
       .own        (own),
       .match_valid(match_valid_q),
       .ext_cand   (ext_cand_q),
-      .out_free   (cfg.out_active & ~matched_out_q),
+      .out_free   (ext_free_q),
       .credit     (out_credit),
       .pend_out   (pend_out),
       .own_out    (own_out),
