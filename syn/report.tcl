@@ -213,21 +213,25 @@ if { [info exists ::env(MV_BUDGET_FILE)] } {
     }
   }
 
-  # The worst slack through an input port, with its input delay at zero, is
-  # the time that the port leaves for the other side. Only arrivals in the
-  # cone of these ports are updated.
-  foreach {bus ports pattern} $needed {
-    set_input_delay 0 -clock core_clock $ports
-  }
+  # The time that an input port leaves for the other side is its slack with a
+  # zero input delay, which is its slack plus its arrival. Taking it that way
+  # avoids a second timing update of the whole cone.
   foreach {bus ports pattern} $needed {
     set slack {}
     foreach port $ports {
-      set port_slack [get_property $port slack_max]
-      if { $slack == {} || $port_slack < $slack } {
-        set slack $port_slack
+      set pin [sta::get_port_pin $port]
+      foreach edge {rise fall} {
+        set port_slack [get_property $port slack_max_$edge]
+        if { abs($port_slack) > 1e20 } {
+          continue
+        }
+        set port_slack [expr { $port_slack + [get_property $pin arrival_max_$edge] }]
+        if { $slack == {} || $port_slack < $slack } {
+          set slack $port_slack
+        }
       }
     }
-    if { $slack == {} || abs($slack) > 1e20 } {
+    if { $slack == {} } {
       error "no constrained path from $bus"
     }
     puts $budget [format "set_output_delay %.1f -clock core_clock %s" \
