@@ -38,4 +38,4 @@ libs=$(cd "$FLOW_HOME" && realpath $(flow_var WC_NLDM_LIB_FILES) $(flow_var ADDI
 sta -no_splash -exit "$work/${design}_$name.tcl" > "$reports/${design}_$name.txt"
 grep -A11 "^worst paths of" "$reports/${design}_$name.txt"
 grep -E "^(worst slack|tns)" "$reports/${design}_$name.txt"
-grep -E "Chip area|cells$" "$reports/synth_stat.txt" | head -3
+grep -m 3 -E "Chip area|cells$" "$reports/synth_stat.txt"
