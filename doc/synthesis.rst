@@ -77,8 +77,8 @@ Scheduler
 ---------
 
 ``make synth`` maps the whole scheduler of the large build (5 engines, 64
-two-stage key arbiters of 20-bit ranked keys). It holds 459,777 cells and
-53,036 um2.
+two-stage key arbiters of 20-bit ranked keys). It holds 460,518 cells and
+53,079 um2.
 
 .. list-table:: Scheduler area by module
    :header-rows: 1
@@ -101,24 +101,25 @@ two-stage key arbiters of 20-bit ranked keys). It holds 459,777 cells and
      - 5,893
    * - ``mv_sched_reserve``
      - 1
-     - 44,751
-     - 5,408
+     - 45,010
+     - 5,437
    * - ``mv_sched_extend``
      - 1
      - 30,490
      - 2,977
    * - ``mv_scheduler`` (selection, match and commit registers)
      - 1
-     - 38,465
-     - 4,855
+     - 38,947
+     - 4,871
 
 The 64 key arbiters with their ranked-key logic take 33,902 um2 (64%) and
-the rest of the scheduler 19,134 um2 (36%).
+the rest of the scheduler 19,178 um2 (36%).
 
-The figures below are from ``make synth`` on the current design, the first
-run in which every path class finished. Synthesis took 1,872 s and gave the
-same cell count and area as the runs before it. The worst slack is
-+311.9 ps, the total negative slack is 0 and no endpoint fails.
+The figures below are from ``make synth`` on the current design, in which
+the fanout extension takes its free outputs from a register loaded in
+``PhBind`` (see the crossing below). Synthesis took 1,471 s and the timing
+step 1,102 s. The worst slack is +391.1 ps, the total negative slack is 0
+and no endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +129,7 @@ same cell count and area as the runs before it. The worst slack is
      - cells
      - worst path
    * - register to register
-     - +348.3
+     - +391.1
      - 34
      - engine step counter (``u_scheduler/step``) through the decode of the
        grant issue cycle and the issuing engine's requests into the first
@@ -139,17 +140,17 @@ same cell count and area as the runs before it. The worst slack is
      - ``voq_key`` (417 ps input delay) into the first stage of the grant
        and accept arbiters
    * - register to output
-     - +698.4
+     - +698.3
      - 20
      - ``u_scheduler/own_out`` to the crossbar source ``src``
    * - input to output
-     - +311.9
-     - 21
-     - ``out_enable`` through the fanout-extension arbiters (``u_extend``)
-       to ``src``
+     - +408.0
+     - 18
+     - ``slot_count`` (the rotating start) through the fanout-extension
+       arbiters (``u_extend``) to ``src``
 
 The register-to-register path reaches the first cell of the arbiter at
-580 ps.
+537 ps.
 The tile's keys leave their registers after 98 ps, so the key paths have
 about 300 ps more in the design than the input delay gives them.
 
@@ -165,43 +166,44 @@ with the 417 ps input delay on every input:
      - cells
      - worst start point
    * - ``match_valid``
-     - +777.8
-     - 888.6
-     - 10
-     - ``phase``
+     - +744.8
+     - 921.6
+     - 12
+     - ``out_enable``
    * - ``match_out``
-     - +747.0
-     - 919.4
-     - 11
-     - ``phase``
+     - +714.0
+     - 952.4
+     - 13
+     - ``out_enable``
    * - ``commit_valid``
-     - +1,000.1
-     - 666.3
-     - 6
+     - +1,041.0
+     - 625.4
+     - 5
      - ``phase``
    * - ``commit_bitmap``
-     - +414.2
-     - 1,252.2
-     - 19
-     - ``out_enable``
-   * - ``src_valid``
-     - +471.6
-     - 1,194.8
+     - +491.1
+     - 1,175.3
      - 16
-     - ``out_enable``
+     - ``voq_len``
+   * - ``src_valid``
+     - +504.0
+     - 1,162.4
+     - 15
+     - ``voq_len``
    * - ``src``
-     - +311.9
-     - 1,354.5
-     - 21
-     - ``out_enable``
+     - +408.0
+     - 1,258.4
+     - 18
+     - ``slot_count``
 
 The worst path of every output starts at an input, so these arrivals carry
-the 417 ps input delay. ``phase`` and ``out_enable`` come from registers in
-the switch. The worst slack through each input bus is +311.9 ps
-(``out_enable``), +416.3 ps (``voq_len``), +486.0 ps (``voq_key``),
-+747.0 ps (``phase``), +842.5 ps (``fenced``), +1,346.2 ps
-(``credit_return``) and +1,567.5 ps (``ext_cand``). ``slot_start`` and part of
-``slot_count`` have no load in the scheduler netlist.
+the 417 ps input delay. ``phase``, ``slot_count`` and ``out_enable`` come
+from registers in the switch. The worst slack through each input bus is
++408.0 ps (``slot_count``), +416.3 ps (``voq_len``), +486.0 ps
+(``voq_key``), +714.0 ps (``out_enable``), +739.1 ps (``phase``),
++866.9 ps (``fenced``), +1,361.0 ps (``credit_return``) and +1,567.5 ps
+(``ext_cand``). ``slot_start`` and part of ``slot_count`` have no load in
+the scheduler netlist.
 
 .. list-table:: Worst endpoint of each register group
    :header-rows: 1
@@ -210,46 +212,47 @@ the switch. The worst slack through each input bus is +311.9 ps
      - slack (ps)
      - cells
    * - grant arbiter, first stage
-     - +348.3
+     - +391.1
      - 34
    * - accept arbiter, first stage
      - +486.0
      - 26
    * - credits (``u_reserve``)
-     - +605.9
-     - 22
-   * - committed bitmap
-     - +763.2
+     - +661.6
      - 21
    * - reservations (``u_reserve``)
-     - +795.9
-     - 24
+     - +825.1
+     - 21
+   * - committed bitmap
+     - +840.0
+     - 18
    * - match registers
-     - +941.9
+     - +961.0
      - 16
    * - engine state
-     - +976.7
+     - +1,002.0
      - 14
    * - grant and accept arbiters, second stage
      - +1,023.4
      - 22
-   * - step counter
-     - +1,279.9
-     - 9
-   * - extension candidates
-     - +1,298.6
-     - 8
    * - grant and accept pointers
-     - +1,328.9
-     - 14
+     - +1,302.9
+     - 16
+   * - extension candidates
+     - +1,308.3
+     - 8
+   * - step counter
+     - +1,321.5
+     - 8
 
 The engine count stands. A 32-way key arbiter in two register stages fits
-the 2,083 ps cycle with 348 ps to spare, so an iteration takes 5 cycles and
+the 2,083 ps cycle with 391 ps to spare, so an iteration takes 5 cycles and
 a matching 17 (``EngineCycles``). With one matching started every slot,
 5 are in flight in the large build (4-cycle slot) and 3 in the small build
 (8-cycle slot), which is ``NumEngines``. The small build was not
-synthesized, but its arbiters are 8-way and its cycle budget is the same. The margin is taken
-before placement, and wires across 64 arbiters will use part of it.
+synthesized, but its arbiters are 8-way and its cycle budget is the same.
+The margin is taken before placement, and wires across 64 arbiters will use
+part of it.
 
 Input tile
 ----------
@@ -336,6 +339,8 @@ With the decay stage added, and ``xoff`` raised in the cycle after the
 admission that reaches the limit, ``make synth-tile`` meets timing. The
 tile holds 444,170 cells and 364,174 um2, the worst slack is +303.7 ps and
 no endpoint fails. Yosys and the timing step took 62 minutes.
+A second run on the same design, for the crossing below, gave the same
+cell count, area and slacks (Yosys 4,017 s, timing 72 s).
 
 .. list-table::
    :header-rows: 1
@@ -404,16 +409,22 @@ commit bitmap itself depends on ``voq_len`` from every tile through the
 fanout-extension arbiters. ``make synth-crossing`` times these paths on the
 netlists of ``synth`` and ``synth-tile`` in three steps:
 
-#. The tile netlist gives the arrival time of each tile output and, with a
-   zero input delay, the time that each tile input needs before the clock
-   edge (``build/crossing/from_tile.sdc``).
+#. The tile netlist gives the arrival time of each tile output and the time
+   that each tile input needs before the clock edge
+   (``build/crossing/from_tile.sdc``). The time needed follows from the
+   port's slack with a zero input delay, which is taken as its slack plus
+   its input delay, so no second timing update is made.
 #. The scheduler netlist is timed with those figures as its input and output
    delays. Its in-to-out paths are then the whole crossing from a tile
    register through the scheduler to a tile register. This step writes the
-   scheduler's output arrivals (``build/crossing/from_sched.sdc``).
+   scheduler's output arrivals and the time that each scheduler input needs
+   before the clock edge (``build/crossing/from_sched.sdc``).
 #. The tile netlist is timed again with the scheduler's figures.
 
-The tile side, from step 1 on the current design:
+Every other port keeps the base input or output delay of 417 ps. The
+figures below are from one run of all three steps on the netlists of
+``make synth`` and ``make synth-tile`` on the current design. The tile side,
+from step 1:
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +434,7 @@ The tile side, from step 1 on the current design:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.5 after the clock edge
+     - arrives 108.2 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -432,10 +443,10 @@ The tile side, from step 1 on the current design:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 132.5
+     - arrives 132.2
    * - ``match_out``
      - in
-     - needs 882.6 before the next edge
+     - needs 859.0 before the next edge
    * - ``match_valid``
      - in
      - needs 368.3
@@ -446,13 +457,21 @@ The tile side, from step 1 on the current design:
      - in
      - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,200.4 ps of the
+The scheduler must therefore deliver ``match_out`` within 1,224.0 ps of the
 clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
-Step 2 on the current design fails by -49.2 ps (total -300.3 ps over
-19 endpoints). Every failing path ends at ``commit_bitmap`` and starts at
-``out_enable``, which keeps the base input delay of 417 ps in this step:
+An earlier design failed step 2 by -49.2 ps (total -300.3 ps over 19
+endpoints) from ``out_enable`` through the fanout-extension arbiters to
+``commit_bitmap``. In the switch ``out_enable`` is ``cfg.out_active``, the
+active enables and the running flushes combined in ``mv_flush_ctrl``, and it
+fans out to the scheduler and every tile. The extension now takes its free
+outputs from a register loaded in ``PhBind`` (see the microarchitecture
+document), so no path from ``out_enable`` reaches ``commit_bitmap`` or
+``src``. The enables of ``PhBind`` and ``PhCommit`` are always equal, so the
+commits are unchanged.
+
+Step 2 meets timing with a worst slack of +48.8 ps, and no endpoint fails:
 
 .. list-table::
    :header-rows: 1
@@ -462,28 +481,42 @@ Step 2 on the current design fails by -49.2 ps (total -300.3 ps over
      - cells
      - worst path
    * - input to output
-     - -49.2
-     - 19
-     - ``out_enable`` through the fanout-extension arbiters to
-       ``commit_bitmap`` (needed 880.0 ps before the edge)
+     - +48.8
+     - 15
+     - ``slot_count`` (417 ps input delay) through the rotating start of the
+       fanout-extension arbiters to ``commit_bitmap`` (needed 880.0 ps
+       before the edge)
    * - register to output
-     - +320.0
+     - +318.6
      - 16
      - ``u_scheduler/own_out`` to ``commit_bitmap``
    * - input to register
-     - +605.9
-     - 22
-     - ``out_enable`` to the credit counters (``u_reserve``)
+     - +695.2
+     - 20
+     - ``slot_count`` to the credit counters (``u_reserve``)
 
 The crossings from the tile registers pass. The worst slack through each
-tile output is +335.8 ps (``voq_len``), +660.6 ps (``fenced``), +804.6 ps
-(``voq_key``) and +1,886.1 ps (``ext_cand``). Into the tile, ``match_out``
-has +281.0 ps and ``match_valid`` +826.1 ps (both from ``phase``), and
-``commit_valid`` +1,366.0 ps. ``out_enable`` comes from the shadowed
-configuration registers, and the failing paths pass if it arrives within
-367.8 ps of the clock edge, wires included. Step 2 had not written its
-budget file when this was written, so step 3 (the tile timed with the
-scheduler's arrivals) was not run.
+tile output is +336.1 ps (``voq_len``), +708.9 ps (``fenced``), +804.6 ps
+(``voq_key``) and +1,886.1 ps (``ext_cand``). Into the tile,
+``commit_bitmap`` has +48.8 ps (from ``slot_count``), ``match_out``
++271.6 ps and ``match_valid`` +793.1 ps (both from ``out_enable``), and
+``commit_valid`` +1,406.9 ps. The step took 1,226 s in ``sta``.
+
+Step 3 times the tile with the scheduler's arrivals (921.6 ps for
+``match_valid``, 952.4 ps for ``match_out``, 625.4 ps for ``commit_valid``
+and 1,154.2 ps for ``commit_bitmap``). It meets timing with a worst slack of
++48.8 ps, and no endpoint fails. The worst path runs from ``commit_bitmap``
+through 21 cells to the reference-count decrement of the queue manager
+(``u_voq_mgr`` ``refcnt.dec_count``), and ``match_out`` reaches the
+extension-candidate registers (``ext_q``) with +271.6 ps. The tile outputs
+have the same slack as in step 2, and the tile's own worst path
+(``cfg_active`` into the next-pointer macro, +303.7 ps) is unchanged.
+
+The +48.8 ps of the crossing is taken with the 417 ps input delay on
+``slot_count``, which comes from the slot timer's counter register in the
+switch. The rotating start of the extension could be registered in
+``PhBind`` like the free outputs, because ``slot_count`` changes only into
+phase 0. This was not done.
 
 Crossbar
 --------
@@ -546,15 +579,13 @@ repeated.
 Not run
 -------
 
-* Step 3 of ``make synth-crossing`` (see above).
 * The group table (9 copies of 4,096 x 32 bits) was not synthesized.
-* The crossing steps were run on the tile before its decay stage, and not
-  again on the tile that meets timing.
 * The timing step of ``make synth-xbar`` was not repeated, so the crossbar
   still has no worst slack or failing-endpoint list.
 * The egress was not synthesized again on the current design.
 * No placement, routing or fast-corner (hold) timing was run. Every figure
   is before placement at the slow corner.
-* The slot inputs (``slot_start``, ``phase``, ``slot_count``) and
-  ``cfg_active`` keep the 417 ps input delay in every run, including the
-  crossing runs, although they come from registers in the design.
+* The slot inputs (``slot_start``, ``phase``, ``slot_count``), the
+  scheduler's ``out_enable`` and the tile's ``cfg_active`` keep the 417 ps
+  input delay in every run, including the crossing runs, although they come
+  from registers in the design (``out_enable`` through one gate).

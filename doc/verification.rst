@@ -1278,7 +1278,11 @@ passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
 (M42), with none failing to build. The run took 91 minutes wall on a
 loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
 then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
-as a listed survivor.
+as a listed survivor. M35 (the extension's free-output mask) was killed in
+that run and has since left the table with its line, when the mask moved
+into a register. M47 was drawn from the changed lines in its place and puts
+the same fault on the new line. Run alone with ``dv/mutants/run.py --jobs 1
+--ids M47``, after the ``test-sched`` baseline passed, it was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1318,6 +1322,10 @@ as a listed survivor.
    * - M46
      - registers, reserved-minimum write during an apply
      - ``test-egress``
+     - killed
+   * - M47
+     - scheduler, extension free-output mask
+     - ``test-sched``
      - killed
 
 M44 writes one entry past the end of the age and tier pipelines, which the

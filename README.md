@@ -114,7 +114,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, 1:2:4 rates within 10% of proportional | not met: at k = 10 the groups get 0.211, 0.270 and 0.520 against 0.155, 0.282 and 0.563, worst input error 40.6%; at k = 12 (`target_share124_k12_large`) 0.196, 0.234 and 0.571, worst 37.0%; every input backlogged. The best figure over the two weight designs was 34.2% (k = 12, before the last decay stage). See Known issues | `make test-top-large` (`target_share124_large`, `target_share124_k12_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met before the flush and counters were added (+135.6 ps). Crossbar: every path class positive (worst +1,447.6 ps), but no complete timing summary. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +391.1 ps worst (register to register +391.1 ps, inputs to registers +486.0 ps, registers to outputs +698.3 ps, inputs to outputs +408.0 ps), 460,518 cells, 53,079 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +48.8 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met before the flush and counters were added (+135.6 ps). Crossbar: every path class positive (worst +1,447.6 ps), but no complete timing summary. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 4.2% with Bernoulli
@@ -126,8 +126,8 @@ The large-build figures were taken with one run of `make test-top-large` on
 the current design.
 
 `dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
-drawn first, less two whose lines are gone, and two later draws of eight
-rows each from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, which survives and is listed (see Known issues).
+drawn first, less three whose lines are gone, two later draws of eight
+rows each and one of one row from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, which survives and is listed (see Known issues). M35 has since left the table with its line, and M47, drawn in its place, is killed by `test-sched` (run alone).
 
 ## Known issues
 
@@ -157,13 +157,9 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
 - `share7_small` and `share7_periodic_small` pass, but their worst errors
   rose from 2.8% and 2.7% to 4.2% and 4.6% when the rate decay took one
   more pipeline stage. The cause has not been traced.
-- `make synth-crossing` misses by -49.2 ps from `out_enable` to
-  `commit_bitmap`. The port keeps the default 417 ps input delay although
-  it comes from a register of the register block, and passes if it arrives
-  within 367.8 ps. Step 3 (the tile timed with the scheduler's output
-  arrivals) has not run. The crossbar's timing step has not finished with a
-  summary, the egress unit was not synthesized again after the flush and
-  counters were added, and the group table is not synthesized.
+- The timing step of `make synth-xbar` has not finished with a summary,
+  `make synth-egress` was not run again after the flush and counters were
+  added, and the group table is not synthesized.
 - Mutant M42 (ingress retirement readiness) survives `test-ingress` and is
   not proved equivalent. It differs from the design only when a record is
   due but not ready, which the ingress checker asserts never happens. eqy
