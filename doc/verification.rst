@@ -1341,6 +1341,11 @@ as a listed survivor. Once the ingress proof was complete,
 ``dv/mutants/run.py --jobs 1 --ids M42`` passed its baseline, and M42
 survived ``test-ingress`` and was proved equivalent (about five minutes
 wall).
+M35 (the extension's free-output mask) was killed in
+that run and has since left the table with its line, when the mask moved
+into a register. M47 was drawn from the changed lines in its place and puts
+the same fault on the new line. Run alone with ``dv/mutants/run.py --jobs 1
+--ids M47``, after the ``test-sched`` baseline passed, it was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1380,6 +1385,10 @@ wall).
    * - M46
      - registers, reserved-minimum write during an apply
      - ``test-egress``
+     - killed
+   * - M47
+     - scheduler, extension free-output mask
+     - ``test-sched``
      - killed
 
 M44 writes one entry past the end of the age and tier pipelines, which the

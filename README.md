@@ -115,7 +115,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, 1:2:4 rates within 10% of proportional | met at k = 12 (`target_share124_k12_large`): the groups get 0.158, 0.281 and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%, every input backlogged. Not met at k = 10: 0.182, 0.287 and 0.531, worst 22.8% (see Known issues). With no head ageing (`share124_k12_age_max_large`) the worst input error is 7.2% | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met: +96.5 ps worst (from the DRR quantum at 417 ps input delay to the deficit counters), no failing endpoint, 39,384 cells, 8,946 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +391.1 ps worst (register to register +391.1 ps, inputs to registers +486.0 ps, registers to outputs +698.3 ps, inputs to outputs +408.0 ps), 460,518 cells, 53,079 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +48.8 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met: +96.5 ps worst (from the DRR quantum at 417 ps input delay to the deficit counters), no failing endpoint, 39,384 cells, 8,946 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 3.0% with Bernoulli
@@ -130,8 +130,8 @@ figures come from one run of `make test-top-large` on the design before the
 age rule and the 24-bit rate state.
 
 `dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
-drawn first, less two whose lines are gone, and two later draws of eight
-rows each from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, then a listed survivor. M42 has since been proved equivalent by the ingress proof of `make formal`, run on its mutated copy by `dv/mutants/run.py --ids M42` (`doc/verification.rst`).
+drawn first, less three whose lines are gone, two later draws of eight
+rows each and one of one row from the lines changed since. Two are waived with a reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants` inside `.ci/run` gave 32 killed, 9 proved equivalent by eqy on the formal build of their unit (with the memories and arithmetic blocks they do not touch as black boxes), the 2 waived survivors, and M42, then a listed survivor. M42 has since been proved equivalent by the ingress proof of `make formal`, run on its mutated copy by `dv/mutants/run.py --ids M42` (`doc/verification.rst`). M35 has since left the table with its line, and M47, drawn in its place, is killed by `test-sched` (run alone).
 
 ## Known issues
 
@@ -149,11 +149,13 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
   head cell instead of one in every engine in flight (40.6% at k = 10 and
   37.0% at k = 12 before), and the rate state keeps 24 fraction bits, so
   the rate of a queue offered one cell every slot no longer stops at 0.984.
-- `make synth-crossing` misses by -49.2 ps from `out_enable` to
-  `commit_bitmap`. The port keeps the default 417 ps input delay although
-  it comes from a register of the register block, and passes if it arrives
-  within 367.8 ps. Step 3 (the tile timed with the scheduler's output
-  arrivals) has not run.
+- The scheduler-to-tile crossing meets timing by only +48.8 ps before
+  placement (`make synth-crossing`), on the path from `slot_count`, which
+  keeps the default 417 ps input delay although it comes from a register,
+  through the rotating start of the fanout extension to `commit_bitmap`.
+  Wires will use part of that margin. Taking the rotating start from a
+  register loaded in `PhBind`, as the free outputs now are, would remove
+  the path and has not been done.
 - The egress does not keep strict priority behind a stalled port. While
   `tx_tready` is low and a cell is presented, the first cell to reach the
   egress buffer after it is sent next whatever its tier, even when
