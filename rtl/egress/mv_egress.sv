@@ -149,7 +149,16 @@ module mv_egress
   payload_len_t head_len_q[NumClasses];
   logic pick_valid;
   class_t pick_class;
+  logic pick_open;
+  logic [DeficitWidth-1:0] pick_rest;
   slot_t pick_slot;
+  logic commit;
+  logic cur_valid_q;
+  logic cur_chosen_q;
+  slot_t cur_slot_q;
+  class_t cur_class_q;
+  logic cur_open_q;
+  logic [DeficitWidth-1:0] cur_rest_q;
   logic list_drop;
   class_t list_drop_class;
   logic [NumClasses-1:0] waiting;
@@ -201,7 +210,7 @@ module mv_egress
         logic push;
         logic pop;
         push = append && (wr_class_q == class_t'(c));
-        pop  = (pick_valid && (pick_class == class_t'(c))) ||
+        pop  = (commit && (cur_class_q == class_t'(c))) ||
             (list_drop && (list_drop_class == class_t'(c)));
         count_q[c] <= count_q[c] + count_t'(push) - count_t'(pop);
         if (push) tail_q[c] <= wr_slot_q;
@@ -217,89 +226,95 @@ module mv_egress
   end
 
   // transmit order
-  logic next_free;
+  logic due;
 
   mv_egress_drr #(
       .DeficitWidth(DeficitWidth)
   ) u_drr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .class_tier(cfg.active.class_tier),
-      .quantum   (cfg.active.drr_quantum),
-      .waiting   (waiting),
-      .single    (single),
-      .head_len  (head_len),
-      .clear     (flushing),
-      .enable    (next_free && !flushing),
-      .pick_valid(pick_valid),
-      .pick_class(pick_class)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .class_tier  (cfg.active.class_tier),
+      .quantum     (cfg.active.drr_quantum),
+      .waiting     (waiting),
+      .single      (single),
+      .head_len    (head_len),
+      .clear       (flushing),
+      .enable      (due),
+      .charge      (commit),
+      .charge_class(cur_class_q),
+      .charge_open (cur_open_q),
+      .charge_rest (cur_rest_q),
+      .pick_valid  (pick_valid),
+      .pick_class  (pick_class),
+      .pick_open   (pick_open),
+      .pick_rest   (pick_rest)
   );
 
-  // next cell and cell being read
-  logic next_valid_q;
-  slot_t next_slot_q;
-  class_t next_class_q;
-  logic cur_valid_q;
-  slot_t cur_slot_q;
-  class_t cur_class_q;
+  // cell being read
+  logic changed_q;
   beat_t rd_beat_q;
+  logic chosen;
+  logic cancel;
+  logic take;
   logic rd_last;
-  logic take_next;
-  logic next_drop;
-  logic cur_drop;
-  out_level_t out_level_q;
   logic rd_pending_q;
   logic rd_first_q;
   logic rd_last_q;
   class_t rd_class_q;
+  out_level_t out_level_q;
+  out_beat_t out_head;
 
-  // a cell read during a flush that is not the presented one needs no room, its beats are dropped
-  assign rd_en = cur_valid_q && (cur_drop || (32'(out_level_q) + 32'(rd_pending_q) < OutDepth));
+  // a cell is only chosen, and stays in its class list, until its first beat is presented, and
+  // its prefetched beats are dropped if the choice changes or a flush starts before then
+  assign chosen = cur_valid_q && cur_chosen_q;
+  assign commit = chosen && tx_tvalid && out_head.first;
+  assign cancel = chosen && !commit && (flushing || changed_q);
+  assign rd_en = cur_valid_q && !cancel && (32'(out_level_q) + 32'(rd_pending_q) < OutDepth);
   assign rd_addr = {cur_slot_q, rd_beat_q};
   assign rd_last = rd_en && (rd_beat_q == beat_t'(SlotCycles - 1));
-  assign take_next = next_valid_q && !flushing && (!cur_valid_q || rd_last);
-  assign next_drop = next_valid_q && flushing;
-  assign next_free = !next_valid_q || take_next;
+  assign due = !flushing && (!cur_valid_q || rd_last || cancel);
+  assign take = pick_valid && due;
 
   always_comb begin
     release_mask = '0;
     if (rd_last) release_mask[cur_slot_q] = 1'b1;
-    if (next_drop) release_mask[next_slot_q] = 1'b1;
     if (list_drop) release_mask[head_q[list_drop_class]] = 1'b1;
     if (arrival_drop) release_mask[wr_slot_q] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_valid_q <= 1'b0;
-      next_slot_q <= '0;
-      next_class_q <= '0;
       cur_valid_q <= 1'b0;
+      cur_chosen_q <= 1'b0;
       cur_slot_q <= '0;
       cur_class_q <= '0;
+      cur_open_q <= 1'b0;
+      cur_rest_q <= '0;
+      changed_q <= 1'b0;
       rd_beat_q <= '0;
       rd_pending_q <= 1'b0;
       rd_first_q <= 1'b0;
       rd_last_q <= 1'b0;
       rd_class_q <= '0;
     end else begin
-      if (pick_valid) begin
-        next_valid_q <= 1'b1;
-        next_slot_q  <= pick_slot;
-        next_class_q <= pick_class;
-      end else if (take_next || next_drop) begin
-        next_valid_q <= 1'b0;
-      end
-
-      if (take_next) begin
-        cur_valid_q <= 1'b1;
-        cur_slot_q  <= next_slot_q;
-        cur_class_q <= next_class_q;
-      end else if (rd_last) begin
+      if (take) begin
+        cur_valid_q  <= 1'b1;
+        cur_chosen_q <= 1'b1;
+        cur_slot_q   <= pick_slot;
+        cur_class_q  <= pick_class;
+        cur_open_q   <= pick_open;
+        cur_rest_q   <= pick_rest;
+      end else if (rd_last || cancel) begin
         cur_valid_q <= 1'b0;
+      end else if (commit) begin
+        cur_chosen_q <= 1'b0;
       end
 
-      if (rd_en) rd_beat_q <= rd_beat_q + beat_t'(1);
+      changed_q <= chosen && !commit && !cancel &&
+          !(pick_valid && pick_class == cur_class_q && pick_open == cur_open_q);
+
+      if (take || cancel) rd_beat_q <= '0;
+      else if (rd_en) rd_beat_q <= rd_beat_q + beat_t'(1);
 
       rd_pending_q <= rd_en;
       rd_first_q <= rd_en && (rd_beat_q == '0);
@@ -312,11 +327,11 @@ module mv_egress
   out_beat_t out_q[OutDepth];
   out_index_t out_head_q;
   logic presented_q;
-  out_beat_t out_head;
   logic [OutDepth-1:0] last_at;
   logic out_has_last;
   out_level_t last_keep;
   logic open_cell;
+  logic trim;
   out_level_t out_keep;
   logic out_push;
   logic out_pop;
@@ -339,14 +354,14 @@ module mv_egress
     end
   end
 
-  // during a flush only beats of the presented cell stay, the one whose first beat has been on
-  // tx_tvalid, so a stalled port holds one cell and nothing behind it
+  // on a flush or a cancelled choice only beats of the presented cell stay, the one whose first
+  // beat has been on tx_tvalid, so a stalled port holds one cell and nothing behind it
   assign open_cell = presented_q && !out_has_last;
-  assign out_keep = !flushing ? out_level_q : (presented_q ? last_keep : '0);
-  assign out_push = rd_pending_q && (!flushing || open_cell);
+  assign trim = flushing || cancel;
+  assign out_keep = !trim ? out_level_q : (presented_q ? last_keep : '0);
+  assign out_push = rd_pending_q && (!trim || open_cell);
   assign out_pop = tx_tvalid && tx_tready;
   assign out_push_index = out_index(out_head_q, 32'(out_keep));
-  assign cur_drop = flushing && !(open_cell && !(rd_pending_q && rd_last_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -390,13 +405,10 @@ module mv_egress
   end
 
   // discarded cells, several can be found in one cycle and are reported one per cycle
-  logic read_drop;
   count_t drop_pending_q[NumClasses];
   logic [NumClasses-1:0] drop_waiting;
   logic drop_report;
   class_t drop_class;
-
-  assign read_drop = rd_pending_q && rd_last_q && !out_push;
 
   always_comb begin
     drop_class = '0;
@@ -416,8 +428,6 @@ module mv_egress
       for (int c = 0; c < NumClasses; c++) begin
         drop_pending_q[c] <= drop_pending_q[c]
             + count_t'(list_drop && (list_drop_class == class_t'(c)))
-            + count_t'(next_drop && (next_class_q == class_t'(c)))
-            + count_t'(read_drop && (rd_class_q == class_t'(c)))
             + count_t'(arrival_drop && (wr_class_q == class_t'(c)))
             - count_t'(drop_report && (drop_class == class_t'(c)));
       end
@@ -429,9 +439,8 @@ module mv_egress
   assign stats.discard_class[Index] = drop_class;
 
   // everything but the presented cell holds up the flush
-  assign flush.egress_busy[Index] = arriving || (waiting != '0) || next_valid_q ||
-      (cur_valid_q && cur_drop) || (rd_pending_q && !out_push) || (out_keep != out_level_q) ||
-      (drop_waiting != '0);
+  assign flush.egress_busy[Index] = arriving || (waiting != '0) || chosen ||
+      (rd_pending_q && !out_push) || (out_keep != out_level_q) || (drop_waiting != '0);
 
   assign stats.served[Index] = sent_q;
   assign stats.out_class[Index] = sent_class_q;

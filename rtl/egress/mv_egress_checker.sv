@@ -14,8 +14,11 @@ module mv_egress_checker
     input logic [NumClasses-1:0] waiting,
     input logic pick_valid,
     input class_t pick_class,
-    input logic next_valid_q,
+    input logic take,
+    input logic commit,
+    input logic chosen,
     input logic cur_valid_q,
+    input logic rd_last,
     input logic tx_tvalid,
     input logic tx_tready,
     input data_t tx_tdata,
@@ -75,7 +78,8 @@ module mv_egress_checker
   always_comb begin
     used = 0;
     for (int s = 0; s < EgressCells; s++) used += 32'(!free_q[s]);
-    held = 32'(in_busy_q) + 32'(next_valid_q) + 32'(cur_valid_q);
+    // a chosen cell is still counted in its class list
+    held = 32'(in_busy_q) + 32'(cur_valid_q && !chosen);
     for (int c = 0; c < NumClasses; c++) held += 32'(count_q[c]);
   end
 
@@ -86,6 +90,12 @@ module mv_egress_checker
   a_pick_from_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> waiting[pick_class])
   else $error("egress: pick from an empty class");
+
+  // a chosen cell is never read to its end before it is presented, which holds while the output
+  // stage is shorter than a cell
+  a_chosen_not_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_last |-> !chosen)
+  else $error("egress: a chosen cell read whole before it was presented");
 
   // transmit handshake
   beat_t tx_beat_q;
@@ -124,9 +134,9 @@ module mv_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n) flushing && tx_tvalid |-> presented_q)
   else $error("egress: a cell not yet presented shown during a flush");
 
-  a_flush_no_append :
-  assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !pick_valid)
-  else $error("egress: a cell picked during a flush");
+  a_flush_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !take && !commit)
+  else $error("egress: a cell chosen or committed during a flush");
 
   a_discard_credit :
   assert property (@(posedge clk) disable iff (!rst_n) discarded |-> credit_return && !sent_q)
@@ -134,7 +144,7 @@ module mv_egress_checker
 
   a_flush_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    flushing && !egress_busy |-> waiting == '0 && !next_valid_q && !in_valid &&
+    flushing && !egress_busy |-> waiting == '0 && !chosen && !in_valid &&
     used <= 32'(cur_valid_q))
   else $error("egress: flush idle with cells held");
 
@@ -159,8 +169,11 @@ bind mv_egress mv_egress_checker #(
     .waiting      (waiting),
     .pick_valid   (pick_valid),
     .pick_class   (pick_class),
-    .next_valid_q (next_valid_q),
+    .take         (take),
+    .commit       (commit),
+    .chosen       (chosen),
     .cur_valid_q  (cur_valid_q),
+    .rd_last      (rd_last),
     .tx_tvalid    (tx_tvalid),
     .tx_tready    (tx_tready),
     .tx_tdata     (tx_tdata),

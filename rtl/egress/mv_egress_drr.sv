@@ -12,8 +12,14 @@ module mv_egress_drr
     input logic [NumClasses-1:0][PayloadLenWidth-1:0] head_len,
     input logic clear,
     input logic enable,
+    input logic charge,
+    input class_t charge_class,
+    input logic charge_open,
+    input logic [DeficitWidth-1:0] charge_rest,
     output logic pick_valid,
-    output class_t pick_class
+    output class_t pick_class,
+    output logic pick_open,
+    output logic [DeficitWidth-1:0] pick_rest
 );
 
   localparam int NumTiers = 2 ** TierWidth;
@@ -105,9 +111,19 @@ module mv_egress_drr
       .grant_index(next)
   );
 
-  assign step = enable && next_valid;
-  assign pick_valid = step && (current_fits || fit_new[next]);
+  assign pick_valid = next_valid && (current_fits || fit_new[next]);
   assign pick_class = current_fits ? current : next;
+  assign pick_open = current_fits;
+  assign pick_rest = current_fits ? spare[current][DeficitWidth-1:0] :
+      topped_spare[next][DeficitWidth-1:0];
+
+  // a pick has no side effect until the egress charges it, so it follows every change of the
+  // waiting classes, turns that reach no head cell advance only while a cell is due
+  assign step = enable && next_valid && !pick_valid && !charge;
+
+  tier_t charge_tier;
+
+  assign charge_tier = class_tier[charge_class];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,25 +134,23 @@ module mv_egress_drr
       for (int c = 0; c < NumClasses; c++) deficit_q[c] <= '0;
       open_q <= '0;
       for (int t = 0; t < NumTiers; t++) last_q[t] <= class_t'(NumClasses - 1);
+    end else if (charge) begin
+      // the remainder was worked out when the cell was taken, so a quantum applied since then
+      // cannot take the deficit below zero
+      deficit_q[charge_class] <= single[charge_class] ? '0 : charge_rest;
+      if (!charge_open) last_q[charge_tier] <= charge_class;
+      open_q[charge_tier] <= !single[charge_class];
     end else if (step) begin
-      if (current_fits) begin
-        deficit_q[current] <= single[current] ? '0 : spare[current][DeficitWidth-1:0];
-        if (single[current]) open_q[top] <= 1'b0;
-      end else if (short_after[0]) begin
+      if (short_after[0]) begin
         for (int c = 0; c < NumClasses; c++) begin
           if (in_top[c]) deficit_q[c] <= deficit_q[c] + (deficit_t'(quantum[c]) << skip_shift);
         end
         open_q[top] <= 1'b0;
       end else begin
+        // the quantum alone does not reach the head cell, so the turn ends at once
         last_q[top] <= next;
-        if (fit_new[next]) begin
-          deficit_q[next] <= single[next] ? '0 : topped_spare[next][DeficitWidth-1:0];
-          open_q[top] <= !single[next];
-        end else begin
-          // the quantum alone does not reach the head cell, so the turn ends at once
-          deficit_q[next] <= topped[next];
-          open_q[top] <= 1'b0;
-        end
+        deficit_q[next] <= topped[next];
+        open_q[top] <= 1'b0;
       end
     end
   end

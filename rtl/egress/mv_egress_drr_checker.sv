@@ -15,6 +15,8 @@ module mv_egress_drr_checker
     input logic current_fits,
     input logic clear,
     input logic enable,
+    input logic charge,
+    input class_t charge_class,
     input logic pick_valid,
     input class_t pick_class
 );
@@ -25,7 +27,7 @@ module mv_egress_drr_checker
 
   always_ff @(posedge clk) begin
     waiting_q <= waiting;
-    if (!rst_n || clear || pick_valid || waiting != waiting_q) idle_steps <= 0;
+    if (!rst_n || clear || charge || pick_valid || waiting != waiting_q) idle_steps <= 0;
     else if (enable && waiting != '0) idle_steps <= idle_steps + 1;
   end
 
@@ -58,6 +60,10 @@ module mv_egress_drr_checker
     pick_valid |-> available >= (DeficitWidth + 1)'(head_len[pick_class]))
   else $error("egress drr: head cell longer than the deficit");
 
+  a_charge_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) charge && !clear |-> waiting[charge_class])
+  else $error("egress drr: charge for an empty class");
+
   for (genvar c = 0; c < NumClasses; c++) begin : g_class
     a_deficit_range :
     assert property (@(posedge clk) disable iff (!rst_n) !headroom[c][DeficitWidth])
@@ -83,6 +89,8 @@ bind mv_egress_drr mv_egress_drr_checker #(
     .current_fits(current_fits),
     .clear       (clear),
     .enable      (enable),
+    .charge      (charge),
+    .charge_class(charge_class),
     .pick_valid  (pick_valid),
     .pick_class  (pick_class)
 );

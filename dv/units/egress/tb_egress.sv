@@ -187,6 +187,8 @@ module tb_egress;
   int discard_total = 0;
   logic presented = 1'b0;
   data_t presented_beat0;
+  longint presented_cycle[$];
+  longint arrival_cycle = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -206,7 +208,9 @@ module tb_egress;
       if (tx_tvalid && rx_beat == 0 && !presented) begin
         presented = 1'b1;
         presented_beat0 = tx_tdata;
+        presented_cycle.push_back(cycle);
       end
+      if (cells.valid[Index] && cells.last[Index]) arrival_cycle = cycle;
       if (tx_tvalid && tx_tready && tx_tlast) presented = 1'b0;
       if (stats.discarded[Index]) begin
         discards[stats.discard_class[Index]]++;
@@ -297,24 +301,27 @@ module tb_egress;
     tx_tready = 1'b0;
     count = $urandom_range(1, EgressCells);
     class_weight = $urandom_range(1, 7);
-    // the first two cells fit their quantum, so each is chosen as soon as it is stored
+    // the first cell fits its quantum, so it is chosen as soon as it is stored
     for (int k = 0; k < count; k++) begin
       int cls;
       int longest;
       cls = $urandom_range(0, class_weight);
-      longest = (k < 2 && quantum_cfg[cls] < PayloadMaxBytes) ? quantum_cfg[cls] : PayloadMaxBytes;
+      longest = (k == 0 && quantum_cfg[cls] < PayloadMaxBytes) ? quantum_cfg[cls] : PayloadMaxBytes;
       batch.push_back(make_cell(next_id++, cls, $urandom_range(1, longest)));
     end
 
-    // the first cell is chosen alone, the second alone too while the first waits on the port
+    // the first cell is chosen alone, every later one from all cells held once the port starts
     for (int k = 0; k < count; k++) begin
       model_queue[batch[k].cls].push_back(batch[k]);
-      if (k < 2) expected.push_back(model_pick());
+      if (k == 0) expected.push_back(model_pick());
     end
     while (expected.size() < count) expected.push_back(model_pick());
 
+    // the first cell is charged when it is presented, so the rest wait for that
     first_rx = received.size();
-    foreach (batch[k]) send_cell(batch[k]);
+    send_cell(batch[0]);
+    while (!presented) @(negedge clk);
+    for (int k = 1; k < count; k++) send_cell(batch[k]);
     repeat (20) @(negedge clk);
 
     if (full_rate) begin
@@ -530,6 +537,117 @@ module tb_egress;
     run_round(run);
   endtask
 
+  // stalled port at the reset tiers: a class 0 cell is presented, then more class 0 cells and some
+  // class 7 cells are stored, and only the presented one leaves ahead of the class 7 cells
+  task automatic run_tier_stall(int low_cells, int high_cells);
+    cell_t batch[$];
+    int expected[$];
+    int first_rx;
+    int count;
+
+    for (int c = 0; c < NumClasses; c++) begin
+      tier_cfg[c] = c;
+      quantum_cfg[c] = 256;
+    end
+    apply_cfg();
+    model_reset();
+    tx_tready = 1'b0;
+    first_rx = received.size();
+    count = low_cells + high_cells;
+    for (int k = 0; k < low_cells; k++) batch.push_back(make_cell(next_id++, 0, PayloadMaxBytes));
+    for (int k = 0; k < high_cells; k++) batch.push_back(make_cell(next_id++, 7, PayloadMaxBytes));
+
+    model_queue[0].push_back(batch[0]);
+    expected.push_back(model_pick());
+    send_cell(batch[0]);
+    while (!presented) @(negedge clk);
+    repeat (4 * SlotCycles) @(negedge clk);
+    for (int k = 1; k < count; k++) begin
+      model_queue[batch[k].cls].push_back(batch[k]);
+      send_cell(batch[k]);
+      if (k < low_cells) repeat (4 * SlotCycles) @(negedge clk);
+    end
+    while (expected.size() < count) expected.push_back(model_pick());
+    repeat (20 * SlotCycles) @(negedge clk);
+
+    tx_tready = 1'b1;
+    while (received.size() < first_rx + count) @(negedge clk);
+    tx_tready = 1'b0;
+    repeat (4) @(negedge clk);
+
+    for (int k = 0; k < count; k++) begin
+      int taken[$];
+      taken = batch.find_first_index(x) with (x.cls == expected[k]);
+      check_cell(received[first_rx+k], batch[taken[0]], $sformatf(
+                 "tier stall %0d low, position %0d", low_cells, k));
+      batch.delete(taken[0]);
+    end
+  endtask
+
+  // a class 7 cell stored while the port restarts behind a presented class 0 cell, at every
+  // offset around the presentation of the class 0 cell queued behind it
+  localparam int TierLeadCycles = 3;
+  int tier_race_early = 0;
+  int tier_race_late = 0;
+
+  task automatic run_tier_race(int offset);
+    cell_t low_first;
+    cell_t low_next;
+    cell_t high;
+    int first_rx;
+    int first_presented;
+    longint high_arrival;
+    longint low_presented;
+    int high_position;
+
+    for (int c = 0; c < NumClasses; c++) begin
+      tier_cfg[c] = c;
+      quantum_cfg[c] = 256;
+    end
+    apply_cfg();
+    model_reset();
+    tx_tready = 1'b0;
+    low_first = make_cell(next_id++, 0, PayloadMaxBytes);
+    low_next = make_cell(next_id++, 0, PayloadMaxBytes);
+    high = make_cell(next_id++, 7, PayloadMaxBytes);
+    first_rx = received.size();
+    first_presented = presented_cycle.size();
+    send_cell(low_first);
+    while (!presented) @(negedge clk);
+    send_cell(low_next);
+    repeat (4 * SlotCycles) @(negedge clk);
+
+    fork
+      begin
+        repeat (offset) @(negedge clk);
+        send_cell(high);
+        high_arrival = arrival_cycle;
+      end
+      begin
+        repeat (2 * SlotCycles) @(negedge clk);
+        tx_tready = 1'b1;
+      end
+    join
+    while (received.size() < first_rx + 3) @(negedge clk);
+    tx_tready = 1'b0;
+    repeat (4) @(negedge clk);
+
+    high_position = -1;
+    for (int k = 1; k < 3; k++) if (received[first_rx+k].id == high.id) high_position = k;
+    low_presented = presented_cycle[first_presented+(high_position==1?2 : 1)];
+    if (received[first_rx].id != low_first.id || high_position < 0) begin
+      $display("ERROR: tier race offset %0d: presented cell lost its place", offset);
+      errors++;
+    end else if (low_presented >= high_arrival + TierLeadCycles && high_position != 1) begin
+      $display(
+          "ERROR: tier race offset %0d: class 7 cell stored %0d cycles before a class 0 cell was presented left after it",
+          offset, low_presented - high_arrival);
+      errors++;
+    end
+    if (low_presented >= high_arrival + TierLeadCycles) tier_race_early++;
+    else tier_race_late++;
+  endtask
+
   // free-running traffic with random backpressure and configuration changes
   task automatic run_stream();
     int first_rx;
@@ -601,6 +719,16 @@ module tb_egress;
     rst_n = 1'b1;
     @(negedge clk);
 
+    run_tier_stall(1, 3);
+    run_tier_stall(2, 3);
+    run_tier_stall(3, 3);
+    for (int offset = 0; offset < 3 * SlotCycles; offset++) run_tier_race(offset);
+    $display("tier race: %0d offsets with the class 7 cell first by rule, %0d too late for it",
+             tier_race_early, tier_race_late);
+    if (tier_race_early == 0 || tier_race_late == 0) begin
+      $display("ERROR: tier race offsets missed a side of the bound");
+      errors++;
+    end
     for (int round = 0; round < Rounds; round++) run_round(round);
     for (int run = 0; run < FlushRuns; run++) run_flush(run);
     if (flush_presented_runs == 0 || flush_idle_runs == 0 || flush_arrival_drops == 0) begin
