@@ -75,15 +75,21 @@ module mv_egress_drr
 
   typedef logic [SkipWidth-1:0] reach_t;
 
+  reach_t reach[NumClasses][SkipSteps];
   logic [SkipSteps-1:0] short_after;
   logic [$clog2(SkipSteps)-1:0] skip_shift;
 
+  // the sums of the fit tests are also the new deficits, so a skip step only selects one
   always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int j = 0; j < SkipSteps; j++) begin
+        reach[c][j] = reach_t'(deficit_q[c]) + (reach_t'(quantum[c]) << j);
+      end
+    end
     for (int j = 0; j < SkipSteps; j++) begin
       short_after[j] = 1'b1;
       for (int c = 0; c < NumClasses; c++) begin
-        if (in_top[c] && reach_t'(head_len[c]) <= reach_t'(deficit_q[c]) + (reach_t'(quantum[c]) << j))
-          short_after[j] = 1'b0;
+        if (in_top[c] && reach_t'(head_len[c]) <= reach[c][j]) short_after[j] = 1'b0;
       end
     end
     skip_shift = '0;
@@ -98,6 +104,8 @@ module mv_egress_drr
   logic   next_valid;
   class_t next;
   logic   step;
+  logic   skip;
+  logic   pass;
 
   assign current = last_q[top];
   assign current_fits = open_q[top] && in_top[current] && fit_open[current];
@@ -119,39 +127,40 @@ module mv_egress_drr
 
   // a pick has no side effect until the egress charges it, so it follows every change of the
   // waiting classes, turns that reach no head cell advance only while a cell is due
-  assign step = enable && next_valid && !pick_valid && !charge;
+  assign step = enable && !clear && next_valid && !current_fits && !charge;
+  assign skip = step && short_after[0];
+  assign pass = step && !short_after[0];
 
   tier_t charge_tier;
 
   assign charge_tier = class_tier[charge_class];
 
+  // the skip sum arrives last, so its select comes first
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NumClasses; c++) deficit_q[c] <= '0;
-      open_q <= '0;
-      for (int t = 0; t < NumTiers; t++) last_q[t] <= class_t'(NumClasses - 1);
-    end else if (clear) begin
-      for (int c = 0; c < NumClasses; c++) deficit_q[c] <= '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (!rst_n) deficit_q[c] <= '0;
+      else if (skip && in_top[c]) deficit_q[c] <= reach[c][skip_shift][DeficitWidth-1:0];
+      else if (clear) deficit_q[c] <= '0;
+      // the remainder was worked out when the cell was taken, so a quantum applied since then
+      // cannot take the deficit below zero
+      else if (charge && charge_class == class_t'(c)) deficit_q[c] <= single[c] ? '0 : charge_rest;
+      else if (pass && next == class_t'(c) && !fit_new[c]) deficit_q[c] <= topped[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
       open_q <= '0;
       for (int t = 0; t < NumTiers; t++) last_q[t] <= class_t'(NumClasses - 1);
     end else if (charge) begin
-      // the remainder was worked out when the cell was taken, so a quantum applied since then
-      // cannot take the deficit below zero
-      deficit_q[charge_class] <= single[charge_class] ? '0 : charge_rest;
       if (!charge_open) last_q[charge_tier] <= charge_class;
       open_q[charge_tier] <= !single[charge_class];
-    end else if (step) begin
-      if (short_after[0]) begin
-        for (int c = 0; c < NumClasses; c++) begin
-          if (in_top[c]) deficit_q[c] <= deficit_q[c] + (deficit_t'(quantum[c]) << skip_shift);
-        end
-        open_q[top] <= 1'b0;
-      end else begin
-        // the quantum alone does not reach the head cell, so the turn ends at once
-        last_q[top] <= next;
-        deficit_q[next] <= topped[next];
-        open_q[top] <= 1'b0;
-      end
+    end else if (skip) begin
+      open_q[top] <= 1'b0;
+    end else if (pass && !fit_new[next]) begin
+      // the quantum alone does not reach the head cell, so the turn ends at once
+      last_q[top] <= next;
+      open_q[top] <= 1'b0;
     end
   end
 
