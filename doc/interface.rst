@@ -403,6 +403,13 @@ sends head cells while their payload length fits in the deficit, subtracting
 each one. A class whose queue empties loses its deficit. Classes are visited
 in increasing class number, starting after the class served last.
 
+The next cell is chosen from the cells that the egress buffer holds when it
+is needed, and a cell is charged to its class when its first beat is
+presented on ``tx_tvalid``. A cell whose first beat is on ``tx_tvalid``
+keeps its place whatever arrives later. A cell of a higher tier whose last
+beat reached the egress buffer at least 3 cycles before the first beat of a
+lower-tier cell is presented leaves before that cell.
+
 Registers
 ---------
 

@@ -415,18 +415,42 @@ FIFO of cell slots per class and transmits by strict priority between tiers
 and deficit round robin within a tier. It pulses ``credit_return`` when the
 last beat of a cell is accepted on the transmit port.
 
-The picker chooses the next cell while the current one is read. Whole rounds
-of the top tier in which no class reaches its head cell are added in one
-step, up to 128 rounds at a time. While a top-tier class waits and the
-picker is enabled, a cell is picked within 15 enabled cycles after the set
-of waiting classes last changed: at most seven steps add rounds, at most
-seven turns pass classes whose head cell does not fit yet, and the next turn
-picks. The bound holds for every quantum from 1 to 4095 bytes and is
-checked by ``a_pick_bound`` in ``mv_egress_drr_checker`` (``make
-test-egress`` runs rounds with quanta of 1 to 3 bytes). Quanta of at least
-the payload length make every step a pick, so cells leave back to back on a
-ready port. Smaller quanta can leave gaps between cells, because a pick can
-take longer than a slot.
+The picker in ``u_drr`` offers a choice every cycle without changing its
+state, so the choice follows every cell that reaches a class list. The
+reader takes the offered cell when it is idle, when it reads the last beat
+of the current cell, or when it drops a cell. The taken cell is only
+chosen. It stays at the head of its class list and its beats are read into
+the output stage behind the presented cell. In the cycle in which its first
+beat is on ``tx_tvalid`` it is committed: it leaves its class list and the
+picker charges its class (deficit, open turn and turn position) for it.
+The remaining deficit is worked out when the cell is taken and written at
+the commit, so a quantum applied in between cannot take it below zero. If
+the offered choice differs from the chosen cell in a cycle before that, the
+chosen cell is dropped one cycle later: its beats leave the output stage,
+a beat in flight from the buffer is not written, and the reader takes the
+new choice. A cell of a higher tier that is queued in cycle t therefore
+changes the offer in cycle t + 1 and drops a chosen lower-tier cell in
+cycle t + 2 unless that cell is committed by then, which gives the
+three-cycle rule of the Transmit section. ``make test-egress`` sweeps the
+arrival of a class 7 cell across the presentation of a class 0 cell on a
+restarting port and checks the rule at every offset. A chosen cell is never
+read to its end before it is committed, because the output stage is
+shorter than a cell (``a_chosen_not_read_out``).
+
+Whole rounds of the top tier in which no class reaches its head cell are
+added in one step, up to 128 rounds at a time. The picker steps only while
+a cell is due (the reader is idle, reads a last beat or drops a cell), so
+no step is taken on a partial view of the cells that will be held when the
+choice is made. While a top-tier class waits and the picker is enabled, a
+cell is offered within 15 enabled cycles after the set of waiting classes
+last changed: at most seven steps add rounds, at most seven turns pass
+classes whose head cell does not fit yet, and the next turn offers. The
+bound holds for every quantum from 1 to 4095 bytes and is checked by
+``a_pick_bound`` in ``mv_egress_drr_checker`` (``make test-egress`` runs
+rounds with quanta of 1 to 3 bytes). Quanta of at least the payload length
+make every offer valid without a step, so cells leave back to back on a
+ready port. Smaller quanta can leave gaps between cells, because the steps
+start only when the cell is due.
 
 Beats leave the buffer through a three-entry output stage that reads ahead
 of ``tx_tready``. A cell is presented from the first cycle in which its first
@@ -437,12 +461,11 @@ While ``flush.flushing[Index]`` is high:
 * ``tx_tvalid`` is raised only for beats of the presented cell, which keeps
   its credit until its last beat is accepted, however long ``tx_tready``
   stays low;
-* every beat of another cell is removed from the output stage, and a cell
-  being read that is not the presented one is read to its end without
-  waiting for room and its beats are dropped;
+* every beat of another cell is removed from the output stage, and a
+  chosen cell is dropped as on a changed choice;
 * the picker is stopped and its deficits, open turns and turn positions
-  return to their reset values, a picked cell is dropped, and the class
-  lists lose one cell per cycle, lowest class first;
+  return to their reset values, and the class lists lose one cell per
+  cycle, lowest class first;
 * a cell whose last beat arrives from the crossbar is dropped instead of
   queued.
 
@@ -450,9 +473,9 @@ Every dropped cell frees its buffer slot at once and is counted in a
 per-class pending count. One pending cell per cycle is reported on
 ``stats.discarded`` with its class, together with its ``credit_return``
 pulse, except in a cycle in which a served cell returns its credit.
-``flush.egress_busy`` stays high while a cell arrives, a class list, the
-picked cell or a dropped cell being read is held, the output stage holds a
-beat of a cell other than the presented one, or a discard is pending. The
+``flush.egress_busy`` stays high while a cell arrives, a class list or a
+chosen cell is held, the output stage holds a beat of a cell other than the
+presented one, or a discard is pending. The
 presented cell alone never holds it up, so the flush completes on a stalled
 port, and the next cell starts after the presented one has ended.
 

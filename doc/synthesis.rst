@@ -539,11 +539,11 @@ Egress
 
 ``make synth-egress`` maps egress unit 0 of the large build with its
 256-by-512-bit beat buffer on 16 ``fakeregfile_128x64``. On the current
-design, with the output flush, flow control and discard counts, it holds
-39,384 cells and 8,946 um2. The macros take 4,403 um2 and the logic
-4,543 um2, of which 3,005 flip-flops take 1,095 um2. It meets timing with a
-worst slack of +96.5 ps, the total negative slack is 0 and no endpoint
-fails. Synthesis took 210 s and the report 6 s.
+design, in which the next cell is chosen when it is due and committed when
+it is presented, it holds 40,590 cells and 9,090 um2. The macros take
+4,403 um2 and the logic 4,687 um2, of which 3,014 flip-flops take
+1,099 um2. It meets timing with a worst slack of +521.7 ps, the total
+negative slack is 0 and no endpoint fails. Synthesis took 339 s.
 
 .. list-table::
    :header-rows: 1
@@ -553,38 +553,42 @@ fails. Synthesis took 210 s and the report 6 s.
      - cells
      - worst path
    * - register to register
-     - +374.5
-     - 36
+     - +801.3
+     - 25
      - class cell count ``count_q`` through the top-tier selection and the
-       round skip of ``u_drr`` into its deficit counters ``deficit_q``
+       turn arbiter of ``u_drr`` to the remaining deficit ``cur_rest_q`` of
+       the taken cell
    * - input to register
-     - +96.5
-     - 35
-     - ``cfg_active`` (``drr_quantum`` of class 2, 417 ps input delay) to
+     - +521.7
+     - 23
+     - ``cfg_active`` (``class_tier`` of class 6, 417 ps input delay) to
        the deficit counters of ``u_drr``
    * - register to output
-     - +867.6
-     - 13
+     - +809.7
+     - 15
      - ``count_q`` to ``egress_busy``
    * - input to output
-     - +590.4
-     - 13
-     - ``cfg_active`` (``class_tier`` of class 7) to ``egress_busy``
+     - +525.8
+     - 14
+     - ``cfg_active`` (``class_tier`` of class 6) to ``egress_busy``
 
-The run before the flush was added gave +135.6 ps and +451.5 ps on the
-same two paths into the deficit counters. ``cfg_active`` comes from the
+The design before this change gave +96.5 ps from ``drr_quantum`` to the
+deficit counters and +374.5 ps from ``count_q`` to them. A step that adds
+whole rounds now selects one of the sums that the fit tests already form,
+instead of shifting the quantum after the tests and adding it again, which
+takes the adder off the end of that path. ``cfg_active`` comes from the
 shadowed configuration registers, so the worst path has more time in the
 design than the input delay gives it.
 
-The worst slack through each input bus is +96.5 ps (``cfg_active``),
-+936.2 ps (``flushing``), +945.3 ps (``in_valid``), +948.8 ps
-(``in_first``), +995.3 ps (``in_last``), +1,482.6 ps (``tx_tready``) and
+The worst slack through each input bus is +521.7 ps (``cfg_active``),
++849.8 ps (``flushing``), +986.1 ps (``in_first``), +1,061.9 ps
+(``in_valid``), +1,113.1 ps (``in_last``), +1,479.3 ps (``tx_tready``) and
 +1,562.8 ps (``in_data``). The slot inputs have no load in the egress unit.
-Every output bus has +590.4 ps or more: ``egress_busy`` +590.4 ps,
-``tx_tvalid`` +1,040.6 ps (from ``flushing``), ``credit_return``
-+1,177.3 ps, ``discarded`` +1,181.5 ps, ``discard_class`` +1,236.3 ps,
-``tx_tdata`` +1,309.2 ps and ``tx_tlast`` +1,453.6 ps. ``tx_tkeep`` is
-constant.
+Every output bus has +525.8 ps or more: ``egress_busy`` +525.8 ps,
+``tx_tvalid`` +1,170.8 ps (from ``flushing``), ``credit_return``
++1,269.9 ps, ``discarded`` +1,274.1 ps, ``discard_class`` +1,281.5 ps,
+``tx_tdata`` +1,308.2 ps, ``tx_tlast`` +1,451.7 ps, ``served`` +1,559.6 ps
+and ``served_class`` +1,568.4 ps. ``tx_tkeep`` is constant.
 
 Not run
 -------

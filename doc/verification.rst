@@ -604,6 +604,10 @@ dequeue and the buffer cell is freed after its read. Once the port runs,
 the cell presented while it stalled leaves first, and then every cell of
 the higher active tier must leave before any cell of the lower, because
 the Transmit section serves the highest tier with a waiting cell first.
+That section lets a higher-tier cell pass a lower-tier one that is not yet
+presented once it has been in the egress buffer for 3 cycles. The four
+slots leave at least that margin after the S + 3 cycles of the crossing,
+and ``egress_tier_stall`` keeps the port stalled for 16 slots more.
 
 The check was run against a reversed expectation (class 0 first at the
 reset tiers and class 7 first after the swap) on ``registers_shadow_small``

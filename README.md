@@ -114,7 +114,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, 1:2:4 rates within 10% of proportional | not met: at k = 10 the groups get 0.211, 0.270 and 0.520 against 0.155, 0.282 and 0.563, worst input error 40.6%; at k = 12 (`target_share124_k12_large`) 0.196, 0.234 and 0.571, worst 37.0%; every input backlogged. The best figure over the two weight designs was 34.2% (k = 12, before the last decay stage). See Known issues | `make test-top-large` (`target_share124_large`, `target_share124_k12_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met: +96.5 ps worst (from the DRR quantum at 417 ps input delay to the deficit counters), no failing endpoint, 39,384 cells, 8,946 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met: +521.7 ps worst (from the class tiers at 417 ps input delay to the deficit counters), no failing endpoint, 40,590 cells, 9,090 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 4.2% with Bernoulli
