@@ -1039,11 +1039,15 @@ checks of ``xoff`` at the limit, ``target_share124_large`` 40.6% and
 ``share124_k12_age_max_large`` 19.8% (listed), and every other traffic, flush, flow,
 counter, error and register case passing (36 passed in all) except
 ``registers_shadow_large`` (a lower-tier cell left before the last
-higher-tier cell, listed). The cause was traced later with the port held
-until every input was empty (see Tier order): the egress sends a class 0
-cell that reached its buffer behind the presented cell ahead of 19 class 7
-cells that arrived while the port stalled, as ``egress_tier_stall`` shows
-in both builds.
+higher-tier cell). The cause was traced later with the port held until
+every input was empty (see Tier order): the egress chose the class 0 cell
+that reached its buffer behind the presented cell as soon as it arrived and
+did not choose again while the port stalled, so it left ahead of 19 class 7
+cells that arrived later, as ``egress_tier_stall`` showed in both builds.
+Since the egress chooses the next cell when it is due,
+``registers_shadow_large`` and ``egress_tier_stall_large`` pass, each run
+alone with ``dv/run_tests.py --builds large --only``. The other large-build
+cases were not run again on that design.
 The starvation rows below were measured earlier by the same binary, one
 case at a time, on the design before the normalised-length ceiling.
 

@@ -168,20 +168,6 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
   fails on that expression itself, and the unbounded SymbiYosys proof of
   the invariant was undecided after 30 minutes. It is listed in
   `dv/known_issues.txt`, so `make mutants` reports it without failing.
-- The egress does not keep strict priority behind a stalled port. While
-  `tx_tready` is low and a cell is presented, the first cell to reach the
-  egress buffer after it is sent next whatever its tier, even when
-  higher-tier cells arrive later and wait there for many slots. `egress_tier_stall_small` and
-  `egress_tier_stall_large` show it with one class 0 cell against three
-  class 7 cells (order 0, 7, 7, 7 after the presented cell, where the
-  Transmit section of `doc/interface.rst` requires 7, 7, 7, 0), and
-  `registers_shadow_large` fails by the same fault in its reset-tier and
-  written-but-not-applied phases. `registers_shadow_small` passes only
-  because the second cell to reach its egress buffer is class 7. The tier
-  checks hold the port until `BUF_USED` reads zero at every input and four
-  slots more, a wait taken from the crossbar timing of the
-  microarchitecture, because the interface specification gives no time
-  from a cell leaving its input to its arrival in the egress buffer.
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
