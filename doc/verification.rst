@@ -1312,8 +1312,8 @@ its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
 other survivor fails the target. ``--ids`` runs the named rows only.
 
-The table has 44 rows, 23 in control and 21 in data lines. Rows M01 to
-M38 (36 rows, two earlier rows having lost their lines) gave 26 killed,
+The table has 43 rows, 22 in control and 21 in data lines. Rows M01 to
+M38 (36 rows then, two earlier rows having lost their lines) gave 26 killed,
 8 proved equivalent and the 2 waived survivors in a whole-table run of
 ``make mutants``, before rows M39 to M46 were added. Rows M39 to M46 were
 drawn from the lines changed for the length ceiling, the weight key
@@ -1324,7 +1324,10 @@ passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
 (M42), with none failing to build. The run took 91 minutes wall on a
 loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
 then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
-as a listed survivor.
+as a listed survivor. Row M02, on the picker's valid flag in
+``mv_egress_drr``, later left the table because its line was rewritten when
+the egress began to choose the next cell when it is due. The table has not
+been run again since that change.
 
 .. list-table::
    :header-rows: 1
