@@ -604,6 +604,10 @@ dequeue and the buffer cell is freed after its read. Once the port runs,
 the cell presented while it stalled leaves first, and then every cell of
 the higher active tier must leave before any cell of the lower, because
 the Transmit section serves the highest tier with a waiting cell first.
+That section lets a higher-tier cell pass a lower-tier one that is not yet
+presented once it has been in the egress buffer for 3 cycles. The four
+slots leave at least that margin after the S + 3 cycles of the crossing,
+and ``egress_tier_stall`` keeps the port stalled for 16 slots more.
 
 The check was run against a reversed expectation (class 0 first at the
 reset tiers and class 7 first after the swap) on ``registers_shadow_small``
@@ -1053,11 +1057,15 @@ checks of ``xoff`` at the limit, ``target_share124_large`` 40.6% and
 ``share124_k12_age_max_large`` 19.8% (listed), and every other traffic, flush, flow,
 counter, error and register case passing (36 passed in all) except
 ``registers_shadow_large`` (a lower-tier cell left before the last
-higher-tier cell, listed). The cause was traced later with the port held
-until every input was empty (see Tier order): the egress sends a class 0
-cell that reached its buffer behind the presented cell ahead of 19 class 7
-cells that arrived while the port stalled, as ``egress_tier_stall`` shows
-in both builds.
+higher-tier cell). The cause was traced later with the port held until
+every input was empty (see Tier order): the egress chose the class 0 cell
+that reached its buffer behind the presented cell as soon as it arrived and
+did not choose again while the port stalled, so it left ahead of 19 class 7
+cells that arrived later, as ``egress_tier_stall`` showed in both builds.
+Since the egress chooses the next cell when it is due,
+``registers_shadow_large`` and ``egress_tier_stall_large`` pass, each run
+alone with ``dv/run_tests.py --builds large --only``. The other large-build
+cases were not run again on that design.
 The starvation rows below were measured earlier by the same binary, one
 case at a time, on the design before the normalised-length ceiling.
 
@@ -1325,8 +1333,8 @@ its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
 other survivor fails the target. ``--ids`` runs the named rows only.
 
-The table has 44 rows, 23 in control and 21 in data lines. Rows M01 to
-M38 (36 rows, two earlier rows having lost their lines) gave 26 killed,
+The table has 43 rows, 22 in control and 21 in data lines. Rows M01 to
+M38 (36 rows then, two earlier rows having lost their lines) gave 26 killed,
 8 proved equivalent and the 2 waived survivors in a whole-table run of
 ``make mutants``, before rows M39 to M46 were added. Rows M39 to M46 were
 drawn from the lines changed for the length ceiling, the weight key
@@ -1346,6 +1354,10 @@ that run and has since left the table with its line, when the mask moved
 into a register. M47 was drawn from the changed lines in its place and puts
 the same fault on the new line. Run alone with ``dv/mutants/run.py --jobs 1
 --ids M47``, after the ``test-sched`` baseline passed, it was killed.
+Row M02, on the picker's valid flag in
+``mv_egress_drr``, later left the table because its line was rewritten when
+the egress began to choose the next cell when it is due. The table has not
+been run again since that change.
 
 .. list-table::
    :header-rows: 1
