@@ -38,8 +38,8 @@ mutants:
 
 formal: formal-proofs
 
-# not set up yet, so these fail rather than pass
-coverage pnr:
+# not set up yet, so it fails rather than passes
+pnr:
 	@echo "$@: not set up yet, see Known issues in README.md"; exit 1
 
 clean:

@@ -43,10 +43,13 @@ def read_known(path):
     return known
 
 
-def run_case(case, build_dir, log_dir, timeout):
+def run_case(case, build_dir, log_dir, timeout, coverage_dir):
     binary = os.path.join(build_dir, case["build"], "Vmv_switch")
     command = [binary, "--name", case["name"], "--scenario", case["scenario"], "--seed", case["seed"],
                f"+verilator+seed+{case['seed']}", "+verilator+rand+reset+2"] + case["options"]
+    if coverage_dir:
+        coverage_file = os.path.join(coverage_dir, "top-" + case["name"] + ".dat")
+        command.append("+verilator+coverage+file+" + coverage_file)
     log_path = os.path.join(log_dir, case["name"] + ".log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -61,6 +64,10 @@ def run_case(case, build_dir, log_dir, timeout):
         except subprocess.TimeoutExpired:
             log.write(f"ERROR timed out after {timeout} s\n")
             code = 124
+    if coverage_dir and code == 0 and not os.path.exists(coverage_file):
+        with open(log_path, "a") as log:
+            log.write(f"ERROR no coverage data written to {coverage_file}\n")
+        code = 1
     with open(log_path) as log:
         text = log.read()
     passed = code == 0 and f"PASS {case['name']}\n" in text
@@ -79,6 +86,7 @@ def main():
     parser.add_argument("--only", nargs="*", help="run only these test names")
     parser.add_argument("--tag", help="run only the cases tagged @TAG")
     parser.add_argument("--builds", nargs="*", default=["small", "large"])
+    parser.add_argument("--coverage-dir", help="write each case's coverage data here")
     arguments = parser.parse_args()
 
     cases = read_cases(arguments.cases)
@@ -103,7 +111,8 @@ def main():
     order = sorted(cases, key=weight)
     passed = failed = known_failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(run_case, case, arguments.build_dir, log_dir, arguments.timeout) for case in order]
+        futures = [pool.submit(run_case, case, arguments.build_dir, log_dir, arguments.timeout,
+                               arguments.coverage_dir) for case in order]
         for future in concurrent.futures.as_completed(futures):
             case, ok, seconds, results, errors, log_path = future.result()
             name = case["name"]

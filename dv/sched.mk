@@ -36,7 +36,7 @@ test-sched: sched-venv sched-build
 	@rm -f $(SCHED_BUILD)/mismatches.log
 	@run() { build=$$1; shift; test=$$1; shift; \
 	  $(SCHED_BUILD)/$$build/Vsched --test $$test --seed $(SCHED_SEED) \
-	    --report $(SCHED_BUILD)/mismatches.log "$$@" > $(SCHED_BUILD)/$$build/$$test.log 2>&1; \
+	    --report $(SCHED_BUILD)/mismatches.log $(call sched_coverage,sched-$$build-$$test) "$$@" > $(SCHED_BUILD)/$$build/$$test.log 2>&1; \
 	  local result=$$?; grep -E "^(PASS|FAIL)" $(SCHED_BUILD)/$$build/$$test.log | sed "s/^/$$build: /" | head -n 6; \
 	  return $$result; }; \
 	target() { status=0; \

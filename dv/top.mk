@@ -30,7 +30,7 @@ $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 	  > $(TOPDV_DIR)/$*/verilate.log 2>&1 || { tail -40 $(TOPDV_DIR)/$*/verilate.log; exit 1; }
 
 test-top: $(TOPDV_DIR)/small/Vmv_switch
-	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small
+	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small $(if $(COVERAGE_DATA),--coverage-dir $(COVERAGE_DATA) --timeout 3600)
 
 # the weighted-share case drains every input from its class limit, which takes about 35 CPU minutes
 test-top-large: $(TOPDV_DIR)/large/Vmv_switch

@@ -35,7 +35,7 @@ test-admission:
 	    > $(ADMISSION_DIR)/$$build.build.log 2>&1 || { cat $(ADMISSION_DIR)/$$build.build.log; exit 1; }; \
 	  for seed in $(ADMISSION_SEEDS); do \
 	    echo "admission $$build: seed $$seed"; \
-	    $(ADMISSION_DIR)/$$build/tb_admission +seed=$$seed > $(ADMISSION_DIR)/$$build.$$seed.log 2>&1 \
+	    $(ADMISSION_DIR)/$$build/tb_admission +seed=$$seed $(call coverage_file,admission-$$build-$$seed) > $(ADMISSION_DIR)/$$build.$$seed.log 2>&1 \
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
 	    grep -q '^PASS' $(ADMISSION_DIR)/$$build.$$seed.log \
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \

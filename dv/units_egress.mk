@@ -35,7 +35,7 @@ test-egress:
 	    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	    --top-module tb_egress_units -Mdir $$dir -o tb_egress_units +define+$$define \
 	    $(EGRESS_UNIT_SOURCES) > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
-	  $$dir/tb_egress_units > $$dir/run.log 2>&1 || { grep -v '^\[' $$dir/run.log | tail -40; exit 1; }; \
+	  $$dir/tb_egress_units $(call coverage_file,egress-$$build) > $$dir/run.log 2>&1 || { grep -v '^\[' $$dir/run.log | tail -40; exit 1; }; \
 	  grep '^PASS\|^FAIL\|^ERROR' $$dir/run.log; \
 	  if grep -q '^FAIL\|^ERROR' $$dir/run.log || ! grep -q '^PASS: egress units' $$dir/run.log; then exit 1; fi; \
 	done

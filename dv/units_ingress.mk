@@ -17,7 +17,7 @@ $(INGRESS_DIR)/%/Vmv_ingress_tb: $(INGRESS_SOURCES) dv/units/ingress/sources.f
 test-ingress: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)
 	@set -e; for build in $(INGRESS_BUILDS); do for seed in $(INGRESS_SEEDS); do \
 	  log=$(INGRESS_DIR)/$$build.seed$$seed.log; \
-	  $(INGRESS_DIR)/$$build/Vmv_ingress_tb +seed=$$seed +cells=$(INGRESS_CELLS) >$$log 2>&1 \
+	  $(INGRESS_DIR)/$$build/Vmv_ingress_tb +seed=$$seed +cells=$(INGRESS_CELLS) $(call coverage_file,ingress-$$build-$$seed) >$$log 2>&1 \
 	    || { tail -n 30 $$log; echo "FAIL test-ingress $$build seed $$seed"; exit 1; }; \
 	  grep -q "^PASS ingress" $$log || { tail -n 30 $$log; echo "FAIL test-ingress $$build seed $$seed"; exit 1; }; \
 	  echo "ingress $$build seed $$seed: $$(grep -E '^cells' $$log)"; \

@@ -14,8 +14,8 @@ WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
 .PHONY: test-weight
 
 test-weight: $(WEIGHT_BUILD_DIR)/large/Vtb_weight $(WEIGHT_BUILD_DIR)/formal/Vtb_weight
-	$(WEIGHT_BUILD_DIR)/large/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2
-	$(WEIGHT_BUILD_DIR)/formal/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2
+	$(WEIGHT_BUILD_DIR)/large/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-large)
+	$(WEIGHT_BUILD_DIR)/formal/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-formal)
 
 $(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh
 	@mkdir -p $(WEIGHT_BUILD_DIR)/$*

@@ -184,6 +184,18 @@ void Model::group_write(int index, uint64_t bitmap, int64_t cycle) {
   }
 }
 
+int Model::cells_waiting_on_group(int index, int64_t cycle) const {
+  int group = index % kGroups;
+  int cells = 0;
+  for (const CellRecord& cell : records_) {
+    if (!cell.header.multicast || cell.header.dest % kGroups != group) continue;
+    if (cell.kind != CellKind::Good || cell.closed || cell.lost || cell.last_cycle < 0) continue;
+    if (cell.first_cycle > cycle - (kSlot + 4)) continue;
+    if (cell.sure_copies & ~cell.departed) ++cells;
+  }
+  return cells;
+}
+
 void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   ApplyEvent event;
   event.earliest = next_slot_start(write_cycle + 1);

@@ -132,6 +132,7 @@ class Model {
   void reset_begin(int64_t cycle);
   void reset_end(int64_t first_cycle);
   void group_write(int index, uint64_t bitmap, int64_t cycle);
+  int cells_waiting_on_group(int index, int64_t cycle) const;
   void apply(const ActiveConfig& shadow, int64_t write_cycle);
   void flush_seen_done(int output, int64_t early, int64_t late);
   bool flush_running(int output) const;

@@ -17,6 +17,9 @@
 #include "Vmv_sched_tb_top.h"
 #include "scheduler_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -95,6 +98,7 @@ struct Options {
   bool model_only = false;
   int snapshot_phase = 3;
   int key_lag = -1;
+  std::string coverage_file;
 };
 
 struct Knobs {
@@ -908,6 +912,9 @@ int Bench::run() {
   }
 
   if (!options_.model_only) top_->final();
+#if VM_COVERAGE
+  if (!options_.coverage_file.empty()) context_->coveragep()->write(options_.coverage_file.c_str());
+#endif
   std::cout << (ok ? "PASS " : "FAIL ") << test << " (N=" << n_ << " S=" << s_ << " L=" << l_ << " seed "
             << options_.seed << ")\n";
   return ok ? 0 : 1;
@@ -929,6 +936,7 @@ int main(int argc, char** argv) {
     else if (arg == "--snapshot-phase") options.snapshot_phase = std::stoi(value());
     else if (arg == "--model-only") options.model_only = true;
     else if (arg == "--key-lag") options.key_lag = std::stoi(value());
+    else if (arg == "--coverage") options.coverage_file = value();
     else if (arg.rfind("+", 0) == 0) continue;
     else {
       std::cerr << "unknown option " << arg << "\n";

@@ -9,6 +9,9 @@
 #include "ports.h"
 #include "regs.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace mv {
 
@@ -41,12 +44,47 @@ Env::Env(const std::string& test, uint64_t seed, int argc, char** argv)
   top_->rx_tvalid = 0;
   top_->tx_tready = 0;
   top_->eval();
+  register_covers();
   reset(8);
 }
 
-Env::~Env() { top_->final(); }
+void Env::register_covers() {
+#if VM_COVERAGE
+  static const char* const names[kCoverCount] = {
+      "c_group_rewrite_waiting", "c_single_beat_then_good", "c_reset_in_rx_cell", "c_reset_in_tx_cell",
+      "c_enable_during_flush",   "c_xoff_at_limit_checked", "c_reset_flush_xoff"};
+  VerilatedCovContext* coverage = context_->coveragep();
+  for (int index = 0; index < kCoverCount; ++index)
+    VL_COVER_INSERT(coverage, "harness", &covers_[index], "page", "v_user/harness", "comment", names[index]);
+  for (int kind = 1; kind < kCellKinds; ++kind) {
+    std::string name = std::string("c_malformed_") + kind_name(static_cast<CellKind>(kind));
+    std::replace(name.begin(), name.end(), ' ', '_');
+    VL_COVER_INSERT(coverage, "harness", &malformed_covers_[kind], "page", "v_user/harness", "comment", name);
+  }
+  for (int phase = 0; phase < kSlot; ++phase)
+    VL_COVER_INSERT(coverage, "harness", &disable_phase_covers_[phase], "page", "v_user/harness", "comment",
+                    "c_disable_apply_phase" + std::to_string(phase));
+#endif
+}
+
+Env::~Env() {
+  covers_[kCoverXoffAtLimitChecked] += static_cast<uint32_t>(model_.xoff_must_high());
+  top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
+}
 
 void Env::reset(int low_cycles) {
+  if (rst_n_ && cycle_ > 0) {
+    bool flushing = false;
+    for (int port = 0; port < kPorts; ++port) {
+      if (rx_[port].in_cell) ++covers_[kCoverResetInRxCell];
+      if (tx_[port].beat > 0) ++covers_[kCoverResetInTxCell];
+      flushing |= model_.flush_running(port);
+    }
+    if (flushing && !is_zero(top_->xoff)) ++covers_[kCoverResetFlushXoff];
+  }
   rst_n_ = false;
   reset_start_ = cycle_;
   model_.reset_begin(cycle_);
@@ -135,6 +173,11 @@ void Env::sample_rx(int input, bool ready) {
   Frame& frame = source.queue.front();
   last_progress_ = cycle_;
   if (source.beat == 0) {
+    CellKind kind = model_.record(frame.tag).kind;
+    if (kind != CellKind::Good) ++malformed_covers_[static_cast<int>(kind)];
+    if (kind == CellKind::Good && source.single_beat_first >= 0 && cycle_ == source.single_beat_first + kSlot)
+      ++covers_[kCoverSingleBeatThenGood];
+    source.single_beat_first = frame.beats == 1 ? cycle_ : -1;
     source.in_cell = true;
     source.last_first = cycle_;
     model_.first_beat(frame.tag, cycle_);
@@ -402,12 +445,15 @@ void Env::write_group(int group, uint64_t bitmap) {
   write(reg::kGroupIndex, static_cast<uint32_t>(group));
   ApbResult result = access(true, reg::kGroupData, static_cast<uint32_t>(bitmap));
   if (result.error) model_.error("GROUP_DATA write returned pslverr");
+  if (model_.cells_waiting_on_group(group, result.done_cycle) > 0) ++covers_[kCoverGroupRewriteWaiting];
   model_.group_write(group, bitmap, result.done_cycle);
   std::printf("NOTE group %d written 0x%llx, GROUP_DATA write completed in cycle %lld\n", group,
               static_cast<unsigned long long>(bitmap), static_cast<long long>(result.done_cycle));
 }
 
 void Env::set_out_enable(uint64_t mask) {
+  for (int output = 0; output < kPorts; ++output)
+    if (((mask >> output) & 1) && model_.flush_running(output)) ++covers_[kCoverEnableDuringFlush];
   write(reg::kOutEnable, static_cast<uint32_t>(mask));
   shadow_.out_enable = mask & kPortMask;
 }
@@ -419,6 +465,11 @@ bool Env::apply_config() {
     return false;
   }
   model_.apply(shadow_, result.done_cycle);
+  if (applied_out_enable_ & ~shadow_.out_enable & kPortMask) {
+    int64_t since = result.done_cycle - model_.slot_origin();
+    if (since >= 0) ++disable_phase_covers_[since % kSlot];
+  }
+  applied_out_enable_ = shadow_.out_enable;
   int64_t start = cycle_;
   while (read(reg::kCtrl) & 1) {
     if (cycle_ - start > 4 * kSlot + 64) {

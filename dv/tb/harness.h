@@ -47,6 +47,7 @@ struct RxSource {
   int hold = 0;
   bool in_cell = false;
   int64_t last_first = -1;
+  int64_t single_beat_first = -1;
   uint64_t accepted_cells = 0;
   // cycles between xoff at the port and the line card acting on it, negative to ignore xoff
   int xoff_delay = 0;
@@ -72,6 +73,20 @@ struct ApbResult {
   int64_t done_cycle = 0;
   int waits = 0;
 };
+
+// cover points seen at the ports, written into the coverage data of a coverage build
+enum Cover {
+  kCoverGroupRewriteWaiting,
+  kCoverSingleBeatThenGood,
+  kCoverResetInRxCell,
+  kCoverResetInTxCell,
+  kCoverEnableDuringFlush,
+  kCoverXoffAtLimitChecked,
+  kCoverResetFlushXoff,
+  kCoverCount
+};
+
+constexpr int kCellKinds = 9;
 
 class Env {
  public:
@@ -180,6 +195,12 @@ class Env {
   ApbResult user_result_;
   uint32_t int_enable_ = 0;
   int64_t flush_poll_previous_ = -1;
+
+  void register_covers();
+  uint32_t covers_[kCoverCount] = {};
+  uint32_t malformed_covers_[kCellKinds] = {};
+  uint32_t disable_phase_covers_[kSlot] = {};
+  uint64_t applied_out_enable_ = kPortMask;
 };
 
 }  // namespace mv

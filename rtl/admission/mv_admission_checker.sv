@@ -36,9 +36,22 @@ module mv_admission_checker
 
     input logic fenced,
     input logic dbe,
+    input mem_id_t dbe_mem,
 
     input logic [NumClasses-1:0] lossless,
-    input logic [NumClasses-1:0] xoff
+    input logic [NumClasses-1:0] xoff,
+
+    input logic admit,
+    input class_t req_class,
+    input logic charge_headroom,
+    input logic [NumClasses-1:0] below,
+    input logic [NumClasses-1:0] room,
+    input logic [NumClasses-1:0][AlphaWidth-1:0] alpha,
+    input len_t head[NumClasses],
+    input logic [NumClasses-1:0][LenWidth-1:0] headroom,
+    input logic [NumClasses-1:0] drained,
+    input logic signed [LenWidth+1:0] margin[NumClasses],
+    input refcount_t init_count
 );
 
   // free set, every pointer free after reset, taken at a pop and given back at a push
@@ -156,6 +169,111 @@ module mv_admission_checker
   a_fenced_xoff :
   assert property (disable iff (!rst_n) rst_n [* 3] ##0 fenced |=> xoff == $past(lossless, 3));
 
+  // served copies, for a flush that meets a partly served cell
+  logic [CellsPerInput-1:0] served_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_q <= '0;
+    end else begin
+      if (init_valid) served_q[init_ptr] <= 1'b0;
+      if (dec_valid) served_q[dec_ptr] <= 1'b1;
+    end
+  end
+
+  c_flush_partly_served :
+  cover property (disable iff (!rst_n) flush_valid && served_q[flush_ptr]);
+
+  // cells admitted to the headroom while their class showed xoff, followed to their fanout
+  logic late_1_q;
+  logic late_2_q;
+  logic [CellsPerInput-1:0] late_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_1_q <= 1'b0;
+      late_2_q <= 1'b0;
+      late_cell_q <= '0;
+    end else begin
+      late_1_q <= admit && charge_headroom && xoff[req_class];
+      late_2_q <= late_1_q;
+      if (init_valid) late_cell_q[init_ptr] <= 1'b0;
+      if (rsp_valid && rsp_ok) late_cell_q[rsp_ptr] <= late_2_q;
+    end
+  end
+
+  c_fanout8_at_limit_xoff :
+  cover property (disable iff (!rst_n) init_valid && late_cell_q[init_ptr] && int'(init_count) == 8);
+
+  // limits
+  logic at_limit;
+
+  assign at_limit = alloc_req && !fenced && !below[req_class] && !room[req_class];
+
+  c_drop_at_limit :
+  cover property (disable iff (!rst_n) at_limit && !lossless[req_class] && !admit);
+
+  c_headroom_charge :
+  cover property (disable iff (!rst_n) admit && charge_headroom);
+
+  c_limit_alpha0 :
+  cover property (disable iff (!rst_n) at_limit && alpha[req_class] == alpha_t'(0));
+
+  c_limit_alpha15 :
+  cover property (disable iff (!rst_n) at_limit && alpha[req_class] == alpha_t'(15));
+
+  logic [NumClasses-1:0] headroom_full;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      headroom_full[c] = lossless[c] && headroom[c] != '0 && head[c] == headroom[c];
+    end
+  end
+
+  c_headroom_full :
+  cover property (disable iff (!rst_n) headroom_full != '0);
+
+  // xoff edges, and a release by the half-reserve term while the hysteresis margin is not met
+  logic [NumClasses-1:0] xoff_q;
+  logic [NumClasses-1:0] half_only_b_q;
+  logic [NumClasses-1:0] half_only_c_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xoff_q <= '0;
+      half_only_b_q <= '0;
+      half_only_c_q <= '0;
+    end else begin
+      xoff_q <= xoff;
+      for (int c = 0; c < NumClasses; c++) half_only_b_q[c] <= drained[c] && margin[c] >= 0;
+      half_only_c_q <= half_only_b_q;
+    end
+  end
+
+  c_xoff_rise :
+  cover property (disable iff (!rst_n) (xoff & ~xoff_q) != '0);
+
+  c_xon_half_reserve :
+  cover property (disable iff (!rst_n) (xoff_q & ~xoff & lossless & half_only_c_q) != '0);
+
+  // uncorrectable errors and the fence
+  c_dbe_free_list :
+  cover property (disable iff (!rst_n) dbe && dbe_mem == MemFreeList);
+
+  c_dbe_refcount :
+  cover property (disable iff (!rst_n) dbe && dbe_mem == MemRefCount);
+
+  c_dbe_next_ptr :
+  cover property (disable iff (!rst_n) dbe && dbe_mem == MemNextPtr);
+
+  c_fence_paused_and_running :
+  cover property (disable iff (!rst_n) fenced && !$past(
+      fenced
+  ) && (lossless & xoff) != '0 && (lossless & ~xoff) != '0);
+
+  c_lossless_change_fenced :
+  cover property (disable iff (!rst_n) fenced && $past(fenced) && lossless != $past(lossless));
+
 `endif
 
 endmodule
@@ -191,6 +309,18 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .flush_overflow (rc_flush_overflow),
     .fenced         (fence_q),
     .dbe            (dbe_q),
+    .dbe_mem        (dbe_mem_q),
     .lossless       (cfg.active.lossless),
-    .xoff           (xoff)
+    .xoff           (xoff),
+    .admit          (admit),
+    .req_class      (alloc.req_class),
+    .charge_headroom(charge_headroom),
+    .below          (below_q),
+    .room           (room_q),
+    .alpha          (cfg.active.alpha),
+    .head           (head_q),
+    .headroom       (cfg.active.headroom),
+    .drained        (drained_a_q),
+    .margin         (margin_a_q),
+    .init_count     (refcnt.init_count)
 );

@@ -52,6 +52,26 @@ module mv_csr_checker
     else access_q <= access;
   end
 
+  // refused writes, group-table waits and an access right after reset
+  localparam logic [11:0] AddrDrrQuantum = 12'h060;
+  logic reset_q;
+
+  always_ff @(posedge clk) reset_q <= !rst_n;
+
+  c_refused_quantum :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pslverr && paddr >= AddrDrrQuantum && paddr < AddrDrrQuantum + 12'(4 * NumClasses));
+
+  c_refused_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && paddr == AddrCtrl);
+
+  c_group_data_sweep_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access && !pready && paddr == AddrGroupData && !sweep_done);
+
+  c_access_after_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) reset_q && psel);
+
   // apb handshake
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> access)

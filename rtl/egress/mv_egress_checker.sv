@@ -46,6 +46,34 @@ module mv_egress_checker
     end
   end
 
+  // transmit stalls, and flushes that meet a cell on the bus
+  logic [1:0] stall_q;
+  logic taken_q;
+  logic flushing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+      taken_q <= 1'b0;
+      flushing_q <= 1'b0;
+    end else begin
+      if (tx_tvalid && !tx_tready) stall_q <= (stall_q == 2'd3) ? stall_q : stall_q + 2'd1;
+      else stall_q <= '0;
+      if (tx_tvalid && tx_tready) taken_q <= !tx_tlast;
+      flushing_q <= flushing;
+    end
+  end
+
+  c_tx_stall_three :
+  cover property (@(posedge clk) disable iff (!rst_n) stall_q == 2'd3 && tx_tvalid && !tx_tready);
+
+  c_flush_cell_half_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) flushing && !flushing_q && presented_q && taken_q);
+
+  c_flush_first_beat_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flushing && !flushing_q && presented_q && !taken_q);
+
   a_first_starts_cell :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> !in_busy_q)
   else $error("egress: first beat inside a cell");

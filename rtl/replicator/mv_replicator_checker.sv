@@ -13,7 +13,10 @@ module mv_replicator_checker
     input refcount_t init_count,
     input logic release_valid,
     input logic arrival_valid,
-    input port_mask_t arrival_bitmap
+    input port_mask_t arrival_bitmap,
+    input logic issue,
+    input logic admit_empty,
+    input port_mask_t pending_bitmap
 );
 
   // a request never replaces one that has not been issued
@@ -43,6 +46,28 @@ module mv_replicator_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(init_valid && release_valid))
   else $error("one cell both queued and released");
 
+  // a multicast cell whose every destination is out of service
+  c_multicast_empty_set :
+  cover property (@(posedge clk) disable iff (!rst_n) admit_empty && $countones(
+      pending_bitmap
+  ) > 1);
+
+  // a copy dropped or kept by an enable that changed at the start of the enqueue slot
+  port_mask_t enable_before_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) enable_before_q <= '1;
+    else if (phase == phase_t'(PhEnqueue)) enable_before_q <= out_enable;
+  end
+
+  c_enqueue_output_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue && (pending_bitmap & enable_before_q & ~out_enable) != '0);
+
+  c_enqueue_output_joined :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue && (pending_bitmap & ~enable_before_q & out_enable) != '0);
+
 endmodule
 
 bind mv_replicator mv_replicator_checker u_replicator_checker (
@@ -58,5 +83,8 @@ bind mv_replicator mv_replicator_checker u_replicator_checker (
     .init_count    (refcnt.init_count),
     .release_valid (refcnt.release_valid),
     .arrival_valid (arrival.valid),
-    .arrival_bitmap(arrival.bitmap)
+    .arrival_bitmap(arrival.bitmap),
+    .issue         (issue),
+    .admit_empty   (admit_empty),
+    .pending_bitmap(pending_q.bitmap)
 );

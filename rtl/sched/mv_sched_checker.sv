@@ -31,7 +31,9 @@ module mv_sched_checker
     input port_mask_t                  commit_valid,
     input port_mask_t                  commit_bitmap[  NumPorts],
     input port_mask_t                  src_valid,
-    input port_t                       src          [  NumPorts]
+    input port_t                       src          [  NumPorts],
+    input len_t                        voq_len      [  NumPorts][NumPorts],
+    input port_mask_t                  committed    [  NumPorts]
 );
 
   // pipeline stages hold one engine at most
@@ -168,6 +170,22 @@ module mv_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) !out_bad)
   else $error("output given more than one cell or a wrong source");
 
+  // a later engine takes its snapshot of a voq whose one cell an engine in flight holds
+  logic one_cell_reserved;
+
+  always_comb begin
+    one_cell_reserved = 1'b0;
+    for (int in = 0; in < NumPorts; in++) begin
+      for (int out = 0; out < NumPorts; out++) begin
+        if (voq_len[in][out] == len_t'(1) && pend[in][out] != '0 && !committed[in][out])
+          one_cell_reserved = 1'b1;
+      end
+    end
+  end
+
+  c_one_cell_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) at_snapshot && one_cell_reserved);
+
 `ifdef FORMAL
   // the same invariants as immediate assertions for the proof flow
   always @(posedge clk) begin
@@ -217,5 +235,7 @@ bind mv_scheduler mv_sched_checker #(
     .commit_valid (commit_valid),
     .commit_bitmap(commit_bitmap),
     .src_valid    (src_valid),
-    .src          (src)
+    .src          (src),
+    .voq_len      (sched.voq_len),
+    .committed    (committed)
 );

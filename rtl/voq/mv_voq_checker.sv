@@ -105,6 +105,18 @@ module mv_voq_checker
   a_flushing_no_dequeue :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & flushing) == '0);
 
+  logic fenced_cells_flushing;
+
+  always_comb begin
+    fenced_cells_flushing = 1'b0;
+    for (int j = 0; j < NumPorts; j++) begin
+      if (frozen && flushing[j] && voq_len_q[j] != '0) fenced_cells_flushing = 1'b1;
+    end
+  end
+
+  c_flush_fenced_cells :
+  cover property (@(posedge clk) disable iff (!rst_n) fenced_cells_flushing);
+
   for (genvar j = 0; j < NumPorts; j++) begin : g_port
     len_t class_sum;
 

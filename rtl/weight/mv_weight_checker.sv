@@ -18,7 +18,10 @@ module mv_weight_checker
     input logic visit_read,
     input slot_count_t interval_full,
     input logic [CountWidth-1:0] arrivals,
-    input slot_count_t span_full
+    input slot_count_t span_full,
+    input logic key_stage_valid,
+    input logic [RateWidth-1:0] rate,
+    input logic [RateWidth-1:0] rate_floor
 );
 
   localparam int ScanSlots = (Entries + SlotCycles - 2) / (SlotCycles - 1) + 1;
@@ -31,6 +34,11 @@ module mv_weight_checker
     assert property (@(posedge clk) disable iff (!rst_n) drop_count[entry] != '1)
     else $error("drop count of entry %0d saturated", entry);
   end
+
+  // a queue with no measured rate takes the floor as its key denominator
+  c_zero_rate_floor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      key_stage_valid && rate == '0 && rate_floor != '0);
 
   // a visit never reads a queue whose update is still in flight
   assert property (@(posedge clk) disable iff (!rst_n) visit |-> !in_flight[visit_entry])
@@ -74,18 +82,21 @@ bind mv_weight_lane mv_weight_checker #(
     .EntryWidth(EntryWidth),
     .CountWidth(CountWidth)
 ) u_weight_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .slot_count   (slot_count),
-    .clearing     (clearing_q),
-    .dirty        (dirty),
-    .visit        (visit),
-    .visit_entry  (visit_entry),
-    .arrival_count(arrival_count_q),
-    .drop_count   (drop_count_q),
-    .in_flight    (in_flight),
-    .visit_read   (stage_valid_q[0]),
-    .interval_full(interval_full),
-    .arrivals     (arrivals_1_q),
-    .span_full    (span_full)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_count     (slot_count),
+    .clearing       (clearing_q),
+    .dirty          (dirty),
+    .visit          (visit),
+    .visit_entry    (visit_entry),
+    .arrival_count  (arrival_count_q),
+    .drop_count     (drop_count_q),
+    .in_flight      (in_flight),
+    .visit_read     (stage_valid_q[0]),
+    .interval_full  (interval_full),
+    .arrivals       (arrivals_1_q),
+    .span_full      (span_full),
+    .key_stage_valid(stage_valid_q[WriteStage]),
+    .rate           (write_stage_q.rate),
+    .rate_floor     (rate_floor)
 );
