@@ -694,64 +694,189 @@ reset the input must carry cells again with ``xoff`` low.
 Cover points
 ------------
 
-The tests are built to reach these points. Each is observed at the ports.
+The tests are built to reach the points below. Each is a cover property in
+a bound checker module (a label starting with ``c_``) or, where only the
+ports show it, a counter of the top-level harness (``Env::register_covers``
+in ``dv/tb/harness.cpp``), which a coverage build writes into the same
+coverage data. ``make coverage`` reports each point as hit or missed
+(Coverage). Verilator adds the counts of one cover property over every
+instance of its module, so a point is hit when any input or output reaches
+it. The first five points are the corner cases of the requirements.
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
-     - reached by
-   * - every malformed kind on every input
-     - ``malformed``
-   * - one-beat frames back to back, then a good cell at once
-     - ``malformed``
-   * - stalled transmit beat held for several cycles
-     - ``backpressure_small``, ``multicast_large``
-   * - admission drop with the class at its limit
-     - ``buffer_full_small``
-   * - multicast cell with an empty masked set
-     - ``disable_mid_rx``
-   * - group rewritten while copies wait
-     - ``group_rewrite``
-   * - reset inside a receive cell and inside a transmit cell
-     - ``reset_mid_traffic``
-   * - APB access in the first cycle after reset
-     - ``registers``, ``reset_mid_traffic``
-   * - ``GROUP_DATA`` access waiting for the sweep
-     - ``registers``
-   * - a multicast copy flushed while its other copy was served
-     - ``flush_multicast_partial``, ``flush_same_slot``
-   * - enable written while the flush of the output runs
-     - ``flush_reenable``
-   * - flush of an output for which a fenced input holds cells
-     - ``flush_fenced``
-   * - disable with a transmit cell half sent and with a first beat held
-     - ``flush_tx_stalled``
-   * - disable applied at every phase of the slot under back-to-back cells
-     - ``flush_mask_enqueue``
-   * - cell ending in every cycle of the slots before a disable and an enable
-     - ``flush_enqueue_edge``
-   * - ``xoff`` asserted, and released by the half-reserve term of the XON
-       point
-     - ``flow_*``, ``flow_drain_xon``
-   * - ``xoff`` checked high with the class certainly at its limit
-     - ``flow_xoff_lone``
-   * - a fence with one lossless class paused and one not, and applies that
-       change ``LOSSLESS`` while fenced
-     - ``flow_fenced``
-   * - lossless cell charged to the headroom
-     - ``flow_fanout8``
-   * - ALPHA 0 and 15
-     - ``flow_alpha``
-   * - line card at the longest reaction time that the headroom covers,
-       with the limit moving 512 cells per free-pool cell
-     - ``flow_reaction_max``
-   * - double-bit error in the free list, the counts and the next pointers
-     - ``ecc_double_*``
-   * - refused ``DRR_QUANTUM`` write and refused apply
-     - ``registers_shadow``
-   * - reset with a flush running and ``xoff`` high
-     - ``reset_flush_xoff``
+     - place
+     - counted when
+   * - ``c_flush_partly_served``
+     - admission checker
+     - a flush decrement reaches a cell that has had a service decrement
+       since it was queued, so a multicast cell partly served loses a
+       destination to a flush
+   * - ``c_one_cell_reserved``
+     - scheduler checker
+     - an engine takes its snapshot while a VOQ holds exactly one cell,
+       that cell is not in the commit of the slot and an engine in flight
+       holds a reservation of it, so two interleaved matchings meet on one
+       cell and the new one must not request it
+   * - ``c_group_rewrite_waiting``
+     - harness
+     - a ``GROUP_DATA`` write completes while a well-formed multicast cell
+       of the group, whose first beat came at least S + 4 cycles earlier,
+       still has a copy that the model knows to be queued and that has not
+       left
+   * - ``c_fanout8_at_limit_xoff``
+     - admission checker
+     - a cell admitted past its class limit into the headroom while the
+       class's ``xoff`` is high is queued with a reference count of 8
+   * - ``c_zero_rate_floor``
+     - weight checker
+     - a key is formed for a queue whose rate estimate is zero while
+       ``RATE_FLOOR`` is not, so the floor is the denominator
+   * - ``c_malformed_<kind>``, one per kind (8 points)
+     - harness
+     - the first beat of a malformed cell of that kind is accepted
+   * - ``c_single_beat_then_good``
+     - harness
+     - a well-formed cell starts in the first cycle allowed after a one-beat
+       frame (S cycles after its first beat)
+   * - ``c_tx_stall_three``
+     - egress checker
+     - a transmit beat stays valid without ``tx_tready`` for three cycles
+       or more
+   * - ``c_drop_at_limit``
+     - admission checker
+     - a lossy cell is dropped with its class above its reserved minimum
+       and its dynamic threshold
+   * - ``c_multicast_empty_set``
+     - replicator checker
+     - a cell with two or more destinations, none of them in service in
+       its enqueue slot, is released
+   * - ``c_reset_in_rx_cell``, ``c_reset_in_tx_cell``
+     - harness
+     - reset is asserted while a receive cell or a transmit cell is partly
+       transferred
+   * - ``c_access_after_reset``
+     - register checker
+     - ``psel`` is high in the first cycle after reset
+   * - ``c_group_data_sweep_wait``
+     - register checker
+     - a ``GROUP_DATA`` access waits while the group-table sweep runs
+   * - ``c_enable_during_flush``
+     - harness
+     - an apply returns an output to service before its flush has been
+       seen to end
+   * - ``c_flush_fenced_cells``
+     - VOQ checker
+     - an output is flushed while a fenced input holds cells for it
+   * - ``c_flush_cell_half_sent``, ``c_flush_first_beat_held``
+     - egress checker
+     - the flush of an output starts with a transmit cell presented and
+       partly taken, or presented with its first beat not yet taken
+   * - ``c_disable_apply_phase<p>``, one per phase (8 points)
+     - harness
+     - a ``CTRL.APPLY`` write that takes an output out of service completes
+       in phase p of a slot
+   * - ``c_enqueue_output_left``, ``c_enqueue_output_joined``
+     - replicator checker
+     - a cell is enqueued in the first slot after a destination left or
+       returned to service, so one copy is dropped or kept by the change
+   * - ``c_xoff_rise``
+     - admission checker
+     - ``xoff`` of a class rises
+   * - ``c_xon_half_reserve``
+     - admission checker
+     - ``xoff`` of a lossless class falls with the class holding at most
+       half its reserved minimum and the hysteresis margin not met, so the
+       half-reserve term of the XON point released it
+   * - ``c_xoff_at_limit_checked``
+     - harness
+     - the model checks ``xoff`` high with the class certainly at its limit
+   * - ``c_fence_paused_and_running``
+     - admission checker
+     - an input is fenced with one lossless class paused and another not
+   * - ``c_lossless_change_fenced``
+     - admission checker
+     - the active ``LOSSLESS`` marks change while the input is fenced
+   * - ``c_headroom_charge``, ``c_headroom_full``
+     - admission checker
+     - a lossless cell is charged to the headroom, and a lossless class has
+       its whole ``HEADROOM`` charged
+   * - ``c_limit_alpha0``, ``c_limit_alpha15``
+     - admission checker
+     - a cell arrives with its class at its limit under ``ALPHA`` 0 or 15
+   * - ``c_dbe_free_list``, ``c_dbe_refcount``, ``c_dbe_next_ptr``
+     - admission checker
+     - an uncorrectable error is recorded in that memory
+   * - ``c_refused_quantum``, ``c_refused_apply``
+     - register checker
+     - a ``DRR_QUANTUM`` write or a ``CTRL`` apply is refused with
+       ``pslverr``
+   * - ``c_reset_flush_xoff``
+     - harness
+     - reset is asserted while a flush runs and ``xoff`` is high
+
+``dv/coverage/cover_points.tsv`` lists the points that ``make coverage``
+requires.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` again under
+``build/coverage`` with Verilator's ``--coverage-line`` and
+``--coverage-user`` and runs the same cases on the same builds and seeds:
+the five unit testbenches, the scheduler testbench on both builds with its
+target run and its known-issue case, and every small-build top-level case.
+The short large-build top-level case (``unicast_short_large``) is left out.
+Every run writes its own data file into ``build/coverage/data``.
+``verilator_coverage`` merges them into ``build/coverage/merged.dat`` and
+writes annotated sources into ``build/coverage/annotated``, and
+``dv/coverage/report.py`` reads the merged file. It prints line and branch
+coverage per unit (folder of ``rtl/``) and in total, the totals without
+exclusions, every missed line and branch (also written to
+``build/coverage/misses.txt``), and every cover point with its count and the
+runs that hit it. ``COVERAGE_JOBS`` testbench targets (2 by default) build
+and run at a time. The target is not part of ``.ci/run``.
+
+Verilator places a coverage point at the start of every procedural block
+and on every arm of every decision: the ``if`` arm and the ``else`` arm,
+also where no ``else`` is written, every ``case`` item including
+``default``, and both arms of a conditional operator. Each point names the
+source lines that run when it is reached. The report counts:
+
+* lines: every source line that a point names, once per file over all
+  builds, testbenches and instances, covered when a point that names it was
+  reached;
+* branches: every decision arm, once per file, line and column over all
+  builds, testbenches and instances, covered when it was reached.
+
+Continuous assignments have no point, so logic written with ``assign`` is
+counted by neither figure. A generate branch counts only where a build
+elaborates it. The checker modules, the testbenches and the wrappers that
+Verilator writes for hierarchical blocks are not counted.
+
+``dv/coverage/exclusions.tsv`` lists each excluded region as file, line or
+line range and reason. The lines in the range and the decision arms that
+start in it leave both figures. A row without a reason, or one that matches
+no line or arm, fails the report. The rows are of three kinds:
+
+* constant functions that fill a parameter table at elaboration and never
+  run in simulation (``step_values`` of the weight decay and log units);
+* arms that end in ``return``: the constant tables of the weight generator
+  (``exp_table``, ``shift_table``, ``recip_table``, ``log_table``),
+  ``count_up`` of the weight lane and ``pick`` of the scheduler's maximum
+  arbiter. Verilator 5.052 never counts such an arm: in a small module
+  whose ``if`` arm returned in 11 of 20 cycles, the arm read zero. These
+  arms run, but their counts cannot be taken, so they are not measured;
+* the ``default`` arm of the register block's state machine, which only
+  the three unused state encodings reach.
+
+The target fails when the total line or branch coverage is under 90%
+(``COVERAGE_MIN``), when a listed cover point was not hit or is not in the
+data, when the data file of any run is missing or cannot be read, when the
+merge fails, or when a test run fails. The report is printed in every case.
+
 
 Running
 -------

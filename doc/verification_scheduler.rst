@@ -224,7 +224,11 @@ the target run on the large build. A missing SciPy fails the target.
 ``--model-only`` the harness feeds the model's results back as the seen
 values, which checks the directed expectations against the rules without the
 RTL. ``--snapshot-phase`` moves the model's snapshot to another phase for
-diagnosis.
+diagnosis. ``--coverage FILE`` writes the coverage data of a coverage build
+to FILE, which ``make coverage`` uses to run the same tests with coverage on
+(top-level verification, section Coverage). Its scheduler cover point
+``c_one_cell_reserved`` is the requirements' case of two interleaved
+matchings meeting on a VOQ that holds one cell.
 
 The model takes the snapshot in phase 3, as the slot timing table gives it.
 The package constant ``PhSnapshot`` is 0, and the harness prints a note when

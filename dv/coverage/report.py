@@ -200,6 +200,11 @@ def main():
     branch_percent = percent(total[2], total[3])
     print(f"{'total':<12}{total[0]:>7}/{total[1]:<5}{line_percent:5.1f}%"
           f"{total[2]:>7}/{total[3]:<5}{branch_percent:5.1f}%{total[4]:>6}/{total[5]:<5}")
+    raw_lines = (sum(sum(hits.values()) for hits in line_hit.values()), sum(len(hits) for hits in line_hit.values()))
+    raw_branches = (sum(sum(hits.values()) for hits in branch_hit.values()),
+                    sum(len(hits) for hits in branch_hit.values()))
+    print(f"{'no excl.':<12}{raw_lines[0]:>7}/{raw_lines[1]:<5}{percent(*raw_lines):5.1f}%"
+          f"{raw_branches[0]:>7}/{raw_branches[1]:<5}{percent(*raw_branches):5.1f}%")
 
     report = []
     for path, lost_lines, lost_branches in missed:

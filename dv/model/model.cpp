@@ -205,6 +205,10 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   applies_.push_back(event);
 
   uint64_t enable = event.config.out_enable;
+  if ((requested_enable_ & ~enable) && write_cycle >= slot_origin_)
+    ++disable_applies[(write_cycle - slot_origin_) % kSlot];
+  for (int output = 0; output < kPorts; ++output)
+    if ((enable & ~requested_enable_ & bit(output)) && flush_running(output)) ++enables_during_flush;
   for (int output = 0; output < kPorts; ++output) {
     bool was = requested_enable_ & bit(output);
     bool now = enable & bit(output);

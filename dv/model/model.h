@@ -133,6 +133,9 @@ class Model {
   void reset_end(int64_t first_cycle);
   void group_write(int index, uint64_t bitmap, int64_t cycle);
   int cells_waiting_on_group(int index, int64_t cycle) const;
+  // applies that take an output out of service, by the slot phase of the CTRL write, and enables during a flush
+  std::array<uint32_t, kSlot> disable_applies{};
+  uint32_t enables_during_flush = 0;
   void apply(const ActiveConfig& shadow, int64_t write_cycle);
   void flush_seen_done(int output, int64_t early, int64_t late);
   bool flush_running(int output) const;

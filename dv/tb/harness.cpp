@@ -59,20 +59,26 @@ void Env::register_covers() {
   for (int kind = 1; kind < kCellKinds; ++kind) {
     std::string name = std::string("c_malformed_") + kind_name(static_cast<CellKind>(kind));
     std::replace(name.begin(), name.end(), ' ', '_');
-    VL_COVER_INSERT(coverage, "harness", &malformed_covers_[kind], "page", "v_user/harness", "comment", name);
+    VL_COVER_INSERT(coverage, "harness", &malformed_covers_[kind], "page", "v_user/harness", "comment",
+                    name.c_str());
   }
-  for (int phase = 0; phase < kSlot; ++phase)
+  for (int phase = 0; phase < kSlot; ++phase) {
+    std::string name = "c_disable_apply_phase" + std::to_string(phase);
     VL_COVER_INSERT(coverage, "harness", &disable_phase_covers_[phase], "page", "v_user/harness", "comment",
-                    "c_disable_apply_phase" + std::to_string(phase));
+                    name.c_str());
+  }
 #endif
 }
 
 Env::~Env() {
   covers_[kCoverXoffAtLimitChecked] += static_cast<uint32_t>(model_.xoff_must_high());
-  top_->final();
+  covers_[kCoverEnableDuringFlush] += model_.enables_during_flush;
+  for (int phase = 0; phase < kSlot; ++phase) disable_phase_covers_[phase] += model_.disable_applies[phase];
+  // final() deletes the models of the hierarchical blocks, and their counts with them
 #if VM_COVERAGE
   context_->coveragep()->write();
 #endif
+  top_->final();
 }
 
 void Env::reset(int low_cycles) {
@@ -452,8 +458,6 @@ void Env::write_group(int group, uint64_t bitmap) {
 }
 
 void Env::set_out_enable(uint64_t mask) {
-  for (int output = 0; output < kPorts; ++output)
-    if (((mask >> output) & 1) && model_.flush_running(output)) ++covers_[kCoverEnableDuringFlush];
   write(reg::kOutEnable, static_cast<uint32_t>(mask));
   shadow_.out_enable = mask & kPortMask;
 }
@@ -465,11 +469,6 @@ bool Env::apply_config() {
     return false;
   }
   model_.apply(shadow_, result.done_cycle);
-  if (applied_out_enable_ & ~shadow_.out_enable & kPortMask) {
-    int64_t since = result.done_cycle - model_.slot_origin();
-    if (since >= 0) ++disable_phase_covers_[since % kSlot];
-  }
-  applied_out_enable_ = shadow_.out_enable;
   int64_t start = cycle_;
   while (read(reg::kCtrl) & 1) {
     if (cycle_ - start > 4 * kSlot + 64) {

@@ -200,7 +200,6 @@ class Env {
   uint32_t covers_[kCoverCount] = {};
   uint32_t malformed_covers_[kCellKinds] = {};
   uint32_t disable_phase_covers_[kSlot] = {};
-  uint64_t applied_out_enable_ = kPortMask;
 };
 
 }  // namespace mv

@@ -41,6 +41,9 @@ The test command is:
 make -j4 lint test elab mutants
 ```
 
+`make coverage` is not part of `.ci/run`, because it builds and runs every
+test again with coverage counters and CI time is already long.
+
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the large, small and formal builds |
@@ -49,6 +52,7 @@ make -j4 lint test elab mutants
 | `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
 | `test-top-large` | every large-build top-level test (outside `make test`) |
 | `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`) |
+| `coverage` | the tests of `make test`, less the short large-build case, built again with Verilator line and user coverage, with line and branch figures per RTL unit and the cover points of `doc/verification.rst` (section Coverage). It fails under 90% lines or branches or on a missed cover point. It runs outside CI |
 | `formal` | bounded SymbiYosys checks of the admission unit, its free list, the scheduler and the ingress on the formal build (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
@@ -183,7 +187,7 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
   shows only as a lost cell.
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
-- `make coverage` and `make pnr` are not set up and fail when run.
+- `make pnr` is not set up and fails when run.
 - `make formal` runs bounded checks only (admission to depth 48, free list
   to depth 23, scheduler to depth 96, ingress to depth 24). Full proofs
   with abc pdr were undecided after 10 to 20 minutes, and the ingress proof
