@@ -851,8 +851,9 @@ source lines that run when it is reached. The report counts:
 * branches: every decision arm, once per file, line and column over all
   builds, testbenches and instances, covered when it was reached.
 
-Continuous assignments have no point, so logic written with ``assign`` is
-counted by neither figure. A generate branch counts only where a build
+A continuous assignment has no line point of its own. Its conditional
+operators are counted as branches, and the rest of it is measured by
+neither figure. A generate branch counts only where a build
 elaborates it. The checker modules, the testbenches and the wrappers that
 Verilator writes for hierarchical blocks are not counted.
 
@@ -876,6 +877,114 @@ The target fails when the total line or branch coverage is under 90%
 (``COVERAGE_MIN``), when a listed cover point was not hit or is not in the
 data, when the data file of any run is missing or cannot be read, when the
 merge fails, or when a test run fails. The report is printed in every case.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+One run of ``make coverage`` (``COVERAGE_JOBS=2``) on the shared machine
+passed in 42 minutes wall. Every test run passed, apart from the
+scheduler's ``share_lag`` on the large build, its listed known issue. Every
+expected data file was read, no line or branch was missed, and all 50
+cover points were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines covered
+     - branches covered
+     - lines and arms excluded
+   * - ``admission``
+     - 319 of 319
+     - 103 of 103
+     - none
+   * - ``common``
+     - 67 of 67
+     - 30 of 30
+     - none
+   * - ``csr``
+     - 411 of 411
+     - 142 of 142
+     - 1 line, 1 arm
+   * - ``egress``
+     - 198 of 198
+     - 88 of 88
+     - none
+   * - ``ingress``
+     - 152 of 152
+     - 62 of 62
+     - none
+   * - ``replicator``
+     - 65 of 65
+     - 30 of 30
+     - none
+   * - ``sched``
+     - 239 of 239
+     - 70 of 70
+     - 1 line, 2 arms
+   * - ``top``
+     - 29 of 29
+     - 11 of 11
+     - none
+   * - ``voq``
+     - 180 of 180
+     - 72 of 72
+     - none
+   * - ``weight``
+     - 256 of 256
+     - 77 of 77
+     - 261 lines, 248 arms
+   * - ``xbar``
+     - 51 of 51
+     - 20 of 20
+     - none
+   * - total
+     - 1,967 of 1,967 (100.0%)
+     - 705 of 705 (100.0%)
+     - 263 lines, 251 arms
+   * - total without exclusions
+     - 1,975 of 2,230 (88.6%)
+     - 707 of 956 (74.0%)
+     -
+
+The figures without exclusions are printed for reference. The 255 lines
+and 249 arms that they miss all lie in the excluded regions: the register
+block's ``default`` arm (one line and one arm) and the constant functions,
+table functions and ``return`` arms that cannot be counted. The excluded
+``else`` arms of ``count_up`` and ``pick`` were reached. The folders ``if``
+and ``pkg`` have no counted line, so the package functions (such as the
+header CRC) are not measured. A figure of 100% covers procedural code and
+conditional operators only, and says nothing of the rest of the continuous
+assignments, which hold much of the datapath and the unit glue.
+
+The corner-case points were reached as follows (counts summed over all
+runs). The other 45 points were each hit in at least one run, and the
+report of ``make coverage`` lists the runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - count
+     - hit in
+   * - ``c_flush_partly_served``
+     - 4,876
+     - ``test-admission`` and seven top-level flush and counter cases,
+       ``flush_multicast_partial_small`` (176) among them
+   * - ``c_one_cell_reserved``
+     - 114,708
+     - ``test-sched`` (both builds, 12 tests each, ``one_cell`` among
+       them) and 45 top-level cases
+   * - ``c_group_rewrite_waiting``
+     - 2
+     - ``group_rewrite_small``, ``flush_group_rewrite_small``
+   * - ``c_fanout8_at_limit_xoff``
+     - 13
+     - ``test-admission``, ``flow_fanout8_small``
+   * - ``c_zero_rate_floor``
+     - 2,594,453
+     - ``test-weight`` and every top-level case, mostly from the refresh
+       scan of idle queues
 
 
 Running

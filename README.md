@@ -118,6 +118,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, 1:2:4 rates within 10% of proportional | not met: at k = 10 the groups get 0.211, 0.270 and 0.520 against 0.155, 0.282 and 0.563, worst input error 40.6%; at k = 12 (`target_share124_k12_large`) 0.196, 0.234 and 0.571, worst 37.0%; every input backlogged. The best figure over the two weight designs was 34.2% (k = 12, before the last decay stage). See Known issues | `make test-top-large` (`target_share124_large`, `target_share124_k12_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (1,967) and 100.0% of branches (705) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.6% and 74.0% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests only | `make coverage` |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +311.9 ps worst (register to register +348.3 ps, inputs to registers +486.0 ps, registers to outputs +698.4 ps, inputs to outputs +311.9 ps), 459,777 cells, 53,036 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing not met: -49.2 ps from `out_enable` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`; the crossings that start at tile registers pass. Egress unit met before the flush and counters were added (+135.6 ps). Crossbar: every path class positive (worst +1,447.6 ps), but no complete timing summary. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
@@ -188,6 +189,15 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make pnr` is not set up and fails when run.
+- `make coverage` reaches its figures with 263 lines and 251 decision arms
+  excluded. Nearly all are case arms of the weight generator's constant
+  tables and two `if` arms that end in `return`, which Verilator 5.052
+  never counts although they run, so those entries are not measured.
+  Without exclusions the run gives 88.6% of lines and 74.0% of branches.
+  Verilator measures procedural code and conditional operators only, so the
+  rest of the continuous assignments is not measured, and the large-build
+  top-level cases are not in the run. It took 42 minutes with
+  `COVERAGE_JOBS=2` on the shared machine.
 - `make formal` runs bounded checks only (admission to depth 48, free list
   to depth 23, scheduler to depth 96, ingress to depth 24). Full proofs
   with abc pdr were undecided after 10 to 20 minutes, and the ingress proof
