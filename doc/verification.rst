@@ -853,8 +853,8 @@ source lines that run when it is reached. The report counts:
 
 A continuous assignment has no line point of its own. Its conditional
 operators are counted as branches, and the rest of it is measured by
-neither figure. A generate branch counts only where a build
-elaborates it. The checker modules, the testbenches and the wrappers that
+neither figure. A generate branch counts only where a build elaborates
+it. The checker modules, the testbenches and the wrappers that
 Verilator writes for hierarchical blocks are not counted.
 
 ``dv/coverage/exclusions.tsv`` lists each excluded region as file, line or
@@ -868,15 +868,17 @@ no line or arm, fails the report. The rows are of three kinds:
   (``exp_table``, ``shift_table``, ``recip_table``, ``log_table``),
   ``count_up`` of the weight lane and ``pick`` of the scheduler's maximum
   arbiter. Verilator 5.052 never counts such an arm: in a small module
-  whose ``if`` arm returned in 11 of 20 cycles, the arm read zero. These
-  arms run, but their counts cannot be taken, so they are not measured;
+  whose ``if`` arm returned in 11 of 20 cycles, the arm read zero. The
+  functions run, but the counts of their arms cannot be taken, so which
+  table entries were read is not measured;
 * the ``default`` arm of the register block's state machine, which only
   the three unused state encodings reach.
 
 The target fails when the total line or branch coverage is under 90%
 (``COVERAGE_MIN``), when a listed cover point was not hit or is not in the
 data, when the data file of any run is missing or cannot be read, when the
-merge fails, or when a test run fails. The report is printed in every case.
+merge fails, or when a test run fails. The report is printed whenever the
+merge succeeds.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
