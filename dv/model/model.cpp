@@ -184,6 +184,18 @@ void Model::group_write(int index, uint64_t bitmap, int64_t cycle) {
   }
 }
 
+int Model::cells_waiting_on_group(int index, int64_t cycle) const {
+  int group = index % kGroups;
+  int cells = 0;
+  for (const CellRecord& cell : records_) {
+    if (!cell.header.multicast || cell.header.dest % kGroups != group) continue;
+    if (cell.kind != CellKind::Good || cell.closed || cell.lost || cell.last_cycle < 0) continue;
+    if (cell.first_cycle > cycle - (kSlot + 4)) continue;
+    if (cell.sure_copies & ~cell.departed) ++cells;
+  }
+  return cells;
+}
+
 void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   ApplyEvent event;
   event.earliest = next_slot_start(write_cycle + 1);
@@ -193,6 +205,10 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   applies_.push_back(event);
 
   uint64_t enable = event.config.out_enable;
+  if ((requested_enable_ & ~enable) && write_cycle >= slot_origin_)
+    ++disable_applies[(write_cycle - slot_origin_) % kSlot];
+  for (int output = 0; output < kPorts; ++output)
+    if ((enable & ~requested_enable_ & bit(output)) && flush_running(output)) ++enables_during_flush;
   for (int output = 0; output < kPorts; ++output) {
     bool was = requested_enable_ & bit(output);
     bool now = enable & bit(output);
