@@ -97,6 +97,6 @@ bind mv_weight_lane mv_weight_checker #(
     .arrivals       (arrivals_1_q),
     .span_full      (span_full),
     .key_stage_valid(stage_valid_q[WriteStage]),
-    .rate           (write_stage_q.rate),
+    .rate           (key_rate_q),
     .rate_floor     (rate_floor)
 );
