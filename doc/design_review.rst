@@ -5,8 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete failing case, the change made to the plan, and
 the test or run that covers it. A second set of cases (S1 to S7) was found by
-reading the plan and the requirements later. Where the covering test does not
-exist yet, or the feature it needs is not built, the row says so.
+reading the plan and the requirements later, and a third set (L1 to L5) by
+the same kind of review of changes made to the agreed design after that.
+Where the covering test does not exist yet, or the feature it needs is not
+built, the row says so.
 
 Review of the plan
 ------------------
@@ -246,3 +248,154 @@ Second set of cases
      - ``test-admission`` (XON edges with the headroom charge) and
        ``flow_reaction_max_small`` and ``flow_reaction_alpha6_small`` in
        ``test-top``.
+
+Review of later changes
+-----------------------
+
+Five changes were reviewed against the requirements and the design
+documents, without the RTL: the age hold of the scheduler, the 24-bit rate
+state, the registered free outputs of the fanout extension, the egress
+choice at the due cell and the registered write of each group-table copy.
+The cases were worked cycle by cycle from the rules of the microarchitecture
+and checked against the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - Large build, output 0. Inputs 1 and 2 each hold an aged tier-0 head
+       for output 0, input 2 with one more cell behind it, and input 5
+       holds a tier-7 queue for output 0. The iteration-0 grant of one
+       engine in cycle G claims (1, 0) and (2, 0) and grants input 1. In
+       G+4 the iteration-0 grant of the next engine finds ``hold[2][0]``
+       set by that claim, takes the age bit as zero and grants input 5.
+       No matching has granted (2, 0) on its age or holds it matched, so
+       the interface rule ranks it by age there and input 2 should win.
+     - low
+     - A grant stage claims only the pair that it grants. A request that
+       loses the grant keeps its age bit in the next grant stage.
+     - not yet covered
+   * - L2
+     - Large build. Input 3 holds an aged tier-0 head with four cells
+       behind it for output 5 and a long tier-7 queue for output 6, and no
+       other input requests either output. One engine claims (3, 5) and
+       input 3 accepts output 5. In each of the next four engines output 5
+       grants input 3 on tier and length, because the hold is set, and
+       output 6 grants it too. The accept takes the key of (3, 5) with bit
+       18 until the head change of the served cell reaches it, so input 3
+       accepts output 5 every time. Four cells behind the aged head leave
+       on its age and output 6 stays idle in those engines. The interface
+       rule has the other matchings rank (3, 5) by tier and length, which
+       makes input 3 accept output 6.
+     - medium
+     - The grant result carries a claim bit per granted pair, and an
+       accept stage takes bit 18 as zero for a granted pair that its own
+       engine did not claim.
+     - not yet covered
+   * - L3
+     - Multicast cell P of class 2 at input 2 heads the class-2 queues for
+       outputs 1 and 4 and has aged on output 4 only. Queue (2, 4) holds P
+       and two cells behind it. Engine B claims (2, 4) and holds it
+       matched. Engine A commits first with (2, 1) matched on weight,
+       binds class 2 and extends P to output 4, because ``voq_len`` 3 is
+       above ``pend`` 1. P leaves on both outputs, and in the next slot
+       engine B serves the next cell of (2, 4) on the grant that the age
+       of P won, ahead of a heavier queue of another input for output 4.
+       The interface rule serves the cells behind an aged head by weight.
+     - low
+     - The extension does not give output j to input i while another
+       engine in flight holds (i, j) matched. The aged head then leaves on
+       that engine's grant, one slot later on output j.
+     - not yet covered
+   * - L4
+     - Port with ``tx_tready`` held high and every ``DRR_QUANTUM`` at 256.
+       The last beat of cell X is on ``tx_tvalid`` in cycle t+2, and the
+       chosen class 0 cell Y has its first beat in the output stage for
+       t+3. The last beat of a class 7 cell H reaches the buffer in cycle
+       t. The offer changes in t+1 and Y is dropped in t+2, as the
+       three-cycle rule requires. H is taken in t+2, and its first beat is
+       read in t+2 at the earliest and is in flight in t+3, so
+       ``tx_tvalid`` is low in t+3. The Transmit section promises cells
+       back to back on a ready port while the quanta are at least the
+       payload length.
+     - low
+     - The Transmit section gives the longest gap, in cycles, that a
+       higher-tier cell passing a chosen cell can leave on a ready port,
+       and excepts it from the back-to-back rule, so that the model can
+       check both.
+     - not yet covered
+   * - L5
+     - The active ``CLASS_TIER`` gives class 0 tier 7 and class 7 tier 0.
+       A class 7 cell H has stood in the egress buffer for many cycles,
+       and class 0 cell Y is chosen behind the presented cell X. An apply
+       of the reset tiers is copied in cycle a, X ends in a and the first
+       beat of Y is on ``tx_tvalid`` in a+1. The offer changes in a or
+       a+1 and the drop would come one cycle later, after Y is committed,
+       so Y leaves first. Under the new tiers H is the higher tier and
+       reached the buffer long before, so the three-cycle rule requires it
+       to leave first. No design can reorder a cell that is presented in
+       the cycle of the copy, so the rule cannot hold as written.
+     - low
+     - The Transmit section states that a cell presented in the cycle of a
+       copy that changes ``CLASS_TIER`` or in the two cycles after it may
+       be ordered by the old tiers, and the table of requests that meet
+       gets that row.
+     - not yet covered (``registers_shadow`` holds the port stalled
+       across the apply)
+
+The age hold was also worked through with one aged queue per output and
+per input, which is the case that the starvation bound covers. There every
+claim ends in a match, the hold is set in every grant cycle from the claim
+through the update to the commit in both builds, and the override leaves
+the VOQ key about four cycles after ``PhCommit``, long before the hold ends
+2S + 1 cycles after it. The bound is therefore unchanged. The microarchitecture
+forms the hold from the commits before cycle X and the scheduler model from
+the last two commits at the end of the cycle, and the two differ only in
+phase 3, where no grant stage runs in either build. A VOQ of one cell is
+requested by one engine only, because of ``pend``, so two interleaved
+matchings cannot both claim it. A disabled or flushed output ends every
+match hold at the next commit, the head changes of the flush walk clear the
+override, and reset clears the hold.
+
+In the rate state a visit stops moving the 24-bit value only within
+2^-25 / (1 - (1 - 2^-k)^n) of its target for a visit every n slots. That is
+2^-10 at k = 15 with a visit in every slot and at most 8 units of 2^-16 at
+k = 12, both inside the tolerance near one cell per slot. The rounded rate
+saturates at 0xFFFF, and a zero rate still meets the floor. No fault was
+found in the rate state.
+
+Every change of ``cfg.out_active`` falls at the edge into phase 0 (an
+apply, which also starts a flush) or into phase 1 (the end of a flush,
+including a re-enable held pending). Reset restores it before the first
+commit in slot L, and the fence does not touch it. The extension register
+therefore always holds the enables of ``PhCommit``, and no fault was found
+in that change.
+
+In the egress a flush drops the chosen cell as on a changed choice, so the
+cell is still in its class list and is discarded once from there with one
+credit. A prefetch drop frees no buffer cell and returns no credit. A
+quantum applied between the take and the commit cannot change the remaining
+deficit, because no step runs while no cell is due. A chosen cell cannot be
+read to its end before it is presented in any build, because S is larger
+than the three-entry output stage.
+
+The registered write of the group table only delays the bitmap that the
+lookups and the register reads see. A cell whose first beat follows the
+completed write reads the table at least two cycles later, and a register
+read starts at least two cycles after the write completes, so both see the
+new bitmap. Earlier cells can only see the old one more often, and the
+sweep keeps its order and its length of G cycles. No fault was found in
+this change.
+
+One point is left for the specification. In the large build the head change
+of a served cell reaches the weight lane in phase 0 and the override leaves
+the class key in phase 1, which is the ``PhBind`` cycle of the next slot.
+When two engines hold the same VOQ matched, the second bind finds the
+override cleared only if it reads the class keys of that cycle, and the
+documents do not say that it does.
