@@ -28,7 +28,9 @@ include $(wildcard dv/*.mk)
 include syn/synth.mk
 include formal/formal.mk
 
-test: $(TEST_TARGETS)
+# the longest chains start first, so that both jobs stay busy to the end
+TEST_FIRST := test-top test-top-large-short test-sched
+test: $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 # deliberate one-line faults, each applied to a copy of the repository
 MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr

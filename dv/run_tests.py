@@ -6,8 +6,10 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -49,24 +51,32 @@ def run_case(case, build_dir, log_dir, timeout):
                f"+verilator+seed+{case['seed']}", "+verilator+rand+reset+2"] + case["options"]
     log_path = os.path.join(log_dir, case["name"] + ".log")
     start = time.time()
+    cpu = 0.0
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(part) for part in command) + "\n")
         log.flush()
         try:
-            completed = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-            code = completed.returncode
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
         except FileNotFoundError:
             log.write(f"ERROR binary {binary} not found\n")
             code = 127
-        except subprocess.TimeoutExpired:
-            log.write(f"ERROR timed out after {timeout} s\n")
-            code = 124
+        else:
+            # wait4 gives the CPU time of this case alone, which the runner reports beside the wall time
+            timer = threading.Timer(timeout, process.kill)
+            timer.start()
+            _, status, usage = os.wait4(process.pid, 0)
+            timer.cancel()
+            process.returncode = code = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+            if code == -signal.SIGKILL and time.time() - start >= timeout:
+                log.write(f"ERROR timed out after {timeout} s\n")
+                code = 124
     with open(log_path) as log:
         text = log.read()
     passed = code == 0 and f"PASS {case['name']}\n" in text
     results = [line for line in text.splitlines() if line.startswith("RESULT ")]
     errors = [line for line in text.splitlines() if line.startswith("ERROR ") or line.startswith("%Error")][:3]
-    return case, passed, time.time() - start, results, errors, log_path
+    return case, passed, time.time() - start, cpu, results, errors, log_path
 
 
 def main():
@@ -95,28 +105,32 @@ def main():
     log_dir = os.path.join(arguments.build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
-    # longest cases first keeps both workers busy to the end
+    # longest cases first keeps both workers busy to the end; a warmup runs slots too
     def weight(case):
-        slots = [int(option.split("=", 1)[1]) for option in case["options"] if option.startswith("slots=")]
-        return (case["build"] != "large", -(slots[0] if slots else 0))
+        slots = sum(int(option.split("=", 1)[1]) for option in case["options"]
+                    if option.startswith(("slots=", "warmup=")))
+        return (case["build"] != "large", -slots)
 
     order = sorted(cases, key=weight)
     passed = failed = known_failures = 0
+    total_cpu = 0.0
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(run_case, case, arguments.build_dir, log_dir, arguments.timeout) for case in order]
         for future in concurrent.futures.as_completed(futures):
-            case, ok, seconds, results, errors, log_path = future.result()
+            case, ok, seconds, cpu, results, errors, log_path = future.result()
+            total_cpu += cpu
             name = case["name"]
             if ok:
                 passed += 1
                 note = "  (listed in known issues, now passes)" if name in known else ""
-                print(f"PASS  {name}  {seconds:.1f} s{note}")
+                print(f"PASS  {name}  {seconds:.1f} s, {cpu:.1f} s CPU{note}")
             elif name in known:
                 known_failures += 1
-                print(f"KNOWN {name}  {seconds:.1f} s  {known[name]}")
+                print(f"KNOWN {name}  {seconds:.1f} s, {cpu:.1f} s CPU  {known[name]}")
             else:
                 failed += 1
-                print(f"FAIL  {name}  {seconds:.1f} s  log {log_path}")
+                print(f"FAIL  {name}  {seconds:.1f} s, {cpu:.1f} s CPU  log {log_path}")
                 for line in errors:
                     print(f"      {line}")
             for line in results:
@@ -131,6 +145,7 @@ def main():
     for name in sorted(set(known) - names):
         if not re.fullmatch(r"M[0-9]+", name):
             print(f"NOTE  {name} is listed in known issues but is not a test case")
+    print(f"{len(order)} cases in {time.time() - started:.1f} s, {total_cpu:.1f} s CPU")
     print(f"{known_failures} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -5,10 +5,11 @@ MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
 SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie
 # run and reported, but not counted, because they miss on some seeds (doc/verification_scheduler.rst)
 SCHED_KNOWN := share_lag
-SCHED_VERILATOR_FLAGS := --cc --exe --build -j 2 --output-groups 8 --assert -Wno-fatal \
+SCHED_VERILATOR_FLAGS := --cc --exe --output-groups 8 --assert -Wno-fatal \
   --x-assign unique --x-initial unique --top-module mv_sched_tb_top \
-  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sched" \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sched"
+SCHED_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+SCHED_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv dv/sched/*.sv dv/sched/*.cpp dv/sched/*.h)
 
 TEST_TARGETS += test-sched
 
@@ -20,16 +21,17 @@ sched-venv:
 	  "$(MV_VENV)/bin/python" -m pip install --quiet scipy numpy
 	@"$(MV_VENV)/bin/python" -c "import scipy.optimize, numpy"
 
-# the large build compiles to over 20 MB of C++, so it gets -O1 and both jobs
-sched-build:
-	@mkdir -p $(SCHED_BUILD)
-	@set -e; for build in small large; do \
-	  $(VERILATOR) $(SCHED_VERILATOR_FLAGS) -Mdir $(SCHED_BUILD)/$$build -o Vsched \
-	    -F rtl/$$build.f $(CURDIR)/dv/sched/mv_sched_tb_top.sv \
-	    $(CURDIR)/dv/sched/scheduler_tb.cpp $(CURDIR)/dv/sched/scheduler_model.cpp \
-	    > $(SCHED_BUILD)/$$build.build.log 2>&1 || \
-	  { tail -n 30 $(SCHED_BUILD)/$$build.build.log; echo "FAIL test-sched: $$build build"; exit 1; }; \
-	done
+# the large build compiles to over 20 MB of C++, so it gets -O1
+sched-build: $(SCHED_BUILD)/small/Vsched $(SCHED_BUILD)/large/Vsched
+
+$(SCHED_BUILD)/%/Vsched: $(SCHED_SOURCES)
+	@mkdir -p $(@D)
+	@{ $(VERILATOR) $(SCHED_VERILATOR_FLAGS) -Mdir $(@D) -o Vsched \
+	    -F rtl/$*.f $(CURDIR)/dv/sched/mv_sched_tb_top.sv \
+	    $(CURDIR)/dv/sched/scheduler_tb.cpp $(CURDIR)/dv/sched/scheduler_model.cpp && \
+	  $(MAKE) -C $(@D) -f Vmv_sched_tb_top.mk $(MODEL_JOBS) $(SCHED_OPT); } \
+	  > $(SCHED_BUILD)/$*.build.log 2>&1 || \
+	  { tail -n 30 $(SCHED_BUILD)/$*.build.log; echo "FAIL test-sched: $* build"; exit 1; }
 
 # the target run goes beside the other tests
 test-sched: sched-venv sched-build

@@ -26,7 +26,7 @@ $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 	@{ $(VERILATOR) $(TOPDV_VFLAGS) -Mdir $(TOPDV_DIR)/$* -o Vmv_switch \
 	  -CFLAGS -DMV_BUILD_$(shell echo $* | tr a-z A-Z) \
 	  $(TOPDV_RTL_ROOT)/rtl/lint.vlt dv/tb/hier.vlt -F $(TOPDV_RTL_ROOT)/rtl/$*.f $(TOPDV_CPP) && \
-	  $(MAKE) -C $(TOPDV_DIR)/$* -f Vmv_switch_hier.mk -j $(TOPDV_JOBS) $(TOPDV_OPT) hier_build; } \
+	  $(MAKE) -C $(TOPDV_DIR)/$* -f Vmv_switch_hier.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j $(TOPDV_JOBS)) $(TOPDV_OPT) hier_build; } \
 	  > $(TOPDV_DIR)/$*/verilate.log 2>&1 || { tail -40 $(TOPDV_DIR)/$*/verilate.log; exit 1; }
 
 test-top: $(TOPDV_DIR)/small/Vmv_switch

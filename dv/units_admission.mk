@@ -25,14 +25,17 @@ ADMISSION_SOURCES := \
 
 .PHONY: test-admission
 
-test-admission:
-	@set -e; mkdir -p $(ADMISSION_DIR); for build in $(ADMISSION_BUILDS); do \
-	  echo "admission $$build: build"; \
-	  define=$$(grep -o 'MV_BUILD_[A-Z]*' rtl/$$build.f); \
-	  $(VERILATOR) --binary -j 2 --assert --timing -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
-	    +define+$$define --top-module tb_admission \
-	    --Mdir $(ADMISSION_DIR)/$$build -o tb_admission $(ADMISSION_SOURCES) \
-	    > $(ADMISSION_DIR)/$$build.build.log 2>&1 || { cat $(ADMISSION_DIR)/$$build.build.log; exit 1; }; \
+$(ADMISSION_DIR)/%/tb_admission: $(ADMISSION_SOURCES) rtl/%.f
+	@mkdir -p $(@D)
+	@echo "admission $*: build"
+	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    +define+$$(grep -o 'MV_BUILD_[A-Z]*' rtl/$*.f) --top-module tb_admission \
+	    -Mdir $(@D) -o tb_admission $(ADMISSION_SOURCES) && \
+	  $(MAKE) -C $(@D) -f Vtb_admission.mk $(MODEL_JOBS) $(UNIT_OPT); } \
+	  > $(ADMISSION_DIR)/$*.build.log 2>&1 || { tail -40 $(ADMISSION_DIR)/$*.build.log; exit 1; }
+
+test-admission: $(foreach build,$(ADMISSION_BUILDS),$(ADMISSION_DIR)/$(build)/tb_admission)
+	@set -e; for build in $(ADMISSION_BUILDS); do \
 	  for seed in $(ADMISSION_SEEDS); do \
 	    echo "admission $$build: seed $$seed"; \
 	    $(ADMISSION_DIR)/$$build/tb_admission +seed=$$seed > $(ADMISSION_DIR)/$$build.$$seed.log 2>&1 \

@@ -25,16 +25,20 @@ EGRESS_UNIT_SOURCES = \
 TEST_TARGETS += test-egress
 
 .PHONY: test-egress
-test-egress:
+
+$(EGRESS_UNIT_DIR)/units-%/tb_egress_units: $(EGRESS_UNIT_SOURCES)
+	@mkdir -p $(@D)
+	@echo "test-egress $*: build"
+	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    --top-module tb_egress_units -Mdir $(@D) -o tb_egress_units +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) \
+	    $(EGRESS_UNIT_SOURCES) && \
+	  $(MAKE) -C $(@D) -f Vtb_egress_units.mk $(MODEL_JOBS) $(UNIT_OPT); } \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+test-egress: $(foreach build,$(EGRESS_UNIT_BUILDS),$(EGRESS_UNIT_DIR)/units-$(build)/tb_egress_units)
 	@set -e; for build in $(EGRESS_UNIT_BUILDS); do \
 	  dir=$(EGRESS_UNIT_DIR)/units-$$build; \
-	  define=MV_BUILD_$$(echo $$build | tr a-z A-Z); \
-	  rm -rf $$dir; mkdir -p $$dir; \
 	  echo "test-egress $$build"; \
-	  $(VERILATOR) --binary --assert -Wno-fatal -Wno-lint -Wno-style \
-	    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	    --top-module tb_egress_units -Mdir $$dir -o tb_egress_units +define+$$define \
-	    $(EGRESS_UNIT_SOURCES) > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
 	  $$dir/tb_egress_units > $$dir/run.log 2>&1 || { grep -v '^\[' $$dir/run.log | tail -40; exit 1; }; \
 	  grep '^PASS\|^FAIL\|^ERROR' $$dir/run.log; \
 	  if grep -q '^FAIL\|^ERROR' $$dir/run.log || ! grep -q '^PASS: egress units' $$dir/run.log; then exit 1; fi; \

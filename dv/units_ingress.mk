@@ -8,10 +8,12 @@ INGRESS_SOURCES := $(shell cat dv/units/ingress/sources.f)
 
 $(INGRESS_DIR)/%/Vmv_ingress_tb: $(INGRESS_SOURCES) dv/units/ingress/sources.f
 	@mkdir -p $(INGRESS_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
-	  --top-module mv_ingress_tb -Mdir $(INGRESS_DIR)/$* -o Vmv_ingress_tb \
-	  --output-split 30000 -CFLAGS -O0 -f dv/units/ingress/sources.f \
+	@echo "ingress $*: build"
+	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
+	    --top-module mv_ingress_tb -Mdir $(INGRESS_DIR)/$* -o Vmv_ingress_tb \
+	    --output-split 30000 -f dv/units/ingress/sources.f && \
+	  $(MAKE) -C $(INGRESS_DIR)/$* -f Vmv_ingress_tb.mk $(MODEL_JOBS) $(UNIT_OPT); } \
 	  >$(INGRESS_DIR)/$*.build.log 2>&1 || { tail -n 30 $(INGRESS_DIR)/$*.build.log; exit 1; }
 
 test-ingress: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)

@@ -9,11 +9,12 @@ VOQ_SOURCES := $(shell cat dv/units/voq/sources.f)
 # loops stay rolled to keep the large build's compile short
 $(VOQ_DIR)/%/Vmv_voq_tb: $(VOQ_SOURCES) dv/units/voq/sources.f
 	@mkdir -p $(VOQ_DIR)/$*
-	$(VERILATOR) --binary --timing --assert -j 2 --unroll-count 1 -Wno-fatal -Wno-lint -Wno-style \
-	  +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
-	  --top-module mv_voq_tb -Mdir $(VOQ_DIR)/$* -o Vmv_voq_tb \
-	  -CFLAGS -O1 -f dv/units/voq/sources.f >$(VOQ_DIR)/$*.build.log 2>&1 \
-	  || { cat $(VOQ_DIR)/$*.build.log; exit 1; }
+	@echo "voq $*: build"
+	@{ $(VERILATOR) --cc --exe --main --timing --assert --unroll-count 1 -Wno-fatal -Wno-lint -Wno-style \
+	    +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
+	    --top-module mv_voq_tb -Mdir $(VOQ_DIR)/$* -o Vmv_voq_tb -f dv/units/voq/sources.f && \
+	  $(MAKE) -C $(VOQ_DIR)/$* -f Vmv_voq_tb.mk $(MODEL_JOBS) $(UNIT_OPT); } \
+	  >$(VOQ_DIR)/$*.build.log 2>&1 || { tail -n 30 $(VOQ_DIR)/$*.build.log; exit 1; }
 
 test-voq: $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/Vmv_voq_tb)
 	@set -e; for build in $(VOQ_BUILDS); do for seed in $(VOQ_SEEDS); do \

@@ -19,9 +19,11 @@ test-weight: $(WEIGHT_BUILD_DIR)/large/Vtb_weight $(WEIGHT_BUILD_DIR)/formal/Vtb
 
 $(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh
 	@mkdir -p $(WEIGHT_BUILD_DIR)/$*
-	$(VERILATOR) --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) -I$(WEIGHT_UNIT) \
-	  --top-module tb_weight -Mdir $(WEIGHT_BUILD_DIR)/$* -o Vtb_weight $(WEIGHT_SOURCES) >/dev/null
+	@echo "weight $*: build"
+	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) -I$(WEIGHT_UNIT) \
+	    --top-module tb_weight -Mdir $(WEIGHT_BUILD_DIR)/$* -o Vtb_weight $(WEIGHT_SOURCES) && \
+	  $(MAKE) -C $(WEIGHT_BUILD_DIR)/$* -f Vtb_weight.mk $(MODEL_JOBS) $(UNIT_OPT); } \
+	  >$(WEIGHT_BUILD_DIR)/$*.build.log 2>&1 || { tail -n 30 $(WEIGHT_BUILD_DIR)/$*.build.log; exit 1; }
 
 TEST_TARGETS += test-weight
