@@ -28,9 +28,15 @@ include $(wildcard dv/*.mk)
 include syn/synth.mk
 include formal/formal.mk
 
-# the longest chains start first, so that both jobs stay busy to the end
+# The small top-level cases are the longest chain of the run, so their model is
+# built first on every job. The other targets then share the jobs with the
+# cases, and the longest of them start first.
 TEST_FIRST := test-top test-top-large-short test-sched
-test: $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) \
+  $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+test:
+	@$(MAKE) --no-print-directory $(TOPDV_DIR)/small/Vmv_switch
+	@$(MAKE) --no-print-directory $(TEST_ORDER)
 
 # deliberate one-line faults, each applied to a copy of the repository
 MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr
