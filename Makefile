@@ -31,11 +31,11 @@ include formal/formal.mk
 # The small top-level cases are the longest chain of the run, so their model is
 # built first on every job. The other targets then share the jobs with the
 # cases, and the longest of them start first.
-TEST_FIRST := test-top test-top-large-short test-sched
+TEST_FIRST := test-top test-top-large-short test-sched test-weight
 TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) \
   $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 test:
-	@$(MAKE) --no-print-directory $(TOPDV_DIR)/small/Vmv_switch
+	$(if $(filter test-top,$(TEST_TARGETS)),@$(MAKE) --no-print-directory $(TOPDV_DIR)/small/Vmv_switch)
 	@$(MAKE) --no-print-directory $(TEST_ORDER)
 
 # deliberate one-line faults, each applied to a copy of the repository

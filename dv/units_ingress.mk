@@ -3,6 +3,8 @@ INGRESS_BUILDS ?= small large formal
 INGRESS_SEEDS ?= 1 2
 INGRESS_CELLS ?= 2000
 INGRESS_SOURCES := $(shell cat dv/units/ingress/sources.f)
+# the runs take seconds, so the compile decides
+INGRESS_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: test-ingress
 
@@ -13,7 +15,7 @@ $(INGRESS_DIR)/%/Vmv_ingress_tb: $(INGRESS_SOURCES) dv/units/ingress/sources.f
 	    +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
 	    --top-module mv_ingress_tb -Mdir $(INGRESS_DIR)/$* -o Vmv_ingress_tb \
 	    --output-split 30000 -f dv/units/ingress/sources.f && \
-	  $(MAKE) -C $(INGRESS_DIR)/$* -f Vmv_ingress_tb.mk $(MODEL_JOBS) $(UNIT_OPT); } \
+	  $(MAKE) -C $(INGRESS_DIR)/$* -f Vmv_ingress_tb.mk $(MODEL_JOBS) $(INGRESS_OPT); } \
 	  >$(INGRESS_DIR)/$*.build.log 2>&1 || { tail -n 30 $(INGRESS_DIR)/$*.build.log; exit 1; }
 
 test-ingress: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)

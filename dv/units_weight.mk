@@ -1,5 +1,7 @@
 WEIGHT_BUILD_DIR := $(BUILD_DIR)/weight
 WEIGHT_UNIT := dv/units/weight
+# the large run takes minutes of CPU, so the evaluation code gets -O1
+WEIGHT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
   rtl/if/mv_slot_if.sv rtl/if/mv_cfg_if.sv rtl/if/mv_arrival_if.sv rtl/if/mv_weight_if.sv \
   rtl/if/mv_sched_if.sv rtl/if/mv_group_lookup_if.sv rtl/if/mv_group_cfg_if.sv \
@@ -23,7 +25,7 @@ $(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tes
 	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) -I$(WEIGHT_UNIT) \
 	    --top-module tb_weight -Mdir $(WEIGHT_BUILD_DIR)/$* -o Vtb_weight $(WEIGHT_SOURCES) && \
-	  $(MAKE) -C $(WEIGHT_BUILD_DIR)/$* -f Vtb_weight.mk $(MODEL_JOBS) $(UNIT_OPT); } \
+	  $(MAKE) -C $(WEIGHT_BUILD_DIR)/$* -f Vtb_weight.mk $(MODEL_JOBS) $(WEIGHT_OPT); } \
 	  >$(WEIGHT_BUILD_DIR)/$*.build.log 2>&1 || { tail -n 30 $(WEIGHT_BUILD_DIR)/$*.build.log; exit 1; }
 
 TEST_TARGETS += test-weight

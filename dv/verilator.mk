@@ -3,9 +3,9 @@
 # still compiles on two jobs.
 MODEL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j 2)
 
-# Unit benches are built at -Og. On the large admission bench it compiles in
-# 78 CPU seconds against 69 at -O0 and 99 at -O1, and runs a seed in 3.7 s
-# against 20.4 s and 2.2 s.
+# Unit benches are built at -Og unless their runs are very short or very long.
+# The large admission bench compiles in 78 CPU seconds at -Og against 69 at
+# -O0 and 99 at -O1, and runs a seed in 3.7 s against 20.4 s and 2.2 s.
 UNIT_OPT ?= OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 
 # ccache, where installed, serves repeated builds and the mutant copies of the
