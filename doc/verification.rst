@@ -763,10 +763,12 @@ every small-build line of ``dv/tests/cases/top_tests.txt`` on two workers.
 not run. A word ``@NAME`` on a line tags the case, and ``dv/run_tests.py
 --tag NAME`` runs the tagged cases only. ``make test-top-large-short``
 builds the large build and runs the cases tagged ``@test``, which is
-``unicast_short_large`` (300 slots of unicast at load 0.6). It is not part
-of ``make test`` yet (see Model build). A single test
+``unicast_short_large`` (300 slots of unicast at load 0.6), and is part
+of ``make test``. A single test
 is run with ``dv/run_tests.py --builds small --only NAME``, and its log is
-in ``build/topdv/logs``. A selection that matches no case fails.
+in ``build/topdv/logs``. A selection that matches no case fails. The runner
+starts the cases with the most slots first, a warmup counted as slots, and
+reports the wall and CPU time of every case and of the whole list.
 
 Each flush, flow-control, counter, error and shadow-register case also has
 a large-build line with the same scenario and fewer cells, run by
@@ -821,7 +823,8 @@ Four Verilator limits shape the build:
 
 The makefile that Verilator generates verilates the block twice at once
 when it runs with more than one job, so ``dv/top.mk`` verilates first and
-then compiles on ``TOPDV_JOBS`` jobs.
+then compiles in a recursive make that takes its jobs from the calling make,
+or runs ``TOPDV_JOBS`` jobs when make was started without ``-j``.
 
 The builds below were timed with ``/usr/bin/time -v`` and two build jobs on
 the shared eight-core machine, whose load average stayed between 20 and 27,
@@ -859,21 +862,208 @@ passed, in 73, 77, 111, 154 and 929 s wall on two workers at the same load
 (404 CPU seconds for the five), and the whole small-build list gave 39
 passed and the 3 listed known failures.
 
-Whether a clean large build and ``unicast_short_large`` fit into the
-ten minutes of ``make test`` on two cores has not been measured. One run of
-``make -j2 test`` with ``TOPDV_JOBS=2`` and the case added stopped after 38.6
-minutes wall (915 s user and 666 s system time) because ``test-ingress``
-did not elaborate against an earlier form of the cell-buffer bind, since
-fixed. The large build alone needs 453 CPU seconds, at least 3.8 minutes on
-two idle cores, of which the 111 s of verilation run on one core. The case
-therefore stays out of ``make test`` until a complete run shows the total.
+Test time
+---------
+
+``make test`` first builds the small top-level model on every job, because
+its 49 cases are the longest chain of the run. It then runs ``test-top``,
+``test-top-large-short``, ``test-sched``, ``test-weight`` and the other unit
+targets side by side. Every model is verilated on its own and compiled by a
+recursive make that takes its jobs from the calling make, so ``make -j2``
+compiles at most two files at once, and a model is rebuilt only when one of
+its sources changes. The runner of the top-level cases takes one job and
+runs two cases.
+
+The generated C++ is compiled with these flags (``OPT_FAST`` for the
+evaluation code, ``OPT_SLOW`` for constructors and initial values,
+``OPT_GLOBAL`` for the Verilator run-time library):
+
+.. list-table::
+   :header-rows: 1
+
+   * - models
+     - ``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``
+     - reason
+   * - top level (small and large), scheduler
+     - ``-O1``, ``-O0``, ``-O1``
+     - the cases run for minutes of CPU
+   * - admission, egress and VOQ benches
+     - ``-Og``, ``-O0``, ``-Og``
+     - most of the run-time gain of ``-O1`` for little more compile time
+       than ``-O0``
+   * - ingress bench
+     - ``-O0``, ``-O0``, ``-O0``
+     - the six runs take 14 CPU seconds together
+   * - weight bench
+     - ``-O1``, ``-O0``, ``-O1``
+     - the large run takes over 100 CPU seconds
+
+No Verilator option that controls assertions or initial values was
+changed, and no case, seed or check was removed or shortened. The flags
+were chosen from these measurements on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - flags
+     - compile (CPU s)
+     - run (CPU s)
+   * - large admission bench
+     - ``-O0``
+     - 69
+     - 20.4 (seed 1)
+   * - large admission bench
+     - ``-Og``
+     - 78
+     - 3.7 (seed 1)
+   * - large admission bench
+     - ``-O1``
+     - 99
+     - 2.2 (seed 1)
+   * - small top level
+     - ``-O2``, ``-O0``, ``-O2``
+     - 415 (175 at ``-O1``)
+     - no difference above the noise on ``uniform_unicast_small``
+   * - ``test-weight``, whole target
+     - ``-Og``
+     - 490 in all (400 at ``-O1``)
+     -
+   * - ``test-ingress``, whole target
+     - ``-Og``
+     - 221 in all (166 at ``-O0``)
+     -
+
+Where ccache is installed, every compile goes through it (``OBJCACHE``,
+empty to turn it off), with paths hashed relative to the repository. A
+second build, or a copy of the repository made by ``make mutants``, then
+reuses the objects of identical files. ``.ci/run`` installs ccache and keeps
+the cache in ``${TMPDIR:-/tmp}/mv-ccache``. Every figure here was taken
+with an empty cache.
+
+Each target was timed alone before the change with ``make -j2 TARGET``,
+one after the other, while other jobs kept the load average of the
+eight-core machine between 11 and 22. CPU is user plus system time in
+seconds. Verilation is the CPU time that Verilator reports, and the runs of
+the unit benches were timed again on their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - verilation
+     - C++ compile
+     - run
+     - CPU
+     - wall
+   * - small top-level model (``topdv-small``)
+     - 14
+     - 162
+     -
+     - 175
+     - 153
+   * - ``test-top``, 49 cases
+     -
+     -
+     - 996
+     - 996
+     - 1,537
+   * - large top-level model (``topdv-large``)
+     - 60
+     - 450
+     -
+     - 509
+     - 1,168
+   * - ``test-top-large-short``
+     -
+     -
+     - 28
+     - 28
+     - 91
+   * - scheduler models (``sched-build``)
+     - 16
+     - 203
+     -
+     - 219
+     - 352
+   * - ``test-sched`` runs and reference
+     -
+     -
+     - 114
+     - 114
+     - 227
+   * - ``test-admission``
+     - 4
+     - 103
+     - 47
+     - 155
+     - 328
+   * - ``test-egress``
+     - 13
+     - 171
+     - 146
+     - 329
+     - 777
+   * - ``test-ingress``
+     - 5
+     - 148
+     - 14
+     - 167
+     - 391
+   * - ``test-voq``
+     - 5
+     - 127
+     - 7
+     - 139
+     - 364
+   * - ``test-weight``
+     - 20
+     - 253
+     - 127
+     - 400
+     - 901
+
+Of the 3,231 CPU seconds of the targets timed alone, the 49 small-build
+cases take 996, the large model build 509 and the unit benches 1,190. After
+the change ``test-admission`` took 169 CPU seconds (434 s wall),
+``test-egress`` 190 (328 s) and ``test-voq`` 123 (271 s), each alone and
+with an empty ccache. ``test-ingress`` kept its flags and ``test-weight``
+changed only ``OPT_GLOBAL`` (``-O1`` against ``-O0``), and neither was
+timed alone again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make -j2 test`` from an empty build folder
+     - wall
+     - CPU
+     - load average
+   * - before the change
+     - 69.0 minutes
+     - 3,151 s (52.5 minutes)
+     - 12 to 22 for most of the run
+   * - after the change
+     - 20.0 minutes
+     - 2,862 s (47.7 minutes)
+     - 8 to 11
+
+Before the change each Verilator build ran two compile jobs of its own
+beside the two make jobs, so up to six processes ran at once on the
+eight cores. After it the compiles stay within the two make jobs, and the
+load was lower during the second run, so the wall times of the two runs
+are not comparable and the CPU times are the better measure. Both runs
+passed every target, and every figure that a case or bench prints was the
+same in both, from the 49 small-build cases and ``unicast_short_large`` to
+the matching ratio of ``test-sched`` and the counts of the unit benches. Ten minutes on two cores has not been
+reached. The cases and their 996 CPU seconds alone fill 8.3 minutes of two
+cores, and shortening them would change the figures that they report.
 
 Results
 -------
 
 Measured by ``make test-top`` (small build, two workers). On the shared
-machine the build took 8 minutes wall with one job (185 CPU seconds) and the
-tests 16 minutes wall on two workers (377 CPU seconds).
+machine the build took 175 CPU seconds and the 49 cases 996 CPU seconds
+(26 minutes wall on two workers at a load average of 11 to 22).
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,6 @@
 WEIGHT_BUILD_DIR := $(BUILD_DIR)/weight
 WEIGHT_UNIT := dv/units/weight
-# the large run takes minutes of CPU, so the evaluation code gets -O1
+# the large run takes over 100 CPU seconds, so the evaluation code gets -O1
 WEIGHT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
   rtl/if/mv_slot_if.sv rtl/if/mv_cfg_if.sv rtl/if/mv_arrival_if.sv rtl/if/mv_weight_if.sv \

@@ -57,8 +57,11 @@ make -j4 lint test elab mutants
 | `synth-ram-check` | the RAM synthesis views against a reference memory |
 
 SciPy is installed from PyPI into a virtual environment outside the
-repository (`MV_VENV`, by default `/tmp/mv-venv`). The register map for
-software is `sw/mv_regs.h`. The specification is `doc/interface.rst`, the
+repository (`MV_VENV`, by default `/tmp/mv-venv`). Where ccache is
+installed, the model builds compile through it (`OBJCACHE=` turns it off),
+and `.ci/run` installs it and keeps its cache outside the repository
+(`CCACHE_DIR`, by default `/tmp/mv-ccache`). The register map for software
+is `sw/mv_regs.h`. The specification is `doc/interface.rst`, the
 unit contracts are in `doc/microarchitecture.rst`, the weight rules in
 `doc/weights.rst`, the synthesis runs in `doc/synthesis.rst`, and the test
 plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
@@ -131,12 +134,15 @@ rows each from the lines changed since. Two are waived with a reason in `dv/muta
 
 ## Known issues
 
-- `make test` takes about 25 minutes on two cores (41 CPU minutes, measured
-  with `make -j2 test` on a shared machine), against an aim of ten. The
-  short large-build case (`test-top-large-short`, `unicast_short_large`)
-  is part of `make test` and adds 7.8 CPU minutes, nearly all of it the
-  hierarchical large model build (4.9 minutes wall with two jobs). The
-  other large-build cases stay in `make test-top-large`.
+- `make test` took 20 minutes wall and 47.7 CPU minutes in one
+  `make -j2 test` from an empty build folder on the shared eight-core
+  machine (load average 8 to 11 from other jobs), against an aim of ten
+  minutes on two cores. The same run took 69 minutes wall and 52.5 CPU
+  minutes before the builds were reworked (Test time in
+  `doc/verification.rst`). The 49 small-build top-level cases alone need
+  about 17 CPU minutes, so the aim cannot be met without shortening cases
+  whose figures are reported. The large model build for the short
+  large-build case (`test-top-large-short`) takes 8.5 of the CPU minutes.
 - The 1:2:4 share target is not met in the large build, after two designs
   of the weight. The large build was traced against a slot model of the
   specified weight. Two causes were found, each enough to miss the target
