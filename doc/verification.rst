@@ -917,11 +917,13 @@ merge succeeds.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` (``COVERAGE_JOBS=2``) on the shared machine
-passed in 42 minutes wall. Every test run passed, apart from the
-scheduler's ``share_lag`` on the large build, its listed known issue. Every
-expected data file was read, no line or branch was missed, and all 50
-cover points were hit.
+One run of ``make coverage`` (``COVERAGE_JOBS=2``) on the current design,
+on the shared machine, took 50 minutes wall. Every test run passed, apart
+from the scheduler's ``share_lag`` on the large build, its listed known
+issue. Its report first failed because one exclusion row named a line that
+had moved. With the row corrected, ``make coverage-report`` on the same data
+read every expected data file, found no line or branch missed, and all 50
+cover points hit.
 
 .. list-table::
    :header-rows: 1
@@ -943,20 +945,20 @@ cover points were hit.
      - 142 of 142
      - 1 line, 1 arm
    * - ``egress``
-     - 198 of 198
-     - 88 of 88
+     - 195 of 195
+     - 85 of 85
      - none
    * - ``ingress``
      - 152 of 152
      - 62 of 62
      - none
    * - ``replicator``
-     - 65 of 65
-     - 30 of 30
+     - 74 of 74
+     - 32 of 32
      - none
    * - ``sched``
-     - 239 of 239
-     - 70 of 70
+     - 273 of 273
+     - 78 of 78
      - 1 line, 2 arms
    * - ``top``
      - 29 of 29
@@ -967,20 +969,20 @@ cover points were hit.
      - 72 of 72
      - none
    * - ``weight``
-     - 256 of 256
-     - 77 of 77
+     - 264 of 264
+     - 82 of 82
      - 261 lines, 248 arms
    * - ``xbar``
      - 51 of 51
      - 20 of 20
      - none
    * - total
-     - 1,967 of 1,967 (100.0%)
-     - 705 of 705 (100.0%)
+     - 2,015 of 2,015 (100.0%)
+     - 717 of 717 (100.0%)
      - 263 lines, 251 arms
    * - total without exclusions
-     - 1,975 of 2,230 (88.6%)
-     - 707 of 956 (74.0%)
+     - 2,023 of 2,278 (88.8%)
+     - 719 of 968 (74.3%)
      -
 
 The figures without exclusions are printed for reference. The 255 lines

@@ -122,7 +122,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, 1:2:4 rates within 10% of proportional | met at k = 12 (`target_share124_k12_large`): the groups get 0.158, 0.281 and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%, every input backlogged. Not met at k = 10: 0.182, 0.287 and 0.531, worst 22.8% (see Known issues). With no head ageing (`share124_k12_age_max_large`) the worst input error is 7.2% | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (1,967) and 100.0% of branches (705) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.6% and 74.0% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests only | `make coverage` |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,015) and 100.0% of branches (717) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.8% and 74.3% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests only | `make coverage` |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +391.1 ps worst (register to register +391.1 ps, inputs to registers +486.0 ps, registers to outputs +698.3 ps, inputs to outputs +408.0 ps), 460,518 cells, 53,079 um2. Input tile met: +303.7 ps worst, no failing endpoint, 444,170 cells, 364,174 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +48.8 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met: +521.7 ps worst (from the class tiers at 417 ps input delay to the deficit counters), no failing endpoint, 40,590 cells, 9,090 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
@@ -189,11 +189,13 @@ rows each and one of one row from the lines changed since. Two are waived with a
   excluded. Nearly all are case arms of the weight generator's constant
   tables and two `if` arms that end in `return`, which Verilator 5.052
   never counts although they run, so those entries are not measured.
-  Without exclusions the run gives 88.6% of lines and 74.0% of branches.
+  Without exclusions the run gives 88.8% of lines and 74.3% of branches.
   Verilator measures procedural code and conditional operators only, so the
   rest of the continuous assignments is not measured, and the large-build
-  top-level cases are not in the run. It took 42 minutes with
-  `COVERAGE_JOBS=2` on the shared machine.
+  top-level cases are not in the run. It took 50 minutes with
+  `COVERAGE_JOBS=2` on the shared machine. The exclusions name lines by
+  number, so an edit above an excluded line fails the report until the row
+  is moved.
 - Apart from the ingress proof of record readiness, `make formal` runs
   bounded checks only (admission to depth 48, free list to depth 23,
   scheduler to depth 96, ingress to depth 24). Full proofs of the other
