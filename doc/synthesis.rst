@@ -80,8 +80,8 @@ Scheduler
 ---------
 
 ``make synth`` maps the whole scheduler of the large build (5 engines, 64
-two-stage key arbiters of 20-bit ranked keys). It holds 460,518 cells and
-53,079 um2.
+two-stage key arbiters of 20-bit ranked keys, the age hold). It holds
+491,859 cells and 57,573 um2.
 
 .. list-table:: Scheduler area by module
    :header-rows: 1
@@ -104,25 +104,29 @@ two-stage key arbiters of 20-bit ranked keys). It holds 460,518 cells and
      - 5,893
    * - ``mv_sched_reserve``
      - 1
-     - 45,010
-     - 5,437
+     - 44,589
+     - 5,398
    * - ``mv_sched_extend``
      - 1
-     - 30,490
-     - 2,977
+     - 30,566
+     - 2,974
+   * - ``mv_sched_age_hold``
+     - 1
+     - 21,732
+     - 3,623
    * - ``mv_scheduler`` (selection, match and commit registers)
      - 1
-     - 38,947
-     - 4,871
+     - 48,901
+     - 5,783
 
-The 64 key arbiters with their ranked-key logic take 33,902 um2 (64%) and
-the rest of the scheduler 19,178 um2 (36%).
+The 64 key arbiters with their ranked-key logic take 33,902 um2 (59%) and
+the rest of the scheduler 23,671 um2 (41%).
 
-The figures below are from ``make synth`` on the current design, in which
-the fanout extension takes its free outputs from a register loaded in
-``PhBind`` (see the crossing below). Synthesis took 1,471 s and the timing
-step 1,102 s. The worst slack is +391.1 ps, the total negative slack is 0
-and no endpoint fails.
+The figures below are from ``make synth`` on the current design, with the
+age hold and with the free outputs of the fanout extension taken from a
+register loaded in ``PhBind`` (see the crossing below). Synthesis took
+1,170 s and the timing step 1,548 s on the shared machine. The worst slack
+is +383.8 ps, the total negative slack is 0 and no endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -132,28 +136,29 @@ and no endpoint fails.
      - cells
      - worst path
    * - register to register
-     - +391.1
-     - 34
+     - +383.8
+     - 33
      - engine step counter (``u_scheduler/step``) through the decode of the
        grant issue cycle and the issuing engine's requests into the first
        stage of a grant arbiter (``u_grant`` ``group_q``)
    * - input to register
-     - +486.0
-     - 26
+     - +483.8
+     - 25
      - ``voq_key`` (417 ps input delay) into the first stage of the grant
-       and accept arbiters
+       arbiters
    * - register to output
-     - +698.3
-     - 20
-     - ``u_scheduler/own_out`` to the crossbar source ``src``
+     - +705.4
+     - 17
+     - the reservations of ``u_reserve`` (``pend_out``) to the crossbar
+       source ``src``
    * - input to output
-     - +408.0
+     - +404.9
      - 18
      - ``slot_count`` (the rotating start) through the fanout-extension
        arbiters (``u_extend``) to ``src``
 
 The register-to-register path reaches the first cell of the arbiter at
-537 ps.
+546 ps.
 The tile's keys leave their registers after 98 ps, so the key paths have
 about 300 ps more in the design than the input delay gives them.
 
@@ -169,42 +174,42 @@ with the 417 ps input delay on every input:
      - cells
      - worst start point
    * - ``match_valid``
-     - +744.8
-     - 921.6
-     - 12
-     - ``out_enable``
-   * - ``match_out``
-     - +714.0
-     - 952.4
+     - +771.7
+     - 894.7
      - 13
-     - ``out_enable``
+     - ``phase``
+   * - ``match_out``
+     - +739.4
+     - 927.0
+     - 14
+     - ``phase``
    * - ``commit_valid``
-     - +1,041.0
-     - 625.4
+     - +1,041.3
+     - 625.1
      - 5
      - ``phase``
    * - ``commit_bitmap``
-     - +491.1
-     - 1,175.3
-     - 16
-     - ``voq_len``
-   * - ``src_valid``
-     - +504.0
-     - 1,162.4
+     - +491.2
+     - 1,175.2
      - 15
      - ``voq_len``
+   * - ``src_valid``
+     - +487.2
+     - 1,179.2
+     - 13
+     - ``voq_len``
    * - ``src``
-     - +408.0
-     - 1,258.4
+     - +404.9
+     - 1,261.5
      - 18
      - ``slot_count``
 
 The worst path of every output starts at an input, so these arrivals carry
 the 417 ps input delay. ``phase``, ``slot_count`` and ``out_enable`` come
 from registers in the switch. The worst slack through each input bus is
-+408.0 ps (``slot_count``), +416.3 ps (``voq_len``), +486.0 ps
-(``voq_key``), +714.0 ps (``out_enable``), +739.1 ps (``phase``),
-+866.9 ps (``fenced``), +1,361.0 ps (``credit_return``) and +1,567.5 ps
++404.9 ps (``slot_count``), +433.1 ps (``voq_len``), +483.8 ps
+(``voq_key``), +739.4 ps (``phase``), +765.6 ps (``out_enable``),
++847.3 ps (``fenced``), +1,350.1 ps (``credit_return``) and +1,567.5 ps
 (``ext_cand``). ``slot_start`` and part of ``slot_count`` have no load in
 the scheduler netlist.
 
@@ -215,41 +220,41 @@ the scheduler netlist.
      - slack (ps)
      - cells
    * - grant arbiter, first stage
-     - +391.1
-     - 34
+     - +383.8
+     - 33
    * - accept arbiter, first stage
      - +486.0
      - 26
    * - credits (``u_reserve``)
-     - +661.6
-     - 21
-   * - reservations (``u_reserve``)
-     - +825.1
-     - 21
+     - +652.9
+     - 19
    * - committed bitmap
-     - +840.0
-     - 18
+     - +839.0
+     - 17
+   * - reservations (``u_reserve``)
+     - +839.2
+     - 23
    * - match registers
-     - +961.0
-     - 16
+     - +956.8
+     - 17
    * - engine state
-     - +1,002.0
-     - 14
+     - +990.2
+     - 13
    * - grant and accept arbiters, second stage
      - +1,023.4
      - 22
-   * - grant and accept pointers
-     - +1,302.9
-     - 16
    * - extension candidates
-     - +1,308.3
-     - 8
+     - +1,303.5
+     - 9
+   * - grant and accept pointers
+     - +1,321.1
+     - 15
    * - step counter
-     - +1,321.5
+     - +1,324.7
      - 8
 
 The engine count stands. A 32-way key arbiter in two register stages fits
-the 2,083 ps cycle with 391 ps to spare, so an iteration takes 5 cycles and
+the 2,083 ps cycle with 384 ps to spare, so an iteration takes 5 cycles and
 a matching 17 (``EngineCycles``). With one matching started every slot,
 5 are in flight in the large build (4-cycle slot) and 3 in the small build
 (8-cycle slot), which is ``NumEngines``. The small build was not
@@ -344,6 +349,16 @@ tile holds 444,170 cells and 364,174 um2, the worst slack is +303.7 ps and
 no endpoint fails. Yosys and the timing step took 62 minutes.
 A second run on the same design, for the crossing below, gave the same
 cell count, area and slacks (Yosys 4,017 s, timing 72 s).
+
+On the current design, in which a head change clears the age bit of its
+class key in the next cycle and the rate state keeps 24 fraction bits,
+``make synth-tile`` holds 454,863 cells and 365,333 um2 and meets timing.
+The worst slack is +289.1 ps (input to register, ``cfg_active`` to the
+write data of the next-pointer macro of bank 31, 25 cells), register to
+register +306.6 ps on the same decay path as below, register to output
++970.2 ps and input to output +881.8 ps, and no endpoint fails. Yosys took
+4,289 s and the timing step 83 s on the shared machine. The two tables
+below are from the run before these changes.
 
 .. list-table::
    :header-rows: 1
