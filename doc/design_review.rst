@@ -132,7 +132,7 @@ Review of the plan
      - Two-stage arbiters shared by all engines. An iteration takes 5
        cycles and a matching 17, so the large build has 5 engines in flight
        and the small build 3.
-     - ``make synth`` of the scheduler at full size (+348 ps register to
+     - ``make synth`` of the scheduler at full size (+384 ps register to
        register before placement, ``doc/synthesis.rst``), and
        ``test-sched`` at the final engine count.
    * - R11
