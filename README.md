@@ -120,7 +120,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.54% (worst matrix 79.62%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
 | large build, 1:2:4 rates within 10% of proportional | met at k = 12 (`target_share124_k12_large`): the groups get 0.158, 0.281 and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%, every input backlogged. Not met at k = 10: 0.182, 0.287 and 0.531, worst 22.8% (see Known issues). With no head ageing (`share124_k12_age_max_large`) the worst input error is 7.2% | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
-| large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,095,024 input slots, 279,570 of 317,233 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,284,589 input slots, 279,321 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,015) and 100.0% of branches (717) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.8% and 74.3% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests only | `make coverage` |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +383.8 ps worst (register to register +383.8 ps, inputs to registers +483.8 ps, registers to outputs +705.4 ps, inputs to outputs +404.9 ps), no failing endpoint, 491,859 cells, 57,573 um2, of which the 64 key arbiters take 59%. Input tile met: +289.1 ps worst, no failing endpoint, 454,863 cells, 365,333 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +48.8 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met: +521.7 ps worst (from the class tiers at 417 ps input delay to the deficit counters), no failing endpoint, 40,590 cells, 9,090 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
@@ -131,11 +131,9 @@ arrivals (`share7_small`), 1.5% with periodic arrivals
 (`share7_periodic_small`) and 0.0% when no input drops
 (`share7_nodrop_small`). The 1:2:4 twin meets its target at k = 10 (worst
 input error 6.8%, `share124_small`) and k = 12 (3.4%, `share124_k12_small`).
-These and the five large-build share rows were measured on the current
-design with `dv/run_tests.py`, the runner of `make test-top` and
-`make test-top-large`, one case list at a time. The other large-build
-figures come from one run of `make test-top-large` on the design before the
-age rule and the 24-bit rate state.
+The large-build figures come from one run of `make test-top-large` on the
+current design, in which every large case passed apart from the listed
+`target_share124_large`.
 
 `dv/mutants/table.tsv` holds 44 deliberate one-line test faults: the 30
 drawn first, less three whose lines are gone, two later draws of eight
