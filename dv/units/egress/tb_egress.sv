@@ -537,6 +537,17 @@ module tb_egress;
     run_round(run);
   endtask
 
+  // reset tiers, full quanta, an empty model and a stalled port
+  task automatic stall_at_reset_tiers();
+    for (int c = 0; c < NumClasses; c++) begin
+      tier_cfg[c] = c;
+      quantum_cfg[c] = 256;
+    end
+    apply_cfg();
+    model_reset();
+    tx_tready = 1'b0;
+  endtask
+
   // stalled port at the reset tiers: a class 0 cell is presented, then more class 0 cells and some
   // class 7 cells are stored, and only the presented one leaves ahead of the class 7 cells
   task automatic run_tier_stall(int low_cells, int high_cells);
@@ -545,13 +556,7 @@ module tb_egress;
     int first_rx;
     int count;
 
-    for (int c = 0; c < NumClasses; c++) begin
-      tier_cfg[c] = c;
-      quantum_cfg[c] = 256;
-    end
-    apply_cfg();
-    model_reset();
-    tx_tready = 1'b0;
+    stall_at_reset_tiers();
     first_rx = received.size();
     count = low_cells + high_cells;
     for (int k = 0; k < low_cells; k++) batch.push_back(make_cell(next_id++, 0, PayloadMaxBytes));
@@ -600,13 +605,7 @@ module tb_egress;
     longint low_presented;
     int high_position;
 
-    for (int c = 0; c < NumClasses; c++) begin
-      tier_cfg[c] = c;
-      quantum_cfg[c] = 256;
-    end
-    apply_cfg();
-    model_reset();
-    tx_tready = 1'b0;
+    stall_at_reset_tiers();
     low_first = make_cell(next_id++, 0, PayloadMaxBytes);
     low_next = make_cell(next_id++, 0, PayloadMaxBytes);
     high = make_cell(next_id++, 7, PayloadMaxBytes);
