@@ -489,7 +489,12 @@ document), so no path from ``out_enable`` reaches ``commit_bitmap`` or
 ``src``. The enables of ``PhBind`` and ``PhCommit`` are always equal, so the
 commits are unchanged.
 
-Step 2 meets timing with a worst slack of +48.8 ps, and no endpoint fails:
+Step 2 meets timing, and no endpoint fails. The figures below are from
+``make synth-crossing`` on the current netlists of ``make synth`` and
+``make synth-tile`` (with the age hold and the 24-bit rate state). Step 1
+on those netlists gives the table above, except that ``match_out`` now needs
+865.7 ps before the edge and ``fenced`` arrives at 133.7 ps. The worst slack
+of step 2 is +49.3 ps:
 
 .. list-table::
    :header-rows: 1
@@ -499,38 +504,38 @@ Step 2 meets timing with a worst slack of +48.8 ps, and no endpoint fails:
      - cells
      - worst path
    * - input to output
-     - +48.8
+     - +49.3
      - 15
      - ``slot_count`` (417 ps input delay) through the rotating start of the
        fanout-extension arbiters to ``commit_bitmap`` (needed 880.0 ps
        before the edge)
    * - register to output
-     - +318.6
-     - 16
-     - ``u_scheduler/own_out`` to ``commit_bitmap``
+     - +309.9
+     - 19
+     - the credit counters of ``u_reserve`` to ``commit_bitmap``
    * - input to register
-     - +695.2
+     - +666.2
      - 20
      - ``slot_count`` to the credit counters (``u_reserve``)
 
 The crossings from the tile registers pass. The worst slack through each
-tile output is +336.1 ps (``voq_len``), +708.9 ps (``fenced``), +804.6 ps
+tile output is +336.0 ps (``voq_len``), +681.1 ps (``fenced``), +802.4 ps
 (``voq_key``) and +1,886.1 ps (``ext_cand``). Into the tile,
-``commit_bitmap`` has +48.8 ps (from ``slot_count``), ``match_out``
-+271.6 ps and ``match_valid`` +793.1 ps (both from ``out_enable``), and
-``commit_valid`` +1,406.9 ps. The step took 1,226 s in ``sta``.
+``commit_bitmap`` has +49.3 ps (from ``slot_count``), ``match_out``
++290.3 ps and ``match_valid`` +820.1 ps (both from ``phase``), and
+``commit_valid`` +1,407.2 ps.
 
-Step 3 times the tile with the scheduler's arrivals (921.6 ps for
-``match_valid``, 952.4 ps for ``match_out``, 625.4 ps for ``commit_valid``
-and 1,154.2 ps for ``commit_bitmap``). It meets timing with a worst slack of
-+48.8 ps, and no endpoint fails. The worst path runs from ``commit_bitmap``
+Step 3 times the tile with the scheduler's arrivals (894.7 ps for
+``match_valid``, 927.0 ps for ``match_out``, 625.1 ps for ``commit_valid``
+and 1,153.7 ps for ``commit_bitmap``). It meets timing with a worst slack of
++49.3 ps, and no endpoint fails. The worst path runs from ``commit_bitmap``
 through 21 cells to the reference-count decrement of the queue manager
 (``u_voq_mgr`` ``refcnt.dec_count``), and ``match_out`` reaches the
-extension-candidate registers (``ext_q``) with +271.6 ps. The tile outputs
-have the same slack as in step 2, and the tile's own worst path
-(``cfg_active`` into the next-pointer macro, +303.7 ps) is unchanged.
+extension-candidate registers (``ext_q``) with +290.3 ps. The tile's own
+worst path (``cfg_active`` into the next-pointer macro, +289.1 ps) is
+unchanged. The run before the age hold gave +48.8 ps in both steps.
 
-The +48.8 ps of the crossing is taken with the 417 ps input delay on
+The +49.3 ps of the crossing is taken with the 417 ps input delay on
 ``slot_count``, which comes from the slot timer's counter register in the
 switch. The rotating start of the extension could be registered in
 ``PhBind`` like the free outputs, because ``slot_count`` changes only into

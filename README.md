@@ -123,7 +123,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,284,589 input slots, 279,321 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,015) and 100.0% of branches (717) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.8% and 74.3% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests only | `make coverage` |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +383.8 ps worst (register to register +383.8 ps, inputs to registers +483.8 ps, registers to outputs +705.4 ps, inputs to outputs +404.9 ps), no failing endpoint, 491,859 cells, 57,573 um2, of which the 64 key arbiters take 59%. Input tile met: +289.1 ps worst, no failing endpoint, 454,863 cells, 365,333 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +48.8 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met: +521.7 ps worst (from the class tiers at 417 ps input delay to the deficit counters), no failing endpoint, 40,590 cells, 9,090 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +383.8 ps worst (register to register +383.8 ps, inputs to registers +483.8 ps, registers to outputs +705.4 ps, inputs to outputs +404.9 ps), no failing endpoint, 491,859 cells, 57,573 um2, of which the 64 key arbiters take 59%. Input tile met: +289.1 ps worst, no failing endpoint, 454,863 cells, 365,333 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +49.3 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met: +521.7 ps worst (from the class tiers at 417 ps input delay to the deficit counters), no failing endpoint, 40,590 cells, 9,090 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 3.0% with Bernoulli
@@ -158,7 +158,7 @@ rows each and one of one row from the lines changed since. Two are waived with a
   head cell instead of one in every engine in flight (40.6% at k = 10 and
   37.0% at k = 12 before), and the rate state keeps 24 fraction bits, so
   the rate of a queue offered one cell every slot no longer stops at 0.984.
-- The scheduler-to-tile crossing meets timing by only +48.8 ps before
+- The scheduler-to-tile crossing meets timing by only +49.3 ps before
   placement (`make synth-crossing`), on the path from `slot_count`, which
   keeps the default 417 ps input delay although it comes from a register,
   through the rotating start of the fanout extension to `commit_bitmap`.
