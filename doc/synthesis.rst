@@ -461,10 +461,10 @@ from step 1:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 132.2
+     - arrives 133.7
    * - ``match_out``
      - in
-     - needs 859.0 before the next edge
+     - needs 865.7 before the next edge
    * - ``match_valid``
      - in
      - needs 368.3
@@ -475,7 +475,7 @@ from step 1:
      - in
      - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,224.0 ps of the
+The scheduler must therefore deliver ``match_out`` within 1,217.3 ps of the
 clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
@@ -492,9 +492,8 @@ commits are unchanged.
 Step 2 meets timing, and no endpoint fails. The figures below are from
 ``make synth-crossing`` on the current netlists of ``make synth`` and
 ``make synth-tile`` (with the age hold and the 24-bit rate state). Step 1
-on those netlists gives the table above, except that ``match_out`` now needs
-865.7 ps before the edge and ``fenced`` arrives at 133.7 ps. The worst slack
-of step 2 is +49.3 ps:
+on those netlists gives the table above. The worst slack of step 2 is
++49.3 ps:
 
 .. list-table::
    :header-rows: 1
