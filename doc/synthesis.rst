@@ -452,7 +452,7 @@ from step 1:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.2 after the clock edge
+     - arrives 108.4 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
