@@ -35,14 +35,17 @@ TEST_FIRST := test-top test-top-large-short test-sched test-weight
 TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) \
   $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 test:
+	@rm -rf $(COVERAGE_DATA); mkdir -p $(COVERAGE_DATA)
 	$(if $(filter test-top,$(TEST_TARGETS)),@$(MAKE) --no-print-directory $(TOPDV_DIR)/small/Vmv_switch)
 	@$(MAKE) --no-print-directory $(TEST_ORDER)
 
 # deliberate one-line faults, each applied to a copy of the repository
 MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr
-MUTANT_JOBS ?= 3
-mutants:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+MUTANT_JOBS ?= 2
+# Where make test runs in the same make, the mutants wait for it, so that the
+# copies find every unmutated object in ccache.
+mutants: $(filter test,$(MAKECMDGOALS))
+	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 formal: formal-proofs
 
@@ -52,3 +55,7 @@ pnr:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# the value of a variable, for the scripts under dv/
+print-%:
+	@echo '$($*)'

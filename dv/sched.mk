@@ -5,6 +5,9 @@ MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
 SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie
 # run and reported, but not counted, because they miss on some seeds (doc/verification_scheduler.rst)
 SCHED_KNOWN := share_lag
+SCHED_BUILDS ?= large small
+# the matching-ratio run on 10,000 matrices of the large build, off with SCHED_TARGET=
+SCHED_TARGET ?= large
 SCHED_VERILATOR_FLAGS := --cc --exe --output-groups 8 --assert -Wno-fatal \
   --x-assign unique --x-initial unique --top-module mv_sched_tb_top \
   -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sched"
@@ -22,11 +25,11 @@ sched-venv:
 	@"$(MV_VENV)/bin/python" -c "import scipy.optimize, numpy"
 
 # the large build compiles to over 20 MB of C++, so it gets -O1
-sched-build: $(SCHED_BUILD)/small/Vsched $(SCHED_BUILD)/large/Vsched
+sched-build: $(foreach build,$(SCHED_BUILDS) $(SCHED_TARGET),$(SCHED_BUILD)/$(build)/Vsched)
 
 $(SCHED_BUILD)/%/Vsched: $(SCHED_SOURCES)
 	@mkdir -p $(@D)
-	@{ $(VERILATOR) $(SCHED_VERILATOR_FLAGS) -Mdir $(@D) -o Vsched \
+	@{ $(VERILATOR) $(COVERAGE_FLAGS) $(SCHED_VERILATOR_FLAGS) -Mdir $(@D) -o Vsched \
 	    -F rtl/$*.f $(CURDIR)/dv/sched/mv_sched_tb_top.sv \
 	    $(CURDIR)/dv/sched/scheduler_tb.cpp $(CURDIR)/dv/sched/scheduler_model.cpp && \
 	  $(MAKE) -C $(@D) -f Vmv_sched_tb_top.mk $(MODEL_JOBS) $(SCHED_OPT); } \
@@ -34,20 +37,20 @@ $(SCHED_BUILD)/%/Vsched: $(SCHED_SOURCES)
 	  { tail -n 30 $(SCHED_BUILD)/$*.build.log; echo "FAIL test-sched: $* build"; exit 1; }
 
 # the target run goes beside the other tests
-test-sched: sched-venv sched-build
+test-sched: sched-venv sched-build | $(COVERAGE_DATA)
 	@rm -f $(SCHED_BUILD)/mismatches.log
 	@run() { build=$$1; shift; test=$$1; shift; \
 	  $(SCHED_BUILD)/$$build/Vsched --test $$test --seed $(SCHED_SEED) \
 	    --report $(SCHED_BUILD)/mismatches.log $(call sched_coverage,sched-$$build-$$test) "$$@" > $(SCHED_BUILD)/$$build/$$test.log 2>&1; \
 	  local result=$$?; grep -E "^(PASS|FAIL)" $(SCHED_BUILD)/$$build/$$test.log | sed "s/^/$$build: /" | head -n 6; \
 	  return $$result; }; \
-	target() { status=0; \
-	  run large target --matrices $(SCHED_MATRICES) --matrix-file $(SCHED_BUILD)/large/matrices.bin || status=1; \
-	  "$(MV_VENV)/bin/python" dv/sched/matching_ratio.py $(SCHED_BUILD)/large/matrices.bin || status=1; \
+	target() { status=0; [ -n "$(SCHED_TARGET)" ] || return 0; \
+	  run $(SCHED_TARGET) target --matrices $(SCHED_MATRICES) --matrix-file $(SCHED_BUILD)/$(SCHED_TARGET)/matrices.bin || status=1; \
+	  "$(MV_VENV)/bin/python" dv/sched/matching_ratio.py $(SCHED_BUILD)/$(SCHED_TARGET)/matrices.bin || status=1; \
 	  return $$status; }; \
-	others() { status=0; for build in large small; do for test in $(SCHED_TESTS); do \
+	others() { status=0; for build in $(SCHED_BUILDS); do for test in $(SCHED_TESTS); do \
 	  run $$build $$test || status=1; done; done; return $$status; }; \
-	known() { for build in large small; do for test in $(SCHED_KNOWN); do \
+	known() { for build in $(SCHED_BUILDS); do for test in $(SCHED_KNOWN); do \
 	  run $$build $$test | sed "s/^/known issue, /" || true; done; done; }; \
 	target & target_pid=$$!; others & others_pid=$$!; status=0; \
 	wait $$target_pid || status=1; wait $$others_pid || status=1; known; \

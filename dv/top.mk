@@ -7,6 +7,8 @@ TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/t
   dv/model/model.cpp dv/model/cell.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_flush.cpp dv/tb/scenarios_flow.cpp dv/tb/scenarios_stats.cpp)
 
+# The large model has no coverage counters, because its compile is the longest
+# of the run and its one case in make test adds little to the figures.
 # The input tile is verilated once as a hierarchical block (dv/tb/hier.vlt) and
 # shared by every input. Verilation runs first on its own because the generated
 # makefile verilates the block twice at once when it is given more than one job.
@@ -23,14 +25,14 @@ topdv-large: $(TOPDV_DIR)/large/Vmv_switch
 $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 	@mkdir -p $(TOPDV_DIR)/$*
 	@echo "topdv: building the $* build"
-	@{ $(VERILATOR) $(TOPDV_VFLAGS) -Mdir $(TOPDV_DIR)/$* -o Vmv_switch \
+	@{ $(VERILATOR) $(TOPDV_VFLAGS) $(if $(filter small,$*),$(COVERAGE_FLAGS)) -Mdir $(TOPDV_DIR)/$* -o Vmv_switch \
 	  -CFLAGS -DMV_BUILD_$(shell echo $* | tr a-z A-Z) \
 	  $(TOPDV_RTL_ROOT)/rtl/lint.vlt dv/tb/hier.vlt -F $(TOPDV_RTL_ROOT)/rtl/$*.f $(TOPDV_CPP) && \
 	  $(MAKE) -C $(TOPDV_DIR)/$* -f Vmv_switch_hier.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j $(TOPDV_JOBS)) $(TOPDV_OPT) hier_build; } \
 	  > $(TOPDV_DIR)/$*/verilate.log 2>&1 || { tail -40 $(TOPDV_DIR)/$*/verilate.log; exit 1; }
 
-test-top: $(TOPDV_DIR)/small/Vmv_switch
-	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small $(if $(COVERAGE_DATA),--coverage-dir $(COVERAGE_DATA) --timeout 3600)
+test-top: $(TOPDV_DIR)/small/Vmv_switch | $(COVERAGE_DATA)
+	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small $(top_coverage)
 
 # the weighted-share case drains every input from its class limit, which takes about 35 CPU minutes
 test-top-large: $(TOPDV_DIR)/large/Vmv_switch

@@ -23,18 +23,20 @@ ADMISSION_SOURCES := \
   rtl/top/mv_slot_timer.sv \
   dv/units/admission/tb_admission.sv
 
-.PHONY: test-admission
+.PHONY: test-admission admission-models
 
 $(ADMISSION_DIR)/%/tb_admission: $(ADMISSION_SOURCES) rtl/%.f
 	@mkdir -p $(@D)
 	@echo "admission $*: build"
-	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@{ $(VERILATOR) $(COVERAGE_FLAGS) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    +define+$$(grep -o 'MV_BUILD_[A-Z]*' rtl/$*.f) --top-module tb_admission \
 	    -Mdir $(@D) -o tb_admission $(ADMISSION_SOURCES) && \
 	  $(MAKE) -C $(@D) -f Vtb_admission.mk $(MODEL_JOBS) $(UNIT_OPT); } \
 	  > $(ADMISSION_DIR)/$*.build.log 2>&1 || { tail -40 $(ADMISSION_DIR)/$*.build.log; exit 1; }
 
-test-admission: $(foreach build,$(ADMISSION_BUILDS),$(ADMISSION_DIR)/$(build)/tb_admission)
+admission-models: $(foreach build,$(ADMISSION_BUILDS),$(ADMISSION_DIR)/$(build)/tb_admission)
+
+test-admission: admission-models | $(COVERAGE_DATA)
 	@set -e; for build in $(ADMISSION_BUILDS); do \
 	  for seed in $(ADMISSION_SEEDS); do \
 	    echo "admission $$build: seed $$seed"; \

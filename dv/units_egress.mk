@@ -24,18 +24,20 @@ EGRESS_UNIT_SOURCES = \
 
 TEST_TARGETS += test-egress
 
-.PHONY: test-egress
+.PHONY: test-egress egress-models
 
 $(EGRESS_UNIT_DIR)/units-%/tb_egress_units: $(EGRESS_UNIT_SOURCES)
 	@mkdir -p $(@D)
 	@echo "test-egress $*: build"
-	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@{ $(VERILATOR) $(COVERAGE_FLAGS) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    --top-module tb_egress_units -Mdir $(@D) -o tb_egress_units +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) \
 	    $(EGRESS_UNIT_SOURCES) && \
 	  $(MAKE) -C $(@D) -f Vtb_egress_units.mk $(MODEL_JOBS) $(UNIT_OPT); } \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-test-egress: $(foreach build,$(EGRESS_UNIT_BUILDS),$(EGRESS_UNIT_DIR)/units-$(build)/tb_egress_units)
+egress-models: $(foreach build,$(EGRESS_UNIT_BUILDS),$(EGRESS_UNIT_DIR)/units-$(build)/tb_egress_units)
+
+test-egress: egress-models | $(COVERAGE_DATA)
 	@set -e; for build in $(EGRESS_UNIT_BUILDS); do \
 	  dir=$(EGRESS_UNIT_DIR)/units-$$build; \
 	  echo "test-egress $$build"; \

@@ -6,19 +6,21 @@ INGRESS_SOURCES := $(shell cat dv/units/ingress/sources.f)
 # the runs take seconds, so the compile decides
 INGRESS_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-.PHONY: test-ingress
+.PHONY: test-ingress ingress-models
 
 $(INGRESS_DIR)/%/Vmv_ingress_tb: $(INGRESS_SOURCES) dv/units/ingress/sources.f
 	@mkdir -p $(INGRESS_DIR)/$*
 	@echo "ingress $*: build"
-	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@{ $(VERILATOR) $(COVERAGE_FLAGS) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    +define+MV_BUILD_$(if $(filter large,$*),LARGE,$(if $(filter formal,$*),FORMAL,SMALL)) \
 	    --top-module mv_ingress_tb -Mdir $(INGRESS_DIR)/$* -o Vmv_ingress_tb \
 	    --output-split 30000 -f dv/units/ingress/sources.f && \
 	  $(MAKE) -C $(INGRESS_DIR)/$* -f Vmv_ingress_tb.mk $(MODEL_JOBS) $(INGRESS_OPT); } \
 	  >$(INGRESS_DIR)/$*.build.log 2>&1 || { tail -n 30 $(INGRESS_DIR)/$*.build.log; exit 1; }
 
-test-ingress: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)
+ingress-models: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)
+
+test-ingress: ingress-models | $(COVERAGE_DATA)
 	@set -e; for build in $(INGRESS_BUILDS); do for seed in $(INGRESS_SEEDS); do \
 	  log=$(INGRESS_DIR)/$$build.seed$$seed.log; \
 	  $(INGRESS_DIR)/$$build/Vmv_ingress_tb +seed=$$seed +cells=$(INGRESS_CELLS) $(call coverage_file,ingress-$$build-$$seed) >$$log 2>&1 \

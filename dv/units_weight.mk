@@ -1,5 +1,6 @@
 WEIGHT_BUILD_DIR := $(BUILD_DIR)/weight
 WEIGHT_UNIT := dv/units/weight
+WEIGHT_BUILDS ?= large formal
 # the large run takes over 100 CPU seconds, so the evaluation code gets -O1
 WEIGHT_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
@@ -13,16 +14,20 @@ WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
   rtl/weight/mv_weight_gen.sv rtl/weight/mv_weight_checker.sv \
   $(WEIGHT_UNIT)/tb_weight.sv
 
-.PHONY: test-weight
+.PHONY: test-weight weight-models
 
-test-weight: $(WEIGHT_BUILD_DIR)/large/Vtb_weight $(WEIGHT_BUILD_DIR)/formal/Vtb_weight
-	$(WEIGHT_BUILD_DIR)/large/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-large)
-	$(WEIGHT_BUILD_DIR)/formal/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-formal)
+weight-models: $(foreach build,$(WEIGHT_BUILDS),$(WEIGHT_BUILD_DIR)/$(build)/Vtb_weight)
+
+test-weight: weight-models | $(COVERAGE_DATA)
+	@set -e; for build in $(WEIGHT_BUILDS); do \
+	  echo "weight $$build"; \
+	  $(WEIGHT_BUILD_DIR)/$$build/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-$$build); \
+	done
 
 $(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh
 	@mkdir -p $(WEIGHT_BUILD_DIR)/$*
 	@echo "weight $*: build"
-	@{ $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@{ $(VERILATOR) $(COVERAGE_FLAGS) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    +define+MV_BUILD_$(shell echo $* | tr a-z A-Z) -I$(WEIGHT_UNIT) \
 	    --top-module tb_weight -Mdir $(WEIGHT_BUILD_DIR)/$* -o Vtb_weight $(WEIGHT_SOURCES) && \
 	  $(MAKE) -C $(WEIGHT_BUILD_DIR)/$* -f Vtb_weight.mk $(MODEL_JOBS) $(WEIGHT_OPT); } \
