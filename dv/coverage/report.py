@@ -54,6 +54,21 @@ def ranges(numbers):
     return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
 
 
+def locate(lines, hint, first, last):
+    # a region is found by the text of its first and last lines, nearest to
+    # the line where it was written, so that edits above it do not move it
+    starts = [index for index, text in enumerate(lines, 1) if text.strip() == first]
+    if not starts:
+        return None
+    start = min(starts, key=lambda candidate: abs(candidate - hint))
+    if last == "-":
+        return {start}
+    for end in range(start, len(lines) + 1):
+        if lines[end - 1].strip() == last:
+            return set(range(start, end + 1))
+    return None
+
+
 def read_table(path, columns):
     rows = []
     with open(path) as handle:
@@ -94,6 +109,7 @@ def main():
     parser.add_argument("--cover-points", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--misses")
+    parser.add_argument("--root", default=".", help="the repository whose sources the exclusions name")
     arguments = parser.parse_args()
     failures = []
 
@@ -151,20 +167,25 @@ def main():
     excluded_lines = collections.defaultdict(set)
     excluded_branches = collections.defaultdict(set)
     try:
-        exclusions = read_table(arguments.exclusions, 3)
+        exclusions = read_table(arguments.exclusions, 5)
     except (OSError, ValueError) as error:
         exclusions = []
         failures.append(f"exclusions unreadable: {error}")
-    for number, (path, span, _reason) in exclusions:
+    for number, (path, hint, first, last, _reason) in exclusions:
         try:
-            chosen = expand_lines(span, 0)
-        except ValueError:
-            failures.append(f"{arguments.exclusions}:{number}: bad line range '{span}'")
+            with open(os.path.join(arguments.root, path)) as handle:
+                source = handle.read().splitlines()
+            chosen = locate(source, int(hint), first, last)
+        except (OSError, ValueError) as error:
+            failures.append(f"{arguments.exclusions}:{number}: {error}")
+            continue
+        if chosen is None:
+            failures.append(f"{arguments.exclusions}:{number}: text not found in {path}")
             continue
         lines = {line for line in line_hit.get(path, {}) if line in chosen}
         branches = {key for key in branch_hit.get(path, {}) if key[0] in chosen}
         if not lines and not branches:
-            failures.append(f"{arguments.exclusions}:{number}: {path} {span} matches no line or branch")
+            failures.append(f"{arguments.exclusions}:{number}: {path} {ranges(chosen)} matches no line or branch")
         excluded_lines[path] |= lines
         excluded_branches[path] |= branches
 
