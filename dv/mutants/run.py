@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
@@ -80,6 +81,48 @@ def prove_equivalent(copy, row, top, boxes, timeout):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
+# Each test is split into stages, one build and one seed or test at a time,
+# cheapest first, whose union is the whole test. A mutant stops at its first
+# failing stage, and a survivor has passed every stage.
+SPLITS = {
+    "test-admission": ("admission-models", "ADMISSION_BUILDS", "ADMISSION_SEEDS"),
+    "test-egress": ("egress-models", "EGRESS_UNIT_BUILDS", None),
+    "test-ingress": ("ingress-models", "INGRESS_BUILDS", "INGRESS_SEEDS"),
+    "test-voq": ("voq-models", "VOQ_BUILDS", "VOQ_SEEDS"),
+    "test-weight": ("weight-models", "WEIGHT_BUILDS", None),
+    "test-sched": ("sched-build", "SCHED_BUILDS", "SCHED_TESTS"),
+}
+BUILD_ORDER = ["formal", "small", "large"]
+
+
+def make_value(name):
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(ROOT), f"print-{name}"],
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def stages(test):
+    if test not in SPLITS:
+        return None
+    models, build_variable, item_variable = SPLITS[test]
+    builds = sorted(make_value(build_variable), key=lambda build: BUILD_ORDER.index(build))
+    items = make_value(item_variable) if item_variable else [None]
+    fixed = {}
+    if test == "test-sched":
+        # the known-issue runs count for nothing, and the target run is a stage of its own
+        fixed = {"SCHED_KNOWN": "", "SCHED_TARGET": ""}
+    result = []
+    for build in builds:
+        for item in items:
+            variables = dict(fixed, **{build_variable: build})
+            if item_variable:
+                variables[item_variable] = item
+            result.append((models, variables))
+    if test == "test-sched":
+        result.append((models, dict(fixed, SCHED_BUILDS="", SCHED_TARGET=" ".join(make_value("SCHED_TARGET")))))
+    return result
+
+
 def load_waivers():
     waived = {}
     if WAIVERS.exists():
@@ -119,17 +162,43 @@ def apply(copy, row):
     return True
 
 
+def run_stages(copy, test, timeout):
+    plan = stages(test)
+    if plan is None:
+        for build in ("small", "formal"):
+            lint = subprocess.run(["verilator", "--lint-only", "-Wno-lint", "-Wno-style", "-F", f"rtl/{build}.f",
+                                   "--top-module", "mv_switch"], cwd=copy, capture_output=True)
+            if lint.returncode != 0:
+                return "unbuilt", "", ""
+        plan = [(None, {})]
+    deadline = time.time() + timeout
+    for models, variables in plan:
+        settings = [f"{name}={value}" for name, value in variables.items()]
+        try:
+            if models:
+                build = subprocess.run(["make", "-C", str(copy), models, *settings], capture_output=True, text=True,
+                                       timeout=max(1, deadline - time.time()))
+                if build.returncode != 0:
+                    return "unbuilt", " ".join(settings), build.stdout + build.stderr
+            result = subprocess.run(["make", "-C", str(copy), test, *settings], capture_output=True, text=True,
+                                    timeout=max(1, deadline - time.time()))
+        except subprocess.TimeoutExpired:
+            return "timeout", " ".join(settings), ""
+        if result.returncode != 0:
+            return "fail", " ".join(settings), result.stdout + result.stderr
+    return "pass", "", ""
+
+
 def baseline(test, timeout):
     with tempfile.TemporaryDirectory(prefix="mv-base-") as folder:
         copy = pathlib.Path(folder) / "repo"
         shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        try:
-            result = subprocess.run(["make", "-C", str(copy), test], capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
+        status, settings, output = run_stages(copy, test, timeout)
+        if status == "timeout":
             return f"FAIL, timed out after {timeout} s"
-        if result.returncode != 0:
-            tail = "\n".join((result.stdout + result.stderr).splitlines()[-20:])
-            return f"FAIL\n{tail}"
+        if status != "pass":
+            tail = "\n".join(output.splitlines()[-20:])
+            return f"FAIL ({status}, {settings})\n{tail}"
         return "pass"
 
 
@@ -141,19 +210,16 @@ def run_one(row, timeout):
             print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
             return "gone"
 
-        # a mutant that does not build is no kill
-        for build in ("small", "formal"):
-            lint = subprocess.run(["verilator", "--lint-only", "-Wno-lint", "-Wno-style", "-F", f"rtl/{build}.f", "--top-module", "mv_switch"],
-                                  cwd=copy, capture_output=True)
-            if lint.returncode != 0:
-                print(f"{row['id']} does not build", flush=True)
-                return "unbuilt"
-        try:
-            result = subprocess.run(["make", "-C", str(copy), row["test"]], capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
+        # a mutant that does not build is no kill, and a failing stage ends the run
+        status, settings, _output = run_stages(copy, row["test"], timeout)
+        if status == "unbuilt":
+            print(f"{row['id']} does not build" + (f" ({settings})" if settings else ""), flush=True)
+            return "unbuilt"
+        if status == "timeout":
             print(f"{row['id']} timed out in {row['test']}", flush=True)
             return "timeout"
-        if result.returncode == 0:
+        killed_by = settings if status == "fail" else None
+        if status == "pass":
             top, boxes = load_equivalent().get(row["id"], (None, []))
             if top and prove_equivalent(copy, row, top, boxes, timeout):
                 method = f"SymbiYosys ({top} {' '.join(boxes)})" if top.endswith(".sby") else f"eqy on {top}"
@@ -161,7 +227,7 @@ def run_one(row, timeout):
                 return "equivalent"
             print(f"{row['id']} survived {row['test']}", flush=True)
             return "survived"
-        print(f"{row['id']} killed by {row['test']}", flush=True)
+        print(f"{row['id']} killed by {row['test']}" + (f" ({killed_by})" if killed_by else ""), flush=True)
         return "killed"
 
 
@@ -190,9 +256,14 @@ def main():
     if any(status != "pass" for status in passing.values()):
         print("0 killed, 0 survived: a baseline test fails, so no mutant can be judged")
         return 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, arguments.timeout), rows))
+    # the rows that are expected to survive run their whole test and often a
+    # proof, so they start first to keep the end of the run short
     waived = load_waivers()
+    slow = set(load_equivalent()) | set(waived)
+    order = sorted(rows, key=lambda row: row["id"] not in slow)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        finished = dict(zip((row["id"] for row in order), pool.map(lambda row: run_one(row, arguments.timeout), order)))
+    outcomes = [finished[row["id"]] for row in rows]
     if len(waived) > MAX_WAIVERS:
         print(f"{len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
