@@ -38,21 +38,20 @@ The core clock is specified at 480 MHz. `rtl/sources.f` lists the design and
 The test command is:
 
 ```
-make -j4 lint test elab mutants
+make -j2 lint test elab formal coverage mutants
 ```
 
-`make coverage` is not part of `.ci/run`, because it builds and runs every
-test again with coverage counters and CI time is already long.
+`.ci/run` installs what the run needs and runs this command.
 
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the large, small and formal builds |
-| `test` | the unit testbenches (`test-admission`, `test-voq`, `test-weight`, `test-ingress`, `test-egress`), the scheduler testbench (`test-sched`), the small-build top-level tests (`test-top`) and the short large-build case (`test-top-large-short`) |
+| `test` | the unit testbenches (`test-admission`, `test-voq`, `test-weight`, `test-ingress`, `test-egress`), the scheduler testbench (`test-sched`), the small-build top-level tests (`test-top`) and the short large-build case (`test-top-large-short`). Every model but the large top level has coverage counters, and every run leaves its coverage data in `build/coverage/data` |
 | `elab` | Yosys reads the small and formal builds and checks for latches, combinational loops and undriven or multiply driven nets |
-| `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test |
+| `mutants` | the deliberate faults of `dv/mutants/table.tsv`, each applied to a copy of the repository and run against its test, one build and seed or test at a time, up to the first failure |
 | `test-top-large` | every large-build top-level test (outside `make test`) |
 | `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`) |
-| `coverage` | the tests of `make test`, less the short large-build case, built again with Verilator line and user coverage, with line and branch figures per RTL unit and the cover points of `doc/verification.rst` (section Coverage). It fails under 90% lines or branches or on a missed cover point. It runs outside CI |
+| `coverage` | `make test`, then the line and branch figures per RTL unit and the cover points of `doc/verification.rst` (section Coverage) from the data of that run (`coverage-report` alone reads the data of an earlier run). It fails under 90% lines or branches, on a missed cover point or on missing data |
 | `formal` | SymbiYosys on the formal build: a full proof that an ingress record is ready when it falls due, and bounded checks of the admission unit, its free list, the scheduler and the ingress (`doc/formal.rst`) |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
