@@ -857,21 +857,28 @@ requires.
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``make test`` again under
-``build/coverage`` with Verilator's ``--coverage-line`` and
-``--coverage-user`` and runs the same cases on the same builds and seeds:
-the five unit testbenches, the scheduler testbench on both builds with its
-target run and its known-issue case, and every small-build top-level case.
-The short large-build top-level case (``unicast_short_large``) is left out.
-Every run writes its own data file into ``build/coverage/data``.
-``verilator_coverage`` merges them into ``build/coverage/merged.dat`` and
-writes annotated sources into ``build/coverage/annotated``, and
+Coverage is collected from the run of ``make test`` itself. Every model
+that ``make test`` builds, apart from the large top-level model, is
+verilated with ``--coverage-line`` and ``--coverage-user``, and every run
+writes its own data file into ``build/coverage/data``, which ``make test``
+empties first. The counted runs are the five unit testbenches, the
+scheduler testbench on both builds with its target run and its known-issue
+case, and every small-build top-level case. The short large-build case
+(``unicast_short_large``) is not counted, because its model is built
+without counters.
+
+``make coverage`` depends on ``make test`` and then runs ``make
+coverage-report``, so within one make (``make test coverage``, or
+``.ci/run``) every test runs once. ``make coverage-report`` alone reports
+on the data that an earlier ``make test`` left. ``verilator_coverage``
+merges the data files into ``build/coverage/merged.dat`` and writes
+annotated sources into ``build/coverage/annotated``, and
 ``dv/coverage/report.py`` reads the merged file. It prints line and branch
 coverage per unit (folder of ``rtl/``) and in total, the totals without
 exclusions, every missed line and branch (also written to
 ``build/coverage/misses.txt``), and every cover point with its count and the
-runs that hit it. ``COVERAGE_JOBS`` testbench targets (2 by default) build
-and run at a time. The target is not part of ``.ci/run``.
+runs that hit it. ``COVERAGE_FLAGS=`` builds the models without counters,
+and the report then fails on the missing data.
 
 Verilator places a coverage point at the start of every procedural block
 and on every arm of every decision: the ``if`` arm and the ``else`` arm,
@@ -891,10 +898,17 @@ neither figure. A generate branch counts only where a build elaborates
 it. The checker modules, the testbenches and the wrappers that
 Verilator writes for hierarchical blocks are not counted.
 
-``dv/coverage/exclusions.tsv`` lists each excluded region as file, line or
-line range and reason. The lines in the range and the decision arms that
-start in it leave both figures. A row without a reason, or one that matches
-no line or arm, fails the report. The rows are of three kinds:
+``dv/coverage/exclusions.tsv`` lists each excluded region with its file,
+the line where it was written, the text of its first line, the text of its
+last line (``-`` for a region of one line) and the reason. The region is
+found by its text, as ``dv/mutants/run.py`` finds a moved mutant line: the
+line whose text, without indentation, equals the first text and lies
+nearest to the written line starts it, and the next line from there whose
+text equals the last text ends it. An edit above the region therefore
+leaves the row valid. The lines in the region and the decision arms that
+start in it leave both figures. A row without a reason, a row whose text is
+not found and a row that matches no line or arm fail the report. The rows
+are of three kinds:
 
 * constant functions that fill a parameter table at elaboration and never
   run in simulation (``step_values`` of the weight decay and log units);
@@ -908,22 +922,37 @@ no line or arm, fails the report. The rows are of three kinds:
 * the ``default`` arm of the register block's state machine, which only
   the three unused state encodings reach.
 
-The target fails when the total line or branch coverage is under 90%
+The report fails when the total line or branch coverage is under 90%
 (``COVERAGE_MIN``), when a listed cover point was not hit or is not in the
-data, when the data file of any run is missing or cannot be read, when the
-merge fails, or when a test run fails. The report is printed whenever the
-merge succeeds.
+data, when the data file of any counted run is missing or cannot be read,
+or when the merge fails. ``make coverage`` also fails when ``make test``
+fails, and then prints no report.
+
+The counters cost compile and run time in ``make test``. On the small
+top-level model, built alone with two jobs and without ccache on the shared
+machine, the compile took 205 CPU seconds with the counters against 142
+without, and four cases (``uniform_unicast_small``, ``multicast_small``,
+``flush_random_small`` and ``target_lossless_small``) took 111.1 CPU
+seconds against 55.9. In ``.ci/run`` the longest cases took 2.4 to 2.6
+times their CPU time without counters (``target_uniform95_small`` 260
+against 106 seconds, ``share124_k12_small`` 167 against 65), and the 50
+small-build cases took 1,967 CPU seconds together, against 996 for the 49
+cases timed without counters (Test time). The unit and scheduler benches
+were not timed both ways. Before this change ``make coverage`` built and
+ran every counted test a second time, which took 50 minutes with two jobs.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` (``COVERAGE_JOBS=2``) on the current design,
-on the shared machine, took 50 minutes wall. Every test run passed, apart
-from the scheduler's ``share_lag`` on the large build, its listed known
-issue. Its report first failed because one exclusion row named a line that
-had moved. With the row corrected, ``make coverage-report`` on the same data
-read every expected data file, found no line or branch missed, and all 50
-cover points hit.
+The figures below come from one run of the earlier ``make coverage`` on
+the current design, which built and ran the same tests a second time with
+the same counters (50 minutes wall with two jobs on the shared machine).
+Every test run passed, apart from the scheduler's ``share_lag`` on the
+large build, its listed known issue. Its report first failed because one
+exclusion row named a line by number and the line had moved, which the
+rows now avoid by naming their text. With the row corrected, ``make
+coverage-report`` on the same data read every expected data file, found no
+line or branch missed, and all 50 cover points hit.
 
 .. list-table::
    :header-rows: 1
@@ -1329,6 +1358,129 @@ same in both, from the 49 small-build cases and ``unicast_short_large`` to
 the matching ratio of ``test-sched`` and the counts of the unit benches. Ten minutes on two cores has not been
 reached. The cases and their 996 CPU seconds alone fill 8.3 minutes of two
 cores, and shortening them would change the figures that they report.
+
+The figures above were taken before the models of ``make test`` carried
+coverage counters, which more than double the run time of the top-level
+cases (Coverage).
+
+CI run
+~~~~~~
+
+``.ci/run`` runs ``make -j2 lint test elab formal coverage mutants``. CI
+fails a run past 120 minutes, and the run must finish within 75 minutes on
+two cores. Make starts ``lint`` and ``test`` first and then ``elab`` and
+``formal`` as jobs free up. ``coverage`` reports once ``test`` has passed,
+and ``mutants`` waits for ``test``, so that the baseline copies and the
+mutant copies find the unmutated objects in ccache. ``formal`` runs its
+tasks one after another on one job.
+
+The work of the run, as measured by the parts that print their own CPU
+time or were timed alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - CPU
+     - measured in
+   * - Verilator lint of the large build
+     - 440 s, 6.5 GB
+     - ``.ci/run`` on two cores
+   * - Verilator lint of the small and formal builds, slang on all three
+     - 43 s and 16 s, slang a few seconds each
+     - ``.ci/run`` on two cores
+   * - ``elab`` (small and formal builds)
+     - 77 s and 23 s
+     - ``.ci/run`` on two cores
+   * - small top-level model with counters
+     - 205 s
+     - built alone (142 s without counters)
+   * - ``test-top``, 50 small-build cases with counters
+     - 1,967 s, of which 260 s for ``target_uniform95_small`` and 167 s for
+       ``share124_k12_small``
+     - ``.ci/run`` on two cores
+   * - large top-level model (no counters)
+     - 509 s
+     - built alone, table above
+   * - unit and scheduler models and runs
+     - about 1,500 s without counters
+     - timed alone, table above
+   * - ``formal``
+     - 1,171 s for the admission ``bmc`` task alone, the other eight tasks
+       a few minutes together
+     - ``doc/formal.rst``, and ``.ci/run`` on two cores (wall times only)
+   * - ``mutants``: baseline of ``test-egress`` and two killed egress rows
+     - 144 s, with the objects of ``make egress-models`` in ccache
+     - ``dv/mutants/run.py --jobs 1 --ids M04 M06``
+   * - ``mutants``: baseline of ``test-admission`` and four killed rows
+     - 220 s with an empty ccache, every row killed by the formal build on
+       seed 1
+     - ``dv/mutants/run.py --jobs 1 --ids M05 M07 M08 M27``
+   * - ``mutants``: eqy proof of one egress row (M37)
+     - 683 s wall (1,697 partitions, one yosys process each)
+     - the proof alone, under load
+
+These changes shorten the run without changing what it checks:
+
+* coverage comes from the run of ``make test``, instead of a second build
+  and run of every counted test;
+* a mutant copy builds only the model of its current stage and stops at
+  its first failing stage, so a killed row usually builds one model of the
+  formal or small build and runs one seed or one test;
+* the copies and the baselines compile through the ccache of the run, and
+  the mutants start after ``make test`` to find its objects;
+* the rows that are expected to survive, which run their whole test and
+  then a proof, start first.
+
+No case was shortened. The long small-build cases are target rows
+(``target_uniform95_small``, ``target_mcast_latency_small``,
+``target_lossless_small``) or report figures that depend on their length
+(the share cases, whose warmups are set by the rate time constant). The
+flow-control cases of 6,000 slots (about 120 CPU seconds each with
+counters) would check fewer lossless cells if shortened, and the other
+cases take seconds. ``make elab`` still leaves out the
+large build. Read without ``flatten`` (``hierarchy``, ``proc`` and
+``check`` per module), Yosys was still in its SystemVerilog frontend after
+ten minutes wall and 3.2 CPU minutes, with 4.8 GB resident, and was
+stopped.
+
+Both runs of ``.ci/run`` were started on clean clones of this branch
+(``git clone``, then ``env HOME=$(mktemp -d) bash .ci/run`` with a fresh
+``TMPDIR``, so that ccache and the SciPy environment started empty), one
+under ``taskset -c 0,1`` and one with the default two jobs on any core.
+The machine was shared with the builds, proofs and layout runs of other
+engineers, at one-minute load averages (``uptime``) of 17 to 34 on its
+eight cores, and a process of either run got a sixth to a third of a core.
+Neither run finished, so no figure for the whole run was taken, and
+whether it fits 75 minutes on two idle cores is not shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - reached
+     - wall
+     - CPU used
+   * - ``taskset -c 0,1``
+     - ``lint``, ``elab`` and ``formal`` passed (``formal`` in 76 minutes
+       wall, 67 of them for the admission ``bmc`` task), ``test-top``
+       passed all 50 cases, and the large top-level model and the unit
+       models were compiling when the run was stopped
+     - 123 minutes
+     - 6,218 s
+   * - default two jobs
+     - stopped when ``target_uniform95_small`` and ``share124_k12_small``
+       reached the runner's limit of 1,200 s wall per case, at about 150
+       of the 260 and 167 CPU seconds they need
+     - 55 minutes
+     - 1,181 s
+
+``test-top`` has since given each case an hour. Of the parts measured,
+``mutants`` is the largest. Besides its baselines and the 31 rows that are
+killed, 12 rows (10 listed as equivalent and 2 waived) run their whole
+test, and 10 of them then a proof of 683 s wall (M37, alone) up to about
+26 minutes (M44, in an earlier run), each with one yosys process per
+partition of the unit.
 
 Results
 -------
@@ -1742,12 +1894,24 @@ from control lines. With ``--since REV`` it draws only from lines added or
 changed since that revision, and new rows are numbered after the highest
 id. A row leaves the table only when its line is gone or it does not build.
 
-``make mutants`` runs ``dv/mutants/run.py`` over every unit. Each selected
-test first runs on an unmutated copy, and the run stops if one fails. Every
-row is then applied to its own copy of the repository, linted in the small
-and formal builds, and run against its test. A row that does not lint,
-times out or has lost its line is a failure of the run, never a kill. A
-survivor listed in ``dv/mutants/equivalent.tsv`` is checked with eqy
+``make mutants`` runs ``dv/mutants/run.py`` over every unit, two rows at a
+time (``MUTANT_JOBS``). Each test of the table is split into stages, one
+build and one seed at a time for the unit testbenches and one build and
+one test at a time for the scheduler testbench, whose target run on 10,000
+matrices is a stage of its own and whose known-issue case is left out. The
+formal build comes first, then the small build and then the large one. The
+stages of a test together run exactly what its make target runs. Each
+selected test first runs all its stages on an unmutated copy, and the run
+stops if a stage fails. Every row is then applied to its own copy of the
+repository and run stage by stage. A stage builds only the model it runs,
+and the row is killed at the first stage whose test fails, so only a
+survivor runs the whole test. A row whose model does not build, that times
+out (30 minutes for all its stages) or that has lost its line is a failure
+of the run, never a kill. The copies compile through the same ccache as
+the worktree and recompile only the generated files that differ. Verilator
+numbers its temporaries over the whole model, so one changed line still
+changes about half of them (25 of 52 files for each of two egress rows on
+the formal build). A survivor listed in ``dv/mutants/equivalent.tsv`` is checked with eqy
 (strategy ``sat``, depth 5) against the unmutated unit in the formal build,
 with the modules named in that list kept as black boxes on both sides. A
 row of that list that names a SymbiYosys file instead runs the named task
