@@ -360,18 +360,34 @@ inputs sharing an output are served in proportion to their offered load. A
 queue whose head cell has waited longer than ``AGE_LIMIT`` slots wins over
 every queue without such a cell. Within a matched input and output the class
 served is chosen by the same order: age first, then tier, then normalised
-length, then the lower class number.
+length, then the lower class number. The class of a cell sent in slot s is
+chosen from the class weights as they stood in the commit cycle of slot s-1
+(phase 2), before the cells of that commit left their queues, and among the
+classes that still hold a cell after they left. When the same input and
+output are matched in two consecutive slots and the first sends an aged head
+cell, the second can therefore choose that class again by the same age
+override and send the next cell of that class.
 
-The age override counts for one grant of its head cell. Once a matching in
-flight has granted a VOQ on an aged key, or holds it matched, the other
-matchings rank that VOQ by tier and normalised length alone until the served
-cell's head change has reached the key. An aged head cell therefore takes one
-slot of its output, and the cells behind it are served by weight.
+The age override counts for one grant of its head cell. A matching claims a
+VOQ when one of its outputs grants that VOQ on its aged key, and it claims
+only the VOQ that it grants. A VOQ that loses a grant keeps its age for the
+next grant. Once a matching has claimed a VOQ, or holds it matched, the other
+matchings rank that VOQ by tier and normalised length alone, both where an
+output grants and where an input accepts, until the served cell's head
+change has reached the key. The matching that claimed the VOQ accepts it by
+age. The grants of two matchings can overlap in the scheduler pipeline, and
+a grant that starts before the claim of the other is known still ranks the
+VOQ by age, but its input then accepts that VOQ by tier and normalised
+length alone. An aged head cell therefore takes one slot of its output, and
+the cells behind it are served by weight.
 
 A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its
 head, when that output's egress buffer has room. These outputs are given out
-in a rotating input priority that advances by one input each slot.
+in a rotating input priority that advances by one input each slot. An output
+is not added for an input that another matching in flight holds matched to
+that output. The cell then stays at the head of that queue and is sent to
+that output by the commit of the other matching, in a later slot.
 
 The age override is the starvation guard. A head cell whose wait at the head
 of its queue passes ``AGE_LIMIT`` leaves its input no later than
