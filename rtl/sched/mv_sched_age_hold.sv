@@ -1,13 +1,11 @@
 module mv_sched_age_hold
   import mv_pkg::*;
 #(
-    parameter int ClaimCycles = 4
+    parameter int ClaimCycles = 2
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  logic       grant_issue,
-    input  port_mask_t grant_request[NumPorts],
-    input  key_t       voq_key      [NumPorts][NumPorts],
+    input  port_mask_t claim        [NumPorts],
     input  port_mask_t matched      [NumPorts],
     input  logic       commit,
     input  port_mask_t commit_bitmap[NumPorts],
@@ -16,20 +14,9 @@ module mv_sched_age_hold
 
   localparam int CommitSlots = 2;
 
-  port_mask_t claim[NumPorts];
   port_mask_t claim_q[ClaimCycles-1][NumPorts];
   port_mask_t committed_q[CommitSlots][NumPorts];
   port_mask_t hold_next[NumPorts];
-
-  // grants issued on an aged key
-  always_comb begin
-    for (int in = 0; in < NumPorts; in++) begin
-      for (int out = 0; out < NumPorts; out++) begin
-        claim[in][out] = grant_issue && grant_request[in][out] && voq_key[in][out][KeyWidth-1]
-            && !hold[in][out];
-      end
-    end
-  end
 
   // a claim lasts until its accept is known, a match until its commit, and a
   // commit until the head change has reached the key

@@ -7,7 +7,8 @@ module mv_sched_arb_bank
     input  key_t       key      [NumPorts][NumPorts],
     input  port_t      pointer  [NumPorts],
     output port_mask_t win_valid,
-    output port_t      win_index[NumPorts]
+    output port_t      win_index[NumPorts],
+    output port_mask_t win_top
 );
 
   // one arbiter per row, ranked by {key, way at or after the pointer}
@@ -29,7 +30,8 @@ module mv_sched_arb_bank
         .request  (request[row]),
         .key      (ranked),
         .win_valid(win_valid[row]),
-        .win_index(win_index[row])
+        .win_index(win_index[row]),
+        .win_top  (win_top[row])
     );
   end
 

@@ -7,10 +7,11 @@ module mv_sched_extend
     input  port_mask_t match_valid,
     input  port_mask_t ext_cand   [NumPorts],
     input  port_mask_t out_free,
+    input  port_mask_t held       [NumPorts],
     input  credit_t    credit     [NumPorts],
     input  pend_t      pend_out   [NumPorts],
     input  port_mask_t own_out,
-    input  port_t      start,
+    input  port_mask_t from_start,
     output port_mask_t grant      [NumPorts],
     output port_mask_t out_valid,
     output port_t      out_src    [NumPorts]
@@ -34,13 +35,6 @@ module mv_sched_extend
     return index;
   endfunction
 
-  // inputs at or after the rotating start
-  port_mask_t from_start;
-
-  always_comb begin
-    for (int in = 0; in < NumPorts; in++) from_start[in] = port_t'(in) >= start;
-  end
-
   // one rotating-priority arbiter per output, over inputs
   port_mask_t pick[NumPorts];
 
@@ -52,7 +46,7 @@ module mv_sched_extend
     always_comb begin
       out_ok = out_free[out] && credit[out] > credit_t'(pend_out[out]) - credit_t'(own_out[out]);
       for (int in = 0; in < NumPorts; in++) begin
-        candidate[in] = out_ok && match_valid[in] && ext_cand[in][out] &&
+        candidate[in] = out_ok && match_valid[in] && ext_cand[in][out] && !held[in][out] &&
             voq_len[in][out] > len_t'(pend[in][out]) - len_t'(own[in][out]);
       end
       upper = candidate & from_start;

@@ -7,7 +7,8 @@ module mv_sched_max_arb #(
     input  logic [        Ways-1:0] request,
     input  logic [     KeyBits-1:0] key      [Ways],
     output logic                    win_valid,
-    output logic [$clog2(Ways)-1:0] win_index
+    output logic [$clog2(Ways)-1:0] win_index,
+    output logic                    win_top
 );
 
   localparam int IndexBits = $clog2(Ways);
@@ -65,6 +66,7 @@ module mv_sched_max_arb #(
   // stage 2, across groups
   logic final_valid;
   logic [IndexBits-1:0] final_index;
+  logic final_top;
 
   always_comb begin
     node_t tree[2*Groups-1];
@@ -74,15 +76,18 @@ module mv_sched_max_arb #(
     end
     final_valid = tree[0].valid;
     final_index = tree[0].index;
+    final_top   = tree[0].key[KeyBits-1];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       win_valid <= 1'b0;
       win_index <= '0;
+      win_top   <= 1'b0;
     end else begin
       win_valid <= final_valid;
       win_index <= final_index;
+      win_top   <= final_valid && final_top;
     end
   end
 

@@ -191,19 +191,27 @@ module mv_scheduler
     end
   end
 
-  // pairs matched by an engine that has not committed yet
+  // pairs matched by an engine that has not committed yet, and by the engines
+  // other than the one committing
   port_mask_t engine_pairs[NumPorts];
+  port_mask_t other_pairs [NumPorts];
 
   always_comb begin
     engine_pairs = '{default: '0};
+    other_pairs  = '{default: '0};
     for (int engine = 0; engine < NumEngines; engine++) begin
       for (int in = 0; in < NumPorts; in++) begin
-        if (busy[engine] && engine_matched[engine][in])
+        if (busy[engine] && engine_matched[engine][in]) begin
           engine_pairs[in][engine_match_out[engine][in]] = 1'b1;
+          if (!commit_select[engine]) other_pairs[in][engine_match_out[engine][in]] = 1'b1;
+        end
       end
     end
     if (engine_update != '0) begin
-      for (int in = 0; in < NumPorts; in++) engine_pairs[in] = engine_pairs[in] | accepted_pair[in];
+      for (int in = 0; in < NumPorts; in++) begin
+        engine_pairs[in] = engine_pairs[in] | accepted_pair[in];
+        other_pairs[in]  = other_pairs[in] | accepted_pair[in];
+      end
     end
   end
 
@@ -215,6 +223,7 @@ module mv_scheduler
   port_t grant_pointer[NumPorts];
   port_mask_t grant_valid;
   port_t grant_in[NumPorts];
+  port_mask_t grant_top;
 
   always_comb begin
     for (int out = 0; out < NumPorts; out++) begin
@@ -235,29 +244,45 @@ module mv_scheduler
       .key      (key_by_out),
       .pointer  (grant_pointer),
       .win_valid(grant_valid),
-      .win_index(grant_in)
+      .win_index(grant_in),
+      .win_top  (grant_top)
   );
 
   // accept bank, one arbiter per input over the outputs that granted it
   port_mask_t granted[NumPorts];
+  port_mask_t claim[NumPorts];
+  key_t key_by_in[NumPorts][NumPorts];
   port_t accept_pointer[NumPorts];
 
+  // An input accepts on the age bit only where its own grant claimed the pair
+  // and no claim, match or commit of another engine has set the hold since.
+  // The top bit of a grant is the age bit that the grant ranked by.
   always_comb begin
     for (int in = 0; in < NumPorts; in++) begin
       for (int out = 0; out < NumPorts; out++) begin
         granted[in][out] = grant_valid[out] && grant_in[out] == port_t'(in);
+        claim[in][out] = granted[in][out] && grant_top[out];
+        key_by_in[in][out] = {
+          sched.voq_key[in][out][KeyWidth-1] && grant_top[out] && !age_hold[in][out],
+          sched.voq_key[in][out][KeyWidth-2:0]
+        };
       end
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_mask_t accept_top;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mv_sched_arb_bank u_accept (
       .clk      (clk),
       .rst_n    (rst_n),
       .request  (granted),
-      .key      (sched.voq_key),
+      .key      (key_by_in),
       .pointer  (accept_pointer),
       .win_valid(accept_valid),
-      .win_index(accept_out)
+      .win_index(accept_out),
+      .win_top  (accept_top)
   );
 
   // pointers move in the first iteration only
@@ -336,21 +361,39 @@ module mv_scheduler
     end
   end
 
-  // extension candidates and free outputs
+  // extension candidates, free outputs and the pairs other engines hold
   port_mask_t ext_cand_q [NumPorts];
   port_mask_t ext_free_q;
+  port_mask_t ext_held_q [NumPorts];
 
-  // The free outputs are taken in PhBind so that the extension starts from a
-  // register. out_active changes only into phases 0 and 1, so PhCommit would
-  // see the same value.
+  // Everything the extension reads besides lengths, reservations and credits
+  // is taken in PhBind, so that its arbiters start from registers. out_active
+  // and slot_count do not change from PhBind to PhCommit, and the held pairs
+  // include the accepts of an update in PhBind, so they are the matches that
+  // stand at the start of PhCommit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ext_cand_q <= '{default: '0};
       ext_free_q <= '0;
+      ext_held_q <= '{default: '0};
     end else if (at_bind) begin
       ext_cand_q <= sched.ext_cand;
       ext_free_q <= cfg.out_active & ~matched_out_q;
+      ext_held_q <= other_pairs;
     end
+  end
+
+  // rotating start, inputs at or after slot_count mod N
+  port_mask_t from_start;
+  port_mask_t ext_start_q;
+
+  always_comb begin
+    for (int in = 0; in < NumPorts; in++) from_start[in] = port_t'(in) >= port_t'(slot.slot_count);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ext_start_q <= '0;
+    else if (at_bind) ext_start_q <= from_start;
   end
 
   // fanout extension and final commit
@@ -369,10 +412,11 @@ module mv_scheduler
       .match_valid(match_valid_q),
       .ext_cand   (ext_cand_q),
       .out_free   (ext_free_q),
+      .held       (ext_held_q),
       .credit     (out_credit),
       .pend_out   (pend_out),
       .own_out    (own_out),
-      .start      (port_t'(slot.slot_count)),
+      .from_start (ext_start_q),
       .grant      (ext_grant),
       .out_valid  (ext_valid),
       .out_src    (ext_src)
@@ -403,13 +447,11 @@ module mv_scheduler
 
   // age override held off while the head cell is already granted
   mv_sched_age_hold #(
-      .ClaimCycles(UpdateStep - GrantStep)
+      .ClaimCycles(UpdateStep - AcceptStep)
   ) u_age_hold (
       .clk          (clk),
       .rst_n        (rst_n),
-      .grant_issue  (grant_issue != '0),
-      .grant_request(grant_request),
-      .voq_key      (sched.voq_key),
+      .claim        (claim),
       .matched      (engine_pairs),
       .commit       (at_commit),
       .commit_bitmap(commit_bitmap),
