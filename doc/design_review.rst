@@ -278,8 +278,13 @@ and checked against the interface specification.
        No matching has granted (2, 0) on its age or holds it matched, so
        the interface rule ranks it by age there and input 2 should win.
      - low
-     - A grant stage claims only the pair that it grants. A request that
-       loses the grant keeps its age bit in the next grant stage.
+     - A grant stage claims only the pair that it grants. Each grant
+       result carries the age bit that its winner was ranked by, and that
+       bit, not the requests, sets ``hold`` from two cycles after the issue.
+       A request that loses the grant keeps its age bit in the next grant
+       stage. A stage issued one or two cycles later cannot see the claim
+       and may grant the pair on its age too, and the accept rule of L2
+       then keeps it from being accepted on that age.
      - not yet covered
    * - L2
      - Large build. Input 3 holds an aged tier-0 head with four cells
@@ -296,7 +301,10 @@ and checked against the interface specification.
      - medium
      - The grant result carries a claim bit per granted pair, and an
        accept stage takes bit 18 as zero for a granted pair that its own
-       engine did not claim.
+       engine did not claim or whose ``hold`` is set in the accept cycle.
+       The second condition is stronger than the first and covers two
+       engines whose grant stages overlap, so that only the first engine
+       to claim a head cell accepts it on its age.
      - not yet covered
    * - L3
      - Multicast cell P of class 2 at input 2 heads the class-2 queues for
@@ -310,8 +318,10 @@ and checked against the interface specification.
        The interface rule serves the cells behind an aged head by weight.
      - low
      - The extension does not give output j to input i while another
-       engine in flight holds (i, j) matched. The aged head then leaves on
-       that engine's grant, one slot later on output j.
+       engine in flight holds (i, j) matched at the start of ``PhCommit``.
+       Those pairs are registered in ``PhBind`` with the other extension
+       inputs. The aged head then leaves on that engine's grant, in a later
+       slot on output j.
      - not yet covered
    * - L4
      - Port with ``tx_tready`` held high and every ``DRR_QUANTUM`` at 256.

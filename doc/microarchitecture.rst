@@ -365,21 +365,25 @@ Iteration r (0, 1, 2):
 * grant, keys sampled at T0+1+5r: every unmatched output j picks, among the
   unmatched inputs that request it, the input with the largest
   ``{voq_key[i][j], i >= gp[j]}``, ties to the lower index. Bit 18 of the
-  key is taken as zero where ``hold[i][j]`` is set;
+  key is taken as zero where ``hold[i][j]`` is set. The grant of output j
+  carries a claim bit, which is bit 18 of the winning key as ranked;
 * accept, keys sampled at T0+3+5r: every unmatched input picks, among the
   outputs that granted it, the output with the largest
-  ``{voq_key[i][j], j >= ap[i]}``, ties to the lower index;
+  ``{voq_key[i][j], j >= ap[i]}``, ties to the lower index. Bit 18 of the
+  key is taken as zero unless the grant of output j carries its claim bit
+  and ``hold[i][j]`` is clear in the accept cycle;
 * update at T0+5+5r: the accepted pairs are matched. For every output j
   matched to input i, the engine drops its reservations on (i', j) for every
   other input i' it requested. In iteration 0 only, ``gp[j] = (i+1) mod N``
   and ``ap[i] = (j+1) mod N`` for every accepted pair.
 
-Age hold. A grant stage claims every pair among its requests (unmatched
-input and output) whose key has bit 18 set and whose ``hold`` is clear.
-``hold[i][j]`` is set in cycle X+1 when, in cycle X:
+Age hold. A grant stage issued in cycle G claims the one pair (i, j) that it
+grants with the claim bit set, and the claim is known with the grant result
+in cycle G+2. A request that loses the grant is not claimed and keeps its
+bit 18 in the next grant stage. ``hold[i][j]`` is set in cycle X+1 when, in
+cycle X:
 
-* a grant stage claims (i, j) in cycle X or in one of the three cycles
-  before it;
+* a grant result of cycle X or X-1 grants (i, j) with its claim bit;
 * an engine that has not committed holds (i, j) matched, including the pairs
   accepted in an update in cycle X;
 * (i, j) is set in the ``commit_bitmap`` of one of the last two ``PhCommit``
@@ -388,9 +392,15 @@ input and output) whose key has bit 18 set and whose ``hold`` is clear.
 Otherwise it is cleared. A claim lasts until the accept of its grant is
 known, a match until its commit, and a commit until the head change of the
 served cell has cleared the override in the class key. An aged key so wins
-one grant for its head cell instead of one in every engine in flight. The
-accept stages use the key as sampled, because they only choose among
-outputs that have already granted.
+one grant for its head cell instead of one in every engine in flight.
+
+A grant stage issued in G+1 or G+2 cannot see the claim of the stage issued
+in G, so both can grant (i, j) by bit 18 and both carry the claim bit. The
+accept rule resolves this. The later stage finds ``hold[i][j]`` set by the
+earlier claim in its accept cycle and ranks (i, j) without bit 18, so only
+the first engine to claim a head cell accepts it on its age. The same rule
+keeps the cells behind an aged head from winning an input on its age in the
+engines that only granted the pair on tier and length.
 
 Every value is taken as it stands at the start of the cycle that samples
 it, so a ``credit_return`` pulse or a counter change in cycle X is first
@@ -406,14 +416,18 @@ Commit in slot s+L:
 * ``PhMatch``: ``match_valid[i]`` and ``match_out[i]`` for every matched
   pair whose input is not fenced and whose output is still enabled, both
   taken in the ``PhMatch`` cycle. No commit is made in slots 0 to L-1;
-* ``PhBind``: the tiles return ``ext_cand``, and the scheduler takes the
-  output enables for the extension;
+* ``PhBind``: the tiles return ``ext_cand``. The class of each matched VOQ
+  is ordered by the class keys sampled in ``PhCommit`` of the slot before,
+  over the classes that are non-empty after that slot's dequeue. The
+  scheduler registers the extension inputs named below;
 * ``PhCommit``: every output j that was enabled in ``PhBind`` and is not
   matched in this commit, with ``credit[j] > pend_out[j] - own_out[j]``, is
   given to the first input i, in rotating order from ``slot_count mod N``,
-  with ``match_valid[i]``, ``ext_cand[i][j]`` and
-  ``voq_len[i][j] > pend[i][j] - own[i][j]``, where ``own`` is the committing
-  engine's own reservation. Lengths, reservations and credits are those of
+  with ``match_valid[i]``, ``ext_cand[i][j]``, no other engine in flight
+  holding (i, j) matched, and ``voq_len[i][j] > pend[i][j] - own[i][j]``,
+  where ``own`` is the committing engine's own reservation. The matches of
+  the other engines are those that stand at the start of ``PhCommit``,
+  including the accepts of an update in ``PhBind``. Lengths, reservations and credits are those of
   the ``PhCommit`` cycle, and an output counts as matched only through a pair
   presented in ``PhMatch``, so the output of a pair dropped for a fenced
   input can still be extended. The scheduler presents ``commit_valid[i]``
@@ -422,11 +436,23 @@ Commit in slot s+L:
   decrements ``credit`` for every served output and drops every reservation
   the committing engine still holds.
 
-The extension takes its enables from a register loaded in ``PhBind``, so
-that its arbiters do not start from the enable logic of the switch.
-``cfg.out_active`` changes only at the edges into phases 0 and 1 (see the
-flush controller below), so the enables of ``PhBind`` and ``PhCommit`` are
-always the same. ``mv_sched_checker`` asserts this.
+The extension takes its free outputs, its candidates, the pairs held by the
+other engines and its rotating start (the inputs at or after
+``slot_count mod N``) from registers loaded in ``PhBind``, so that its
+arbiters start from registers and ``slot_count`` does not reach
+``commit_bitmap`` within a cycle. ``cfg.out_active`` changes only at the
+edges into phases 0 and 1 (see the flush controller below) and
+``slot_count`` only at the edge into phase 0, so ``PhBind`` and ``PhCommit``
+see the same values. ``mv_sched_checker`` asserts both.
+
+A VOQ that two engines hold matched is bound by each commit in turn. When
+the two commits fall in consecutive slots and the first serves an aged head
+cell, the second bind still reads that head's override, because its class
+keys are from the first commit's ``PhCommit`` cycle, before the dequeue. It
+can therefore bind the same class again and serve the cell behind the aged
+head. Reading the keys of the second bind's own ``PhBind`` cycle would put
+the class order, the head compare and ``ext_cand`` in one cycle across the
+tile link, so the earlier keys are kept.
 
 Cell read, crossbar and egress
 ------------------------------
