@@ -427,10 +427,10 @@ Commit in slot s+L:
   holding (i, j) matched, and ``voq_len[i][j] > pend[i][j] - own[i][j]``,
   where ``own`` is the committing engine's own reservation. The matches of
   the other engines are those that stand at the start of ``PhCommit``,
-  including the accepts of an update in ``PhBind``. Lengths, reservations and credits are those of
-  the ``PhCommit`` cycle, and an output counts as matched only through a pair
-  presented in ``PhMatch``, so the output of a pair dropped for a fenced
-  input can still be extended. The scheduler presents ``commit_valid[i]``
+  including the accepts of an update in ``PhBind``. Lengths, reservations
+  and credits are those of the ``PhCommit`` cycle, and an output counts as
+  matched only through a pair presented in ``PhMatch``, so the output of a
+  pair dropped for a fenced input can still be extended. The scheduler presents ``commit_valid[i]``
   equal to ``match_valid[i]``, ``commit_bitmap[i]`` (the matched output and
   every extension) and the crossbar source of every served output,
   decrements ``credit`` for every served output and drops every reservation
