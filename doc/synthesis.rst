@@ -81,7 +81,7 @@ Scheduler
 
 ``make synth`` maps the whole scheduler of the large build (5 engines, 64
 two-stage key arbiters of 20-bit ranked keys, the age hold). It holds
-491,859 cells and 57,573 um2.
+507,615 cells and 58,640 um2.
 
 .. list-table:: Scheduler area by module
    :header-rows: 1
@@ -92,8 +92,8 @@ two-stage key arbiters of 20-bit ranked keys, the age hold). It holds
      - area (um2)
    * - ``mv_sched_max_arb``
      - 64
-     - 297,472
-     - 33,583
+     - 308,800
+     - 34,303
    * - ``mv_sched_arb_bank`` (ranked keys)
      - 2
      - 3,348
@@ -104,29 +104,32 @@ two-stage key arbiters of 20-bit ranked keys, the age hold). It holds
      - 5,893
    * - ``mv_sched_reserve``
      - 1
-     - 44,589
-     - 5,398
+     - 44,956
+     - 5,428
    * - ``mv_sched_extend``
      - 1
-     - 30,566
-     - 2,974
+     - 32,355
+     - 3,097
    * - ``mv_sched_age_hold``
      - 1
-     - 21,732
-     - 3,623
-   * - ``mv_scheduler`` (selection, match and commit registers)
+     - 14,222
+     - 2,539
+   * - ``mv_scheduler`` (selection, accept keys, match, commit and
+       extension registers)
      - 1
-     - 48,901
-     - 5,783
+     - 58,683
+     - 7,060
 
-The 64 key arbiters with their ranked-key logic take 33,902 um2 (59%) and
-the rest of the scheduler 23,671 um2 (41%).
+The 64 key arbiters with their ranked-key logic take 34,622 um2 (59%) and
+the rest of the scheduler 24,018 um2 (41%).
 
-The figures below are from ``make synth`` on the current design, with the
-age hold and with the free outputs of the fanout extension taken from a
-register loaded in ``PhBind`` (see the crossing below). Synthesis took
-1,170 s and the timing step 1,548 s on the shared machine. The worst slack
-is +383.8 ps, the total negative slack is 0 and no endpoint fails.
+The figures below are from ``make synth`` on the current design: the claim
+of the granted pair only, the accept rule on the claim bit, the extension
+rule for pairs held by other engines, and every extension input but the
+lengths, reservations and credits taken from registers loaded in
+``PhBind``. Synthesis took 2,971 s and the timing step 2,125 s on the
+shared machine under a load of about 25. The worst slack is +323.0 ps, the
+total negative slack is 0 and no endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -136,31 +139,33 @@ is +383.8 ps, the total negative slack is 0 and no endpoint fails.
      - cells
      - worst path
    * - register to register
-     - +383.8
-     - 33
+     - +323.0
+     - 32
      - engine step counter (``u_scheduler/step``) through the decode of the
        grant issue cycle and the issuing engine's requests into the first
        stage of a grant arbiter (``u_grant`` ``group_q``)
    * - input to register
-     - +483.8
-     - 25
-     - ``voq_key`` (417 ps input delay) into the first stage of the grant
-       arbiters
+     - +410.1
+     - 24
+     - ``voq_key`` (417 ps input delay) through the accept key, whose bit 18
+       is gated by the claim bit and the hold, into the first stage of the
+       accept arbiters
    * - register to output
-     - +705.4
-     - 17
+     - +724.1
+     - 19
      - the reservations of ``u_reserve`` (``pend_out``) to the crossbar
        source ``src``
    * - input to output
-     - +404.9
-     - 18
-     - ``slot_count`` (the rotating start) through the fanout-extension
-       arbiters (``u_extend``) to ``src``
+     - +451.9
+     - 17
+     - ``voq_len`` through the fanout-extension arbiters (``u_extend``) to
+       ``src``
 
-The register-to-register path reaches the first cell of the arbiter at
-546 ps.
-The tile's keys leave their registers after 98 ps, so the key paths have
-about 300 ps more in the design than the input delay gives them.
+The grant path is unchanged in the RTL, and its slack moved from +383.8 ps
+in the run before these changes to +323.0 ps with the mapping. The accept
+path lost about 74 ps to the gate on bit 18. The tile's keys leave their
+registers after 98 ps, so the key paths have about 300 ps more in the
+design than the input delay gives them.
 
 Every output bus meets timing. The arrival is taken after the clock edge,
 with the 417 ps input delay on every input:
@@ -174,44 +179,45 @@ with the 417 ps input delay on every input:
      - cells
      - worst start point
    * - ``match_valid``
-     - +771.7
-     - 894.7
-     - 13
-     - ``phase``
+     - +733.4
+     - 933.0
+     - 12
+     - ``out_enable``
    * - ``match_out``
-     - +739.4
-     - 927.0
-     - 14
-     - ``phase``
+     - +702.7
+     - 963.7
+     - 13
+     - ``out_enable``
    * - ``commit_valid``
-     - +1,041.3
-     - 625.1
-     - 5
+     - +1,002.5
+     - 663.9
+     - 6
      - ``phase``
    * - ``commit_bitmap``
-     - +491.2
-     - 1,175.2
+     - +544.0
+     - 1,122.4
      - 15
      - ``voq_len``
    * - ``src_valid``
-     - +487.2
-     - 1,179.2
+     - +603.2
+     - 1,063.2
      - 13
      - ``voq_len``
    * - ``src``
-     - +404.9
-     - 1,261.5
-     - 18
-     - ``slot_count``
+     - +451.9
+     - 1,214.5
+     - 17
+     - ``voq_len``
 
 The worst path of every output starts at an input, so these arrivals carry
 the 417 ps input delay. ``phase``, ``slot_count`` and ``out_enable`` come
 from registers in the switch. The worst slack through each input bus is
-+404.9 ps (``slot_count``), +433.1 ps (``voq_len``), +483.8 ps
-(``voq_key``), +739.4 ps (``phase``), +765.6 ps (``out_enable``),
-+847.3 ps (``fenced``), +1,350.1 ps (``credit_return``) and +1,567.5 ps
-(``ext_cand``). ``slot_start`` and part of ``slot_count`` have no load in
-the scheduler netlist.
++410.1 ps (``voq_key``), +451.9 ps (``voq_len``), +702.7 ps
+(``out_enable``), +732.1 ps (``phase``), +852.1 ps (``fenced``),
++1,343.5 ps (``credit_return``), +1,419.4 ps (``slot_count``) and
++1,567.5 ps (``ext_cand``). ``slot_count`` now loads only the register of
+the rotating start. ``slot_start`` and the upper bits of ``slot_count``
+have no load in the scheduler netlist.
 
 .. list-table:: Worst endpoint of each register group
    :header-rows: 1
@@ -220,41 +226,41 @@ the scheduler netlist.
      - slack (ps)
      - cells
    * - grant arbiter, first stage
-     - +383.8
-     - 33
+     - +323.0
+     - 32
    * - accept arbiter, first stage
-     - +486.0
-     - 26
+     - +410.1
+     - 24
    * - credits (``u_reserve``)
-     - +652.9
-     - 19
-   * - committed bitmap
-     - +839.0
-     - 17
+     - +732.6
+     - 20
    * - reservations (``u_reserve``)
-     - +839.2
-     - 23
-   * - match registers
-     - +956.8
+     - +791.5
+     - 24
+   * - committed bitmap
+     - +891.9
      - 17
+   * - match registers
+     - +955.1
+     - 15
    * - engine state
-     - +990.2
-     - 13
+     - +996.1
+     - 14
    * - grant and accept arbiters, second stage
-     - +1,023.4
+     - +1,101.7
      - 22
    * - extension candidates
-     - +1,303.5
+     - +1,264.6
+     - 9
+   * - step counter
+     - +1,297.9
      - 9
    * - grant and accept pointers
-     - +1,321.1
+     - +1,304.7
      - 15
-   * - step counter
-     - +1,324.7
-     - 8
 
 The engine count stands. A 32-way key arbiter in two register stages fits
-the 2,083 ps cycle with 384 ps to spare, so an iteration takes 5 cycles and
+the 2,083 ps cycle with 323 ps to spare, so an iteration takes 5 cycles and
 a matching 17 (``EngineCycles``). With one matching started every slot,
 5 are in flight in the large build (4-cycle slot) and 3 in the small build
 (8-cycle slot), which is ``NumEngines``. The small build was not
