@@ -540,11 +540,13 @@ extension-candidate registers (``ext_q``) with +290.3 ps. The tile's own
 worst path (``cfg_active`` into the next-pointer macro, +289.1 ps) is
 unchanged. The run before the age hold gave +48.8 ps in both steps.
 
-The +49.3 ps of the crossing is taken with the 417 ps input delay on
+The +49.3 ps of the crossing was taken with the 417 ps input delay on
 ``slot_count``, which comes from the slot timer's counter register in the
-switch. The rotating start of the extension could be registered in
+switch. The rotating start of the extension is now registered in
 ``PhBind`` like the free outputs, because ``slot_count`` changes only into
-phase 0. This was not done.
+phase 0, and in ``make synth`` ``slot_count`` reaches no output. The
+crossing figures above are from the scheduler netlist before that change.
+``make synth-crossing`` has not been run on the current scheduler netlist.
 
 Crossbar
 --------
