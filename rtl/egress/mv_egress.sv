@@ -227,6 +227,7 @@ module mv_egress
 
   // transmit order
   logic due;
+  logic picker_due;
 
   mv_egress_drr #(
       .DeficitWidth(DeficitWidth)
@@ -239,7 +240,7 @@ module mv_egress
       .single      (single),
       .head_len    (head_len),
       .clear       (flushing),
-      .enable      (due),
+      .enable      (picker_due),
       .charge      (commit),
       .charge_class(cur_class_q),
       .charge_open (cur_open_q),
@@ -251,11 +252,15 @@ module mv_egress
   );
 
   // cell being read
-  logic changed_q;
   beat_t rd_beat_q;
   logic chosen;
+  logic changed;
+  logic next_ready;
   logic cancel;
   logic take;
+  logic fresh;
+  logic room;
+  logic rd_current;
   logic rd_last;
   logic rd_pending_q;
   logic rd_first_q;
@@ -263,17 +268,33 @@ module mv_egress
   class_t rd_class_q;
   out_level_t out_level_q;
   out_beat_t out_head;
+  logic out_pop;
 
-  // a cell is only chosen, and stays in its class list, until its first beat is presented, and
-  // its prefetched beats are dropped if the choice changes or a flush starts before then
+  // a cell is only chosen, and stays in its class list, until its first beat is presented. If the
+  // offer moves away from it before then, it is dropped in the same cycle and the new choice reads
+  // its first beat at once, so the new cell follows the presented one without a gap.
   assign chosen = cur_valid_q && cur_chosen_q;
   assign commit = chosen && tx_tvalid && out_head.first;
-  assign cancel = chosen && !commit && (flushing || changed_q);
-  assign rd_en = cur_valid_q && !cancel && (32'(out_level_q) + 32'(rd_pending_q) < OutDepth);
-  assign rd_addr = {cur_slot_q, rd_beat_q};
-  assign rd_last = rd_en && (rd_beat_q == beat_t'(SlotCycles - 1));
+  assign changed = !(pick_valid && pick_class == cur_class_q && pick_open == cur_open_q);
+
+  // keep the choice when the presented cell ends now and the chosen first beat is next, because a
+  // new choice would be read a cycle too late for it
+  assign next_ready = out_pop && out_head.last && (out_level_q > out_level_t'(1) || rd_pending_q);
+  assign cancel = chosen && !commit && (flushing || (changed && !next_ready));
+
+  assign rd_current = cur_valid_q && !cancel && room;
+  assign rd_last = rd_current && (rd_beat_q == beat_t'(SlotCycles - 1));
   assign due = !flushing && (!cur_valid_q || rd_last || cancel);
   assign take = pick_valid && due;
+  assign fresh = take && (!cur_valid_q || cancel);
+  assign rd_en = rd_current || (fresh && room);
+  assign rd_addr = fresh ? {pick_slot, beat_t'(0)} : {cur_slot_q, rd_beat_q};
+
+  // a chosen cell is never read to its end, so the picker steps on the end of a committed cell
+  // without waiting for the cancel logic
+  assign picker_due = !flushing && (!cur_valid_q ||
+      (!cur_chosen_q && rd_beat_q == beat_t'(SlotCycles - 1) &&
+       32'(out_level_q) + 32'(rd_pending_q) < OutDepth));
 
   always_comb begin
     release_mask = '0;
@@ -290,7 +311,6 @@ module mv_egress
       cur_class_q <= '0;
       cur_open_q <= 1'b0;
       cur_rest_q <= '0;
-      changed_q <= 1'b0;
       rd_beat_q <= '0;
       rd_pending_q <= 1'b0;
       rd_first_q <= 1'b0;
@@ -310,16 +330,14 @@ module mv_egress
         cur_chosen_q <= 1'b0;
       end
 
-      changed_q <= chosen && !commit && !cancel &&
-          !(pick_valid && pick_class == cur_class_q && pick_open == cur_open_q);
-
-      if (take || cancel) rd_beat_q <= '0;
+      if (take) rd_beat_q <= beat_t'(fresh && room);
+      else if (cancel) rd_beat_q <= '0;
       else if (rd_en) rd_beat_q <= rd_beat_q + beat_t'(1);
 
       rd_pending_q <= rd_en;
-      rd_first_q <= rd_en && (rd_beat_q == '0);
+      rd_first_q <= rd_en && (fresh || rd_beat_q == '0);
       rd_last_q <= rd_last;
-      rd_class_q <= cur_class_q;
+      rd_class_q <= fresh ? pick_class : cur_class_q;
     end
   end
 
@@ -334,7 +352,6 @@ module mv_egress
   logic trim;
   out_level_t out_keep;
   logic out_push;
-  logic out_pop;
   out_index_t out_push_index;
 
   function automatic out_index_t out_index(input out_index_t base, input int offset);
@@ -362,6 +379,9 @@ module mv_egress
   assign out_push = rd_pending_q && (!trim || open_cell);
   assign out_pop = tx_tvalid && tx_tready;
   assign out_push_index = out_index(out_head_q, 32'(out_keep));
+
+  // room is counted after the trim, so a new choice is read in the cycle that drops the old one
+  assign room = 32'(out_keep) + 32'(out_push) < OutDepth;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -438,9 +458,15 @@ module mv_egress
   assign stats.discarded[Index] = drop_report;
   assign stats.discard_class[Index] = drop_class;
 
-  // everything but the presented cell holds up the flush
+  // everything but the presented cell holds up the flush. Only a chosen cell is trimmed outside a
+  // flush, and it holds up the flush by itself, so the trim is taken from the flush alone here.
+  out_level_t flush_keep;
+
+  assign flush_keep = presented_q ? last_keep : '0;
+
   assign flush.egress_busy[Index] = arriving || (waiting != '0) || chosen ||
-      (rd_pending_q && !out_push) || (out_keep != out_level_q) || (drop_waiting != '0);
+      (flushing && ((rd_pending_q && !open_cell) || (flush_keep != out_level_q))) ||
+      (drop_waiting != '0);
 
   assign stats.served[Index] = sent_q;
   assign stats.out_class[Index] = sent_class_q;
