@@ -5,10 +5,18 @@ module mv_egress_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NumClasses-1:0][TierWidth-1:0] class_tier,
+    input logic [NumClasses-1:0][QuantumWidth-1:0] quantum,
     input logic in_valid,
     input logic in_first,
     input logic in_last,
     input logic alloc,
+    input logic append,
+    input logic [$clog2(EgressCells)-1:0] wr_slot_q,
+    input class_t wr_class_q,
+    input logic [PayloadLenWidth-1:0] wr_len_q,
+    input logic list_drop,
+    input logic [$clog2(EgressCells)-1:0] list_drop_slot,
     input logic [EgressCells-1:0] free_q,
     input logic [CountWidth-1:0] count_q[NumClasses],
     input logic [NumClasses-1:0] waiting,
@@ -18,7 +26,10 @@ module mv_egress_checker
     input logic commit,
     input logic chosen,
     input logic cur_valid_q,
+    input logic [$clog2(EgressCells)-1:0] cur_slot_q,
+    input class_t cur_class_q,
     input logic rd_last,
+    input logic picker_due,
     input logic tx_tvalid,
     input logic tx_tready,
     input data_t tx_tdata,
@@ -125,6 +136,150 @@ module mv_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n) rd_last |-> !chosen)
   else $error("egress: a chosen cell read whole before it was presented");
 
+  a_picker_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    picker_due == (!flushing && (!cur_valid_q || rd_last)))
+  else $error("egress: picker enable differs from the cell being due");
+
+  // queued cells with the cycles since their last beat arrived, saturating at the lead
+  localparam int LeadCycles = 3;
+  localparam int WaitWidth = $clog2(LeadCycles + 1);
+
+  typedef logic [WaitWidth-1:0] wait_t;
+
+  logic [EgressCells-1:0] queued_q;
+  wait_t wait_q[EgressCells];
+  class_t slot_class_q[EgressCells];
+  logic [PayloadLenWidth-1:0] slot_len_q[EgressCells];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      for (int s = 0; s < EgressCells; s++) begin
+        wait_q[s] <= '0;
+        slot_class_q[s] <= '0;
+        slot_len_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < EgressCells; s++) begin
+        if (wait_q[s] != wait_t'(LeadCycles)) wait_q[s] <= wait_q[s] + wait_t'(1);
+      end
+      if (commit) queued_q[cur_slot_q] <= 1'b0;
+      if (list_drop) queued_q[list_drop_slot] <= 1'b0;
+      if (append) begin
+        queued_q[wr_slot_q] <= 1'b1;
+        wait_q[wr_slot_q] <= wait_t'(1);
+        slot_class_q[wr_slot_q] <= wr_class_q;
+        slot_len_q[wr_slot_q] <= wr_len_q;
+      end
+    end
+  end
+
+  int unsigned queued_count;
+
+  always_comb begin
+    queued_count = 0;
+    for (int s = 0; s < EgressCells; s++) queued_count += 32'(queued_q[s]);
+  end
+
+  a_queued_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_count == held - 32'(in_busy_q) -
+      32'(cur_valid_q && !chosen))
+  else $error("egress: %0d cells tracked as queued, class lists disagree", queued_count);
+
+  // back to back on a ready port, while every queued cell of the top tier fits its quantum
+  tier_t top_tier;
+  logic quanta_full;
+  logic [1:0] quanta_full_q;
+  logic eligible;
+  logic tail_q;
+
+  always_comb begin
+    top_tier = '0;
+    for (int s = 0; s < EgressCells; s++) begin
+      if (queued_q[s] && class_tier[slot_class_q[s]] > top_tier)
+        top_tier = class_tier[slot_class_q[s]];
+    end
+    quanta_full = 1'b1;
+    eligible = 1'b0;
+    for (int s = 0; s < EgressCells; s++) begin
+      if (queued_q[s] && class_tier[slot_class_q[s]] == top_tier &&
+          32'(quantum[slot_class_q[s]]) < 32'(slot_len_q[s]))
+        quanta_full = 1'b0;
+      if (queued_q[s] && wait_q[s] == wait_t'(LeadCycles)) eligible = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quanta_full_q <= '0;
+      tail_q <= 1'b0;
+    end else begin
+      quanta_full_q <= {quanta_full_q[0], quanta_full};
+      tail_q <= tx_tvalid && tx_tready && tx_tlast && !flushing;
+    end
+  end
+
+  a_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tail_q && !flushing && eligible && quanta_full && quanta_full_q == 2'b11 |-> tx_tvalid)
+  else $error("egress: gap after a cell with a cell queued for %0d cycles", LeadCycles);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tail_q && !flushing && eligible && quanta_full && quanta_full_q == 2'b11 && tx_tvalid);
+
+  // tier order, by the tiers before a copy for a cell presented within two cycles after it
+  logic [NumClasses-1:0][TierWidth-1:0] tier_q;
+  logic [NumClasses-1:0][TierWidth-1:0] old_tier_q;
+  logic [1:0] since_copy_q;
+  logic tier_copy;
+  logic [NumClasses-1:0][TierWidth-1:0] old_tier;
+  logic passed_new;
+  logic passed_old;
+
+  assign tier_copy = (class_tier != tier_q);
+  assign old_tier  = tier_copy ? tier_q : old_tier_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tier_q <= class_tier;
+      old_tier_q <= class_tier;
+      since_copy_q <= 2'd3;
+    end else begin
+      tier_q <= class_tier;
+      if (tier_copy) begin
+        old_tier_q   <= tier_q;
+        since_copy_q <= 2'd1;
+      end else if (since_copy_q != 2'd3) begin
+        since_copy_q <= since_copy_q + 2'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    passed_new = 1'b0;
+    passed_old = 1'b0;
+    for (int s = 0; s < EgressCells; s++) begin
+      if (queued_q[s] && s != 32'(cur_slot_q) && wait_q[s] == wait_t'(LeadCycles)) begin
+        if (class_tier[slot_class_q[s]] > class_tier[cur_class_q]) passed_new = 1'b1;
+        if (old_tier[slot_class_q[s]] > old_tier[cur_class_q]) passed_old = 1'b1;
+      end
+    end
+  end
+
+  a_tier_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> !passed_new || ((tier_copy || since_copy_q != 2'd3) && !passed_old))
+  else
+    $error(
+        "egress: a cell presented ahead of a higher-tier cell queued %0d cycles before", LeadCycles
+    );
+
+  c_tier_copy_presented :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    commit && (tier_copy || since_copy_q != 2'd3) && passed_new);
+
   // transmit handshake
   beat_t tx_beat_q;
 
@@ -186,31 +341,42 @@ endmodule
 bind mv_egress mv_egress_checker #(
     .CountWidth(CountWidth)
 ) u_egress_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_valid     (in_valid),
-    .in_first     (in_first),
-    .in_last      (in_last),
-    .alloc        (alloc),
-    .free_q       (free_q),
-    .count_q      (count_q),
-    .waiting      (waiting),
-    .pick_valid   (pick_valid),
-    .pick_class   (pick_class),
-    .take         (take),
-    .commit       (commit),
-    .chosen       (chosen),
-    .cur_valid_q  (cur_valid_q),
-    .rd_last      (rd_last),
-    .tx_tvalid    (tx_tvalid),
-    .tx_tready    (tx_tready),
-    .tx_tdata     (tx_tdata),
-    .tx_tkeep     (tx_tkeep),
-    .tx_tlast     (tx_tlast),
-    .sent_q       (sent_q),
-    .flushing     (flushing),
-    .presented_q  (presented_q),
-    .discarded    (stats.discarded[Index]),
-    .credit_return(credit.credit_return[Index]),
-    .egress_busy  (flush.egress_busy[Index])
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .class_tier    (cfg.active.class_tier),
+    .quantum       (cfg.active.drr_quantum),
+    .in_valid      (in_valid),
+    .in_first      (in_first),
+    .in_last       (in_last),
+    .alloc         (alloc),
+    .append        (append),
+    .wr_slot_q     (wr_slot_q),
+    .wr_class_q    (wr_class_q),
+    .wr_len_q      (wr_len_q),
+    .list_drop     (list_drop),
+    .list_drop_slot(head_q[list_drop_class]),
+    .free_q        (free_q),
+    .count_q       (count_q),
+    .waiting       (waiting),
+    .pick_valid    (pick_valid),
+    .pick_class    (pick_class),
+    .take          (take),
+    .commit        (commit),
+    .chosen        (chosen),
+    .cur_valid_q   (cur_valid_q),
+    .cur_slot_q    (cur_slot_q),
+    .cur_class_q   (cur_class_q),
+    .rd_last       (rd_last),
+    .picker_due    (picker_due),
+    .tx_tvalid     (tx_tvalid),
+    .tx_tready     (tx_tready),
+    .tx_tdata      (tx_tdata),
+    .tx_tkeep      (tx_tkeep),
+    .tx_tlast      (tx_tlast),
+    .sent_q        (sent_q),
+    .flushing      (flushing),
+    .presented_q   (presented_q),
+    .discarded     (stats.discarded[Index]),
+    .credit_return (credit.credit_return[Index]),
+    .egress_busy   (flush.egress_busy[Index])
 );
