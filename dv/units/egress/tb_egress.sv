@@ -188,6 +188,7 @@ module tb_egress;
   logic presented = 1'b0;
   data_t presented_beat0;
   longint presented_cycle[$];
+  longint ended_cycle[$];
   longint arrival_cycle = 0;
 
   always @(posedge clk) begin
@@ -211,7 +212,10 @@ module tb_egress;
         presented_cycle.push_back(cycle);
       end
       if (cells.valid[Index] && cells.last[Index]) arrival_cycle = cycle;
-      if (tx_tvalid && tx_tready && tx_tlast) presented = 1'b0;
+      if (tx_tvalid && tx_tready && tx_tlast) begin
+        presented = 1'b0;
+        ended_cycle.push_back(cycle);
+      end
       if (stats.discarded[Index]) begin
         discards[stats.discard_class[Index]]++;
         discard_total++;
@@ -647,6 +651,141 @@ module tb_egress;
     else tier_race_late++;
   endtask
 
+  // back to back and tier order of three cells on a port that restarts and stays ready
+  function automatic void check_three(string what, int first_rx, int first_presented,
+                                      cell_t batch[3], longint arrival[3], int apply_cycle);
+    int order[3];
+    for (int k = 0; k < 3; k++) begin
+      order[k] = -1;
+      for (int j = 0; j < 3; j++) if (received[first_rx+k].id == batch[j].id) order[k] = j;
+      if (order[k] < 0) begin
+        $display("ERROR: %s: cell %0d not one of the three", what, received[first_rx+k].id);
+        errors++;
+        return;
+      end
+      check_cell(received[first_rx+k], batch[order[k]], what);
+    end
+    for (int k = 0; k < 2; k++) begin
+      longint boundary;
+      boundary = ended_cycle[first_presented+k] + 1;
+      if (presented_cycle[first_presented+k+1] != boundary) begin
+        for (int j = k + 1; j < 3; j++) begin
+          if (arrival[order[j]] + TierLeadCycles <= boundary) begin
+            $display("ERROR: %s: gap of %0d cycles after cell %0d, cell %0d waited %0d cycles",
+                     what, presented_cycle[first_presented+k+1] - boundary, k, batch[order[j]].id,
+                     boundary - arrival[order[j]]);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+    for (int k = 1; k < 3; k++) begin
+      longint shown;
+      shown = presented_cycle[first_presented+k];
+      for (int j = k + 1; j < 3; j++) begin
+        bit by_copy;
+        by_copy = apply_cycle >= 0 && shown <= apply_cycle + 2;
+        if (tier_cfg[batch[order[j]].cls] > tier_cfg[batch[order[k]].cls] && !by_copy &&
+            arrival[order[j]] + TierLeadCycles <= shown) begin
+          $display("ERROR: %s: cell %0d presented in cycle %0d ahead of higher-tier cell %0d",
+                   what, batch[order[k]].id, shown, batch[order[j]].id);
+          errors++;
+        end
+      end
+    end
+  endfunction
+
+  // a class 7 cell reaches the buffer while class 0 cell Y waits chosen behind presented cell X
+  int tier_pass_ahead = 0;
+  int tier_pass_behind = 0;
+
+  task automatic run_tier_pass(int offset);
+    cell_t batch[3];
+    longint arrival[3];
+    int first_rx;
+    int first_presented;
+
+    stall_at_reset_tiers();
+    batch[0] = make_cell(next_id++, 0, PayloadMaxBytes);
+    batch[1] = make_cell(next_id++, 0, PayloadMaxBytes);
+    batch[2] = make_cell(next_id++, 7, PayloadMaxBytes);
+    first_rx = received.size();
+    first_presented = presented_cycle.size();
+    send_cell(batch[0]);
+    arrival[0] = arrival_cycle;
+    while (!presented) @(negedge clk);
+    send_cell(batch[1]);
+    arrival[1] = arrival_cycle;
+    repeat (4 * SlotCycles) @(negedge clk);
+
+    fork
+      begin
+        repeat (offset) @(negedge clk);
+        send_cell(batch[2]);
+        arrival[2] = arrival_cycle;
+      end
+      begin
+        repeat (SlotCycles) @(negedge clk);
+        tx_tready = 1'b1;
+      end
+    join
+    while (received.size() < first_rx + 3) @(negedge clk);
+    tx_tready = 1'b0;
+    repeat (4) @(negedge clk);
+
+    check_three($sformatf("tier pass offset %0d", offset), first_rx, first_presented, batch,
+                arrival, -1);
+    if (received[first_rx+1].id == batch[2].id) tier_pass_ahead++;
+    else tier_pass_behind++;
+  endtask
+
+  // an apply of the reset tiers lands while class 0 cell Y, chosen at tier 7, is about to follow
+  // presented cell X on a ready port, and class 7 cell H has waited in the buffer at tier 0
+  int tier_copy_old = 0;
+  int tier_copy_new = 0;
+
+  task automatic run_tier_copy(int offset);
+    cell_t batch[3];
+    longint arrival[3];
+    int first_rx;
+    int first_presented;
+    int apply_cycle;
+
+    stall_at_reset_tiers();
+    tier_cfg[0] = 7;
+    tier_cfg[7] = 0;
+    apply_cfg();
+    batch[0] = make_cell(next_id++, 0, PayloadMaxBytes);
+    batch[1] = make_cell(next_id++, 0, PayloadMaxBytes);
+    batch[2] = make_cell(next_id++, 7, PayloadMaxBytes);
+    first_rx = received.size();
+    first_presented = presented_cycle.size();
+    send_cell(batch[0]);
+    arrival[0] = arrival_cycle;
+    while (!presented) @(negedge clk);
+    send_cell(batch[2]);
+    arrival[2] = arrival_cycle;
+    send_cell(batch[1]);
+    arrival[1] = arrival_cycle;
+    repeat (4 * SlotCycles) @(negedge clk);
+
+    tx_tready = 1'b1;
+    repeat (offset) @(negedge clk);
+    tier_cfg[0] = 0;
+    tier_cfg[7] = 7;
+    apply_cfg();
+    apply_cycle = int'(cycle) + 1;
+    while (received.size() < first_rx + 3) @(negedge clk);
+    tx_tready = 1'b0;
+    repeat (4) @(negedge clk);
+
+    check_three($sformatf("tier copy offset %0d", offset), first_rx, first_presented, batch,
+                arrival, apply_cycle);
+    if (received[first_rx+1].id == batch[1].id) tier_copy_old++;
+    else tier_copy_new++;
+  endtask
+
   // free-running traffic with random backpressure and configuration changes
   task automatic run_stream();
     int first_rx;
@@ -726,6 +865,20 @@ module tb_egress;
              tier_race_early, tier_race_late);
     if (tier_race_early == 0 || tier_race_late == 0) begin
       $display("ERROR: tier race offsets missed a side of the bound");
+      errors++;
+    end
+    for (int offset = 0; offset < 3 * SlotCycles; offset++) run_tier_pass(offset);
+    $display("tier pass: %0d offsets with the class 7 cell second, %0d with it third",
+             tier_pass_ahead, tier_pass_behind);
+    if (tier_pass_ahead == 0 || tier_pass_behind == 0) begin
+      $display("ERROR: tier pass offsets missed a side of the bound");
+      errors++;
+    end
+    for (int offset = 0; offset < 2 * SlotCycles; offset++) run_tier_copy(offset);
+    $display("tier copy: %0d offsets with the old order, %0d with the new order", tier_copy_old,
+             tier_copy_new);
+    if (tier_copy_old == 0 || tier_copy_new == 0) begin
+      $display("ERROR: tier copy offsets missed a side of the apply");
       errors++;
     end
     for (int round = 0; round < Rounds; round++) run_round(round);
