@@ -325,10 +325,13 @@ and checked against the interface specification.
        back to back on a ready port while the quanta are at least the
        payload length.
      - low
-     - The Transmit section gives the longest gap, in cycles, that a
-       higher-tier cell passing a chosen cell can leave on a ready port,
-       and excepts it from the back-to-back rule, so that the model can
-       check both.
+     - The egress drops a chosen cell in the cycle in which the offer moves
+       away from it, and reads the first beat of the new choice in that
+       cycle, so H is read in t+1 and follows X in t+3. A chosen cell whose
+       first beat is next on the bus when the last beat of X is accepted is
+       kept and presented, because a new choice could not follow without a
+       gap. The Transmit section states the back-to-back rule with the
+       arrival lead K = 3, the tier rule unchanged.
      - not yet covered
    * - L5
      - The active ``CLASS_TIER`` gives class 0 tier 7 and class 7 tier 0.
@@ -342,10 +345,14 @@ and checked against the interface specification.
        to leave first. No design can reorder a cell that is presented in
        the cycle of the copy, so the rule cannot hold as written.
      - low
-     - The Transmit section states that a cell presented in the cycle of a
-       copy that changes ``CLASS_TIER`` or in the two cycles after it may
-       be ordered by the old tiers, and the table of requests that meet
-       gets that row.
+     - The Transmit section states that a cell presented in the first
+       cycle of a copy that changes ``CLASS_TIER`` or in the two cycles
+       after it may be ordered by the old tiers, and the table of requests
+       that meet has that row. The egress drops a chosen cell in the first
+       cycle of the new tiers unless it is committed or kept for the next
+       cycle, so it presents by the old tiers in the copy cycle and the one
+       after it only. ``a_tier_order`` in the egress checker allows the old
+       order in the same three cycles.
      - not yet covered (``registers_shadow`` holds the port stalled
        across the apply)
 

@@ -397,10 +397,7 @@ to an output whose buffer is full.
 An output transmits whole cells of S beats with ``tx_tkeep`` all ones and
 ``tx_tlast`` on beat S-1. Once ``tx_tvalid`` is high it stays high, with data
 unchanged, until ``tx_tready`` is sampled high. A port with ``tx_tready``
-held high carries one beat per cycle, so cells leave back to back while the
-``DRR_QUANTUM`` of every class of the tier being served is at least the
-payload length of its cells. Smaller quanta can leave gaps of up to 15 cycles
-between cells.
+held high carries one beat per cycle.
 
 When several classes hold cells, the highest tier with a waiting cell is
 served first. Classes of equal tier share the output by deficit round robin:
@@ -412,9 +409,24 @@ in increasing class number, starting after the class served last.
 The next cell is chosen from the cells that the egress buffer holds when it
 is needed, and a cell is charged to its class when its first beat is
 presented on ``tx_tvalid``. A cell whose first beat is on ``tx_tvalid``
-keeps its place whatever arrives later. A cell of a higher tier whose last
-beat reached the egress buffer at least 3 cycles before the first beat of a
-lower-tier cell is presented leaves before that cell.
+keeps its place whatever arrives later. A cell waits in the egress buffer
+from the cycle in which its last beat reaches the buffer until its first
+beat is presented. The arrival lead is K = 3 cycles, and a cell whose last
+beat reached the buffer in cycle t has waited for the lead from cycle t + K.
+
+Cells leave back to back. Outside a flush, in the cycle after a last beat is
+accepted, ``tx_tvalid`` is high whenever a waiting cell has waited for the
+lead. This
+holds while, in that cycle and the K - 1 cycles before it, the payload
+length of every waiting cell of the highest waiting tier is at most the
+``DRR_QUANTUM`` of its class. Smaller quanta can leave gaps of up to 15
+cycles between cells.
+
+A cell of a higher tier that has waited for the lead when the first beat of
+a lower-tier cell is presented leaves before that cell. A cell presented in
+the first cycle in which a copy of changed ``CLASS_TIER`` values is in
+effect, or in either of the two cycles after it, may instead be ordered by
+the tiers before the copy.
 
 Registers
 ---------
@@ -866,3 +878,12 @@ Where requests meet
      - every event at least 16 slots old is included
    * - events during a ``STAT_CLEAR``
      - they may or may not be counted
+   * - a higher-tier cell reaching the egress buffer while a lower-tier cell
+       is about to be presented
+     - the higher-tier cell leaves first if it has waited for the arrival
+       lead K when the lower-tier cell would be presented, otherwise either
+       may leave first, and in both cases the cells leave back to back
+   * - an apply that changes ``CLASS_TIER`` while a cell is about to be
+       presented
+     - a cell presented in the first cycle of the new tiers or in the two
+       cycles after it may be ordered by the old tiers

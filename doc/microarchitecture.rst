@@ -452,24 +452,45 @@ the output stage behind the presented cell. In the cycle in which its first
 beat is on ``tx_tvalid`` it is committed: it leaves its class list and the
 picker charges its class (deficit, open turn and turn position) for it.
 The remaining deficit is worked out when the cell is taken and written at
-the commit, so a quantum applied in between cannot take it below zero. If
-the offered choice differs from the chosen cell in a cycle before that, the
-chosen cell is dropped one cycle later: its beats leave the output stage,
-a beat in flight from the buffer is not written, and the reader takes the
-new choice. A cell of a higher tier that is queued in cycle t therefore
-changes the offer in cycle t + 1 and drops a chosen lower-tier cell in
-cycle t + 2 unless that cell is committed by then, which gives the
-three-cycle rule of the Transmit section. ``make test-egress`` sweeps the
-arrival of a class 7 cell across the presentation of a class 0 cell on a
-restarting port and checks the rule at every offset. A chosen cell is never
-read to its end before it is committed, because the output stage is
-shorter than a cell (``a_chosen_not_read_out``).
+the commit, so a quantum applied in between cannot take it below zero.
+
+If the offer differs from the chosen cell in a cycle before the commit, the
+chosen cell is dropped in that cycle: its beats leave the output stage, a
+beat in flight from the buffer is not written, and the reader takes the new
+choice. A cell taken while the reader is idle or drops a cell has its first
+beat read in the same cycle, from the head slot of the offered class. The
+room in the output stage is counted after the drop, so that read is not
+held back by beats that leave in the same cycle. A cell queued in cycle t
+(its last beat written in t) is therefore offered in t + 1, read in t + 1
+and on ``tx_tvalid`` from t + 3.
+
+The chosen cell is kept, even though the offer moved, in a cycle in which
+the last beat of the presented cell is accepted while the chosen first beat
+is in the output stage or in flight. A new choice read then would reach
+``tx_tvalid`` one cycle after the chosen cell and leave a gap, so the chosen
+cell is presented in the next cycle instead. A higher-tier cell queued in
+cycle t thus either drops the chosen cell in t + 1 and follows the
+presented cell without a gap, or lets the chosen cell be presented by
+t + 2. Both meet the arrival lead K = 3 of the Transmit section, and the
+same holds for a copy of new class tiers, counted from its first cycle.
+``make test-egress`` sweeps the arrival of a class 7 cell across the end of
+a presented class 0 cell, with a chosen class 0 cell behind it, on a port
+that restarts and then stays ready, and sweeps the copy of swapped tiers
+across the same point. It checks the tier order and the absence of gaps at
+every offset. ``mv_egress_checker`` tracks every queued cell with the
+cycles since its last beat arrived and asserts both rules
+(``a_back_to_back``, ``a_tier_order``). A chosen cell is never read to its
+end before it is committed, because the output stage is shorter than a
+cell (``a_chosen_not_read_out``).
 
 Whole rounds of the top tier in which no class reaches its head cell are
 added in one step, up to 128 rounds at a time. The picker steps only while
-a cell is due (the reader is idle, reads a last beat or drops a cell), so
-no step is taken on a partial view of the cells that will be held when the
-choice is made. While a top-tier class waits and the picker is enabled, a
+the reader is idle or reads the last beat of a committed cell, so no step
+is taken on a partial view of the cells that will be held when the choice
+is made. A dropped cell leaves the reader idle, and the steps start in the
+next cycle. Because a chosen cell is never read to its end, this enable is
+formed from registers alone and stays off the path of the drop
+(``a_picker_due``). While a top-tier class waits and the picker is enabled, a
 cell is offered within 15 enabled cycles after the set of waiting classes
 last changed: at most seven steps add rounds, at most seven turns pass
 classes whose head cell does not fit yet, and the next turn offers. The
