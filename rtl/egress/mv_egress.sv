@@ -459,7 +459,8 @@ module mv_egress
   assign stats.discard_class[Index] = drop_class;
 
   // everything but the presented cell holds up the flush. Only a chosen cell is trimmed outside a
-  // flush, and it holds up the flush by itself, so the trim is taken from the flush alone here.
+  // flush, and it holds up the flush by itself, so the trim is taken from the flush alone to keep
+  // the offer off this output.
   out_level_t flush_keep;
 
   assign flush_keep = presented_q ? last_keep : '0;
