@@ -124,6 +124,7 @@ module mv_egress
 
   // beat buffer
   logic rd_en;
+  logic ram_read;
   logic [AddrWidth-1:0] rd_addr;
   data_t rd_data;
 
@@ -135,7 +136,7 @@ module mv_egress
       .wr_en  (in_valid),
       .wr_addr({wr_slot, wr_beat}),
       .wr_data(in_data),
-      .rd_en  (rd_en),
+      .rd_en  (ram_read),
       .rd_addr(rd_addr),
       .rd_data(rd_data)
   );
@@ -259,6 +260,7 @@ module mv_egress
   logic cancel;
   logic take;
   logic fresh;
+  logic reader_free;
   logic room;
   logic rd_current;
   logic rd_last;
@@ -271,11 +273,11 @@ module mv_egress
   logic out_pop;
 
   // a cell is only chosen, and stays in its class list, until its first beat is presented. If the
-  // offer moves away from it before then, it is dropped in the same cycle and the new choice reads
-  // its first beat at once, so the new cell follows the presented one without a gap.
+  // offered class changes before then, the cell is dropped in the same cycle and the new choice
+  // reads its first beat at once, so the new cell follows the presented one without a gap.
   assign chosen = cur_valid_q && cur_chosen_q;
   assign commit = chosen && tx_tvalid && out_head.first;
-  assign changed = !(pick_valid && pick_class == cur_class_q && pick_open == cur_open_q);
+  assign changed = (pick_class != cur_class_q);
 
   // keep the choice when the presented cell ends now and the chosen first beat is next, because a
   // new choice would be read a cycle too late for it
@@ -288,7 +290,12 @@ module mv_egress
   assign take = pick_valid && due;
   assign fresh = take && (!cur_valid_q || cancel);
   assign rd_en = rd_current || (fresh && room);
-  assign rd_addr = fresh ? {pick_slot, beat_t'(0)} : {cur_slot_q, rd_beat_q};
+
+  // the address and the buffer enable leave out the pick's fit tests and the room after a drop,
+  // which would not meet timing, so a read can be wasted but never missed
+  assign reader_free = !cur_valid_q || cancel;
+  assign rd_addr = reader_free ? {pick_slot, beat_t'(0)} : {cur_slot_q, rd_beat_q};
+  assign ram_read = chosen || (32'(out_level_q) + 32'(rd_pending_q) < OutDepth);
 
   // a chosen cell is never read to its end, so the picker steps on the end of a committed cell
   // without waiting for the cancel logic

@@ -28,6 +28,8 @@ module mv_egress_checker
     input logic cur_valid_q,
     input logic [$clog2(EgressCells)-1:0] cur_slot_q,
     input class_t cur_class_q,
+    input logic rd_en,
+    input logic ram_read,
     input logic rd_last,
     input logic picker_due,
     input logic tx_tvalid,
@@ -135,6 +137,10 @@ module mv_egress_checker
   a_chosen_not_read_out :
   assert property (@(posedge clk) disable iff (!rst_n) rd_last |-> !chosen)
   else $error("egress: a chosen cell read whole before it was presented");
+
+  a_read_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> ram_read)
+  else $error("egress: a beat read with the buffer read disabled");
 
   a_picker_due :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -366,6 +372,8 @@ bind mv_egress mv_egress_checker #(
     .cur_valid_q   (cur_valid_q),
     .cur_slot_q    (cur_slot_q),
     .cur_class_q   (cur_class_q),
+    .rd_en         (rd_en),
+    .ram_read      (ram_read),
     .rd_last       (rd_last),
     .picker_due    (picker_due),
     .tx_tvalid     (tx_tvalid),
