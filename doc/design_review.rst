@@ -325,8 +325,8 @@ and checked against the interface specification.
        back to back on a ready port while the quanta are at least the
        payload length.
      - low
-     - The egress drops a chosen cell in the cycle in which the offer moves
-       away from it, and reads the first beat of the new choice in that
+     - The egress drops a chosen cell in the cycle in which the offered
+       class changes, and reads the first beat of the new choice in that
        cycle, so H is read in t+1 and follows X in t+3. A chosen cell whose
        first beat is next on the bus when the last beat of X is accepted is
        kept and presented, because a new choice could not follow without a

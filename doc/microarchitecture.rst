@@ -454,19 +454,29 @@ picker charges its class (deficit, open turn and turn position) for it.
 The remaining deficit is worked out when the cell is taken and written at
 the commit, so a quantum applied in between cannot take it below zero.
 
-If the offer differs from the chosen cell in a cycle before the commit, the
-chosen cell is dropped in that cycle: its beats leave the output stage, a
-beat in flight from the buffer is not written, and the reader takes the new
-choice. A cell taken while the reader is idle or drops a cell has its first
+If the offered class differs from the class of the chosen cell in a cycle
+before the commit, the chosen cell is dropped in that cycle: its beats leave
+the output stage, a beat in flight from the buffer is not written, and the
+reader takes the new choice. While a cell is chosen the picker state does
+not move, so the offered class changes only when a class starts to wait,
+on a configuration copy or on a flush. A copy that changes a quantum but not
+the offered class keeps the chosen cell and the remainder worked out at its
+take. A cell taken while the reader is idle or drops a cell has its first
 beat read in the same cycle, from the head slot of the offered class. The
 room in the output stage is counted after the drop, so that read is not
 held back by beats that leave in the same cycle. A cell queued in cycle t
 (its last beat written in t) is therefore offered in t + 1, read in t + 1
 and on ``tx_tvalid`` from t + 3.
 
-The chosen cell is kept, even though the offer moved, in a cycle in which
-the last beat of the presented cell is accepted while the chosen first beat
-is in the output stage or in flight. A new choice read then would reach
+The read address is selected by the drop alone, without the fit tests of
+the picker, and the buffer read enable is raised while a cell is chosen or
+the output stage has room before the drop. A read can therefore be wasted,
+but every beat that is kept was read (``a_read_enabled``). This keeps the
+paths to the macro pins within the cycle (Egress in ``doc/synthesis.rst``).
+
+The chosen cell is kept, although the offered class changed, in a cycle
+in which the last beat of the presented cell is accepted while the chosen
+first beat is in the output stage or in flight. A new choice read then would reach
 ``tx_tvalid`` one cycle after the chosen cell and leave a gap, so the chosen
 cell is presented in the next cycle instead. A higher-tier cell queued in
 cycle t thus either drops the chosen cell in t + 1 and follows the

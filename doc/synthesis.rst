@@ -594,11 +594,12 @@ Egress
 
 ``make synth-egress`` maps egress unit 0 of the large build with its
 256-by-512-bit beat buffer on 16 ``fakeregfile_128x64``. On the current
-design, in which the next cell is chosen when it is due and committed when
-it is presented, it holds 40,590 cells and 9,090 um2. The macros take
-4,403 um2 and the logic 4,687 um2, of which 3,014 flip-flops take
-1,099 um2. It meets timing with a worst slack of +521.7 ps, the total
-negative slack is 0 and no endpoint fails. Synthesis took 339 s.
+design, in which a chosen cell is dropped in the cycle in which the offered
+class changes and the new choice is read in that cycle, it holds 40,342
+cells and 9,079 um2. The macros take 4,403 um2 and the logic 4,676 um2, of
+which 3,013 flip-flops take 1,100 um2. It meets timing with a worst slack of
++202.9 ps, the total negative slack is 0 and no endpoint fails. Synthesis
+took 776 s on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -608,42 +609,45 @@ negative slack is 0 and no endpoint fails. Synthesis took 339 s.
      - cells
      - worst path
    * - register to register
-     - +801.3
-     - 25
-     - class cell count ``count_q`` through the top-tier selection and the
-       turn arbiter of ``u_drr`` to the remaining deficit ``cur_rest_q`` of
-       the taken cell
+     - +462.1
+     - 19
+     - class cell count ``count_q`` through the top-tier selection, the
+       turn arbiter of ``u_drr`` and the drop of the chosen cell to the
+       read address of the beat buffer
    * - input to register
-     - +521.7
-     - 23
-     - ``cfg_active`` (``class_tier`` of class 6, 417 ps input delay) to
-       the deficit counters of ``u_drr``
+     - +202.9
+     - 18
+     - ``cfg_active`` (``class_tier`` of class 2, 417 ps input delay) along
+       the same path to the read address
    * - register to output
-     - +809.7
-     - 15
+     - +1,164.5
+     - 7
      - ``count_q`` to ``egress_busy``
    * - input to output
-     - +525.8
-     - 14
-     - ``cfg_active`` (``class_tier`` of class 6) to ``egress_busy``
+     - +1,081.4
+     - 4
+     - ``in_valid`` to ``egress_busy``
 
-The design before this change gave +96.5 ps from ``drr_quantum`` to the
-deficit counters and +374.5 ps from ``count_q`` to them. A step that adds
-whole rounds now selects one of the sums that the fit tests already form,
-instead of shifting the quantum after the tests and adding it again, which
-takes the adder off the end of that path. ``cfg_active`` comes from the
+The read address now depends on the offer in the cycle of a drop, so the
+worst paths end at the macros. The last gate of such a path drives the same
+address bit of all 16 macros without a buffer before placement, which takes
+about 555 ps of the path. The address and the read enable are formed without
+the fit tests of the picker and without the room left after the drop (a read
+may be wasted, never missed), which took a first version of this change from
+-125.0 ps to the figure above. The design before this change gave +521.7 ps,
+from ``class_tier`` to the deficit counters. ``cfg_active`` comes from the
 shadowed configuration registers, so the worst path has more time in the
 design than the input delay gives it.
 
-The worst slack through each input bus is +521.7 ps (``cfg_active``),
-+849.8 ps (``flushing``), +986.1 ps (``in_first``), +1,061.9 ps
-(``in_valid``), +1,113.1 ps (``in_last``), +1,479.3 ps (``tx_tready``) and
-+1,562.8 ps (``in_data``). The slot inputs have no load in the egress unit.
-Every output bus has +525.8 ps or more: ``egress_busy`` +525.8 ps,
-``tx_tvalid`` +1,170.8 ps (from ``flushing``), ``credit_return``
-+1,269.9 ps, ``discarded`` +1,274.1 ps, ``discard_class`` +1,281.5 ps,
-``tx_tdata`` +1,308.2 ps, ``tx_tlast`` +1,451.7 ps, ``served`` +1,559.6 ps
-and ``served_class`` +1,568.4 ps. ``tx_tkeep`` is constant.
+The worst slack through each input bus is +202.9 ps (``cfg_active``),
++746.7 ps (``flushing``), +894.6 ps (``tx_tready``), +956.2 ps
+(``in_first``), +1,081.4 ps (``in_valid``), +1,114.3 ps (``in_last``) and
++1,562.6 ps (``in_data``). The slot inputs have no load in the egress unit.
+Every output bus has +1,081.4 ps or more: ``egress_busy`` +1,081.4 ps,
+``tx_tvalid`` +1,101.0 ps (from ``flushing``), ``discarded`` +1,223.4 ps,
+``discard_class`` +1,239.1 ps, ``credit_return`` +1,248.7 ps, ``tx_tdata``
++1,308.2 ps, ``tx_tlast`` +1,451.6 ps, ``served`` +1,562.7 ps and
+``served_class`` +1,568.4 ps. ``tx_tkeep`` is constant.
 
 Group table
 -----------
