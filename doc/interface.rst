@@ -98,7 +98,7 @@ of a beat is ``tdata[8k+7:8k]``.
    * - ``rx_tlast``
      - in
      - N
-     - last beat of a cell
+     - last beat of a cell, low while ``tx_tvalid`` is low
    * - ``rx_tuser``
      - in
      - N

@@ -414,7 +414,7 @@ module mv_egress
 
   assign tx_tvalid = rst_n && (out_level_q != '0) && (presented_q || !flushing);
   assign tx_tdata  = out_head.data;
-  assign tx_tlast  = out_head.last;
+  assign tx_tlast  = tx_tvalid && out_head.last;
   assign tx_tkeep  = '1;
 
   // credit and service report
