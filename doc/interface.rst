@@ -498,7 +498,7 @@ the datapath uses. Reset sets both copies to the reset values.
    * - 0x02C
      - ``RATE_CFG``
      - shadow
-     - 0x0040_008A
+     - 0x0040_008C
      - [3:0] rate time constant k, [8:4] normalised-length ceiling
        exponent w, [31:16] rate floor
    * - 0x030

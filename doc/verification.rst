@@ -499,7 +499,7 @@ period, so that every input offers the same rate. ``rate_k`` and
 ``ceiling`` program the rate time constant k and the normalised-length
 ceiling exponent w of ``RATE_CFG``. The scenario reads the register, replaces only the fields it
 is given, writes it back, applies it and reads it again, so the rate floor
-keeps its value. Without either option the reset value (k = 10, w = 8) is
+keeps its value. Without either option the reset value (k = 12, w = 8) is
 kept. Every share case states both. With ``drop_free=1`` the test fails
 when any input drops a cell, which keeps a case in the state where every
 queue is past the ceiling and none drops, so that the keys tie. This is the

@@ -140,7 +140,7 @@ void check_reset_values(Env& env) {
   for (int cls = 0; cls < kClasses; ++cls) tiers |= static_cast<uint32_t>(cls) << (3 * cls);
   env.expect_read(reg::kClassTier, tiers, "CLASS_TIER");
   env.expect_read(reg::kLossless, 0, "LOSSLESS");
-  env.expect_read(reg::kRateCfg, 0x0040008A, "RATE_CFG");
+  env.expect_read(reg::kRateCfg, 0x0040008C, "RATE_CFG");
   env.expect_read(reg::kAgeLimit, 512, "AGE_LIMIT");
   for (int cls = 0; cls < kClasses; ++cls) {
     env.expect_read(reg::kReservedMin + 4 * cls, kBufferCells / 64, "RESERVED_MIN");

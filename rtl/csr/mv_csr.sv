@@ -68,7 +68,7 @@ module mv_csr
   localparam logic [31:0] Build2Value = {4'd0, 4'(NumEngines), 8'(EgressCells), 16'(NumGroups)};
 
   // reset values of the shadowed fields
-  localparam logic [RateShiftWidth-1:0] RateShiftReset = 10;
+  localparam logic [RateShiftWidth-1:0] RateShiftReset = 12;
   localparam logic [CeilingWidth-1:0] CeilingReset = 8;
   localparam logic [RateWidth-1:0] RateFloorReset = 16'h0040;
   localparam logic [AgeWidth-1:0] AgeLimitReset = 512;

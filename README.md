@@ -212,7 +212,7 @@ proof of `make formal` run on its mutated copy) and the 2 waived survivors.
 - Between visits a key holds the rate of the queue's last visit, so the
   time-averaged rate behind the key of a queue with sparse arrivals is above
   the per-slot model, by a factor of up to 2.10 at k = 4 for one arrival in
-  25 to 31 slots, up to 1.064 at k = 8, and less at the reset value k = 10
+  25 to 31 slots, up to 1.064 at k = 8, and less at the reset value k = 12
   (`doc/weights.rst`, measured by `make test-weight`).
 - Engines already in flight keep granting an output that has just left
   service until they commit, and the pair is then dropped, so a disable can
