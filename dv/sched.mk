@@ -4,7 +4,9 @@ SCHED_MATRICES ?= 10000
 MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
 SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie
 # run and reported, but not counted, because they miss on some seeds (doc/verification_scheduler.rst)
-SCHED_KNOWN := share_lag
+SCHED_TESTS += share_lag
+SCHED_KNOWN := $(filter $(SCHED_TESTS),$(shell sed 's/ .*//' dv/known_issues.txt))
+SCHED_TESTS := $(filter-out $(SCHED_KNOWN),$(SCHED_TESTS))
 SCHED_VERILATOR_FLAGS := --cc --exe --output-groups 8 --assert -Wno-fatal \
   --x-assign unique --x-initial unique --top-module mv_sched_tb_top \
   -CFLAGS "-std=c++17 -I$(CURDIR)/dv/sched"
