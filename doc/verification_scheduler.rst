@@ -171,7 +171,7 @@ requires ``out_enable`` to hold from ``PhBind`` to ``PhCommit``.
      - shares, below
    * - ``share_lag``
      - as ``share`` with keys as old as the weight generator's full event lag
-     - shares, below (known issue)
+     - shares, below
    * - ``target``
      - 10,000 random N by N key matrices on the large build
      - matched weight, below
@@ -196,14 +196,19 @@ placed either in the scheduler or in the weights. Every input except input 0
 offers 1.24/(N-1) cells per slot to output 0, one arrival each time a running
 sum of the rate passes a whole cell, from a random phase. Each queue starts
 with 80 to 111 cells, and credits are returned as soon as they are used. The
-key of VOQ (i, 0) is ``floor(1024 log2(length / rate))``, the length being
-the emulated length in ``PhMatch`` of the slot that lies the key lag
-earlier. The key lag is the weight generator's event lag, ceil(Q/(S-1)) + 3
-slots for Q busy queues in a lane. In ``share`` and ``share_tie`` Q is 1, as
-in the fairness target, which gives 4 slots. In ``share_lag`` Q is 64, which
-gives 25 slots on the large build and 13 on the small one. ``share_tie``
+key of VOQ (i, 0) is ``floor(1024 log2(length / rate))``. Its length is the
+newer of two samples. The first is the emulated length in ``PhMatch`` of the
+slot that lies the key lag earlier, where the key lag bounds the weight
+generator's rotating visits at ceil(Q/(S-2)) + 3 slots for Q busy queues in
+a lane. The second is the length taken by the visit that the weight
+generator makes after each dequeue (Class-queue weights, section Lag and
+tolerance). For a commit in slot t it is the emulated length in phase 1 of
+slot t+3 (large build) or t+2 (small build), and it is used from phase 1 of
+slot t+5 or t+3. In ``share`` and ``share_tie`` Q is 1, as in the fairness
+target, which gives a key lag of 4 slots. In ``share_lag`` Q is 64, which
+gives 35 slots on the large build and 14 on the small one. ``share_tie``
 gives every non-empty VOQ the same key, so only the pointers decide.
-``--key-lag`` overrides the lag.
+``--key-lag`` overrides the key lag.
 
 After 2,000 warm-up slots the run is measured in four windows of 10,000
 slots, and each window is checked on its own. A test fails when output 0
@@ -211,11 +216,11 @@ sends nothing in a slot of a window, when input 0 appears as the source, when
 a queue falls to L cells or fewer, or when any input's share of a window
 differs from 1/(N-1) by more than 5% of 1/(N-1).
 
-``share_lag`` is a known issue. On the large build, keys 25 slots old let
-the input with the largest key win every engine until its own service shows
-in its key, about L + 25 grants in a row, and the resulting swings of queue
-length move a share of 322 cells by up to 24 cells. ``make test-sched`` runs
-it and prints its result without counting it.
+The served-queue visit decides ``share_lag``. With every key a whole event
+lag old (25 slots on the large build before the visit was added) the input
+with the largest key wins every engine until its own service shows in its
+key, about L + 25 grants in a row, and the test misses the 5% rule on the
+large build.
 
 Running
 -------
@@ -265,8 +270,9 @@ many pairs that earlier matrices left matched in other engines. Before the
 hold the ratio was 0.9417 (lowest 0.8415).
 
 The worst share error of the four windows, as a fraction of 1/(N-1), at
-seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
-``Vsched --test <test> --seed <seed>``):
+seeds 1, 2 and 3 (seed 1 as ``make test-sched`` runs it, the others from
+``Vsched --test <test> --seed <seed>``), with the served-queue visit in the
+key model:
 
 .. list-table::
    :header-rows: 1
@@ -275,18 +281,16 @@ seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
      - small build
      - large build
    * - ``share``
-     - 0.25%, 0.38%, 0.31%
-     - 1.68%, 1.73%, 2.30%
+     - 0.32%, 0.32%, 0.31%
+     - 1.73%, 1.11%, 1.37%
    * - ``share_tie``
-     - 0.04%, 0.04%, 0.04%
-     - 0.44%, 0.44%, 0.44%
+     - 0.04% (seed 1)
+     - 0.44% (seed 1)
    * - ``share_lag``
-     - 0.88%, 0.95%, 1.08%
-     - 4.52%, 7.57% (fails), 5.45% (fails)
+     - 0.45%, 0.46%, 0.45%
+     - 2.04%, 2.61%, 2.30%
 
-These figures predate later scheduler changes. ``make test-sched`` on the
-current design gives at seed 1 ``share`` 0.32% and 2.04%, ``share_tie``
-0.04% and 0.44%, and ``share_lag`` 1.16% and 6.33% (fails) on the small and
-large builds. The large build before the age hold gives the same 2.04% and
-6.33%, because these keys never carry the age bit. Seeds 2 and 3 were not
-run again.
+Without the served-queue visit the same scheduler gave at seed 1 ``share``
+0.32% and 2.04% and ``share_lag`` 1.16% and 6.33% (fails) on the small and
+large builds. An earlier scheduler gave ``share_lag`` 7.57% and 5.45% on the
+large build at seeds 2 and 3.

@@ -11,6 +11,14 @@ cycle. Phase 0 of every slot is kept for a refresh visit that steps through
 the lane's queues in order, and the other S-1 cycles visit queues with
 pending events, in rotating order from the last queue visited.
 
+In phase 1 a queue with a recorded head change is visited ahead of the
+rotation. The visit goes to the first such queue at or after the rotating
+position, and the rotating position does not move. A served queue therefore
+shows its dequeue in its key within a fixed number of cycles, however many
+queues of the lane have pending events. Without this the key of a served
+queue can be a whole event lag old, and the input keeps winning grants on it
+for that long.
+
 Events
 ------
 
@@ -33,7 +41,7 @@ Events are counted per queue in flops and folded in at the next visit.
      - ``weight.head_change[j][c]``
      - records the low six bits of the slot count and restarts the head wait
 
-Both counts are 5 bits and saturate, which the lag bound below never lets
+Both counts are 6 bits and saturate, which the lag bound below never lets
 happen. A queue with a nonzero count or a recorded head change is visited
 before any queue without events.
 
@@ -185,8 +193,9 @@ class is empty. It is registered one cycle after the class keys.
 Lag and tolerance
 -----------------
 
-A queue with pending events is visited within ceil(E/(S-1)) + 1 slots of its
-first event, and its key reflects every event at most
+A queue with pending events is visited within ceil(E/(S-2)) + 1 slots of its
+first event, because phase 1 can go to a queue with a head change, and its
+key reflects every event at most
 
 .. list-table::
    :header-rows: 1
@@ -199,20 +208,20 @@ first event, and its key reflects every event at most
    * - large
      - 64
      - 4
-     - 27
+     - 37
      - 69
    * - small
      - 64
      - 8
-     - 13
+     - 14
      - 67
    * - formal
      - 32
      - 8
-     - 8
+     - 9
      - 35
 
-slots old (ceil(E/(S-1)) + 1 + ceil(14/S)). The age lag,
+slots old (ceil(E/(S-2)) + 1 + ceil(14/S)). The age lag,
 E + 1 + ceil(14/S), bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate
@@ -227,6 +236,15 @@ The head wait starts in the slot in which the head change reaches the lane.
 The queue manager registers the change, so a head left by a dequeue in
 ``PhDequeue`` is stamped in the next slot in the large build (S = 4) and in
 the same slot in the small build.
+
+A head change reaches the lane one cycle after the dequeue and makes the
+queue a candidate from the next cycle. When no other queue with a head
+change lies between the rotating position and the served queue, and the
+queue is not in flight, the visit is made in the first phase 1 after that.
+Its class length is sampled eight cycles after the visit and the VOQ key
+changes sixteen cycles after the visit. For a dequeue in slot t the length
+is sampled in phase 1 of slot t+3 in the large build and of slot t+2 in the
+small build, and the key changes in phase 1 of slot t+5 and of slot t+3.
 
 A model should compare against the recurrences above as follows. For
 arrivals at a steady rate, the rate behind a key lies within 1% (plus 2

@@ -755,7 +755,8 @@ bool Bench::test_target() {
 }
 
 // every other input backlogged into output 0 at equal periodic rates, the
-// keys as old as the weight generator's event lag with busy_queues per lane
+// keys as old as the weight generator's event lag with busy_queues per lane,
+// and each served queue revisited in the first event cycle after its dequeue
 bool Bench::test_share(bool equal_keys, int busy_queues) {
   queue_mode_ = true;
   const int hot = 0;
@@ -763,7 +764,7 @@ bool Bench::test_share(bool equal_keys, int busy_queues) {
   const uint64_t warmup = 2000;
   const uint64_t window = 10000;
   const uint64_t windows = options_.slots > 0 ? (static_cast<uint64_t>(options_.slots) + window - 1) / window : 4;
-  const int lag = options_.key_lag >= 0 ? options_.key_lag : (busy_queues + s_ - 2) / (s_ - 1) + 3;
+  const int lag = options_.key_lag >= 0 ? options_.key_lag : (busy_queues + s_ - 3) / (s_ - 2) + 3;
   const double offered = 1.24;
   const double rate = offered / inputs;
   const double tolerance = 0.05;
@@ -782,13 +783,29 @@ bool Bench::test_share(bool equal_keys, int busy_queues) {
     if (i != hot) set_queue(i, hot, 80 + static_cast<int64_t>(rng_() % 32));
   }
   std::deque<std::vector<int64_t>> history;
+
+  // a head change reaches the lane one cycle after the dequeue and is visited
+  // in the next phase 1, whose length sample and VOQ key follow 8 and 16 cycles
+  // after the visit
+  const int dequeue_phase = 3;
+  const int served_phase = 1;
+  const uint64_t sample_delay = 8;
+  const uint64_t key_delay = 16;
+  struct Visit {
+    uint64_t sample = 0;
+    int64_t cells = -1;
+  };
+  std::vector<std::deque<Visit>> visits(n_);
+  std::vector<Visit> landed(n_);
+
   std::vector<uint64_t> served(n_ * windows, 0);
   std::vector<uint64_t> busy(windows, 0);
   int64_t shortest = queue_[1 * n_ + hot];
 
   bool ok = cycles(
       warmup + windows * window,
-      [&](int phase, uint64_t) {
+      [&](int phase, uint64_t slot) {
+        const uint64_t now = slot * s_ + static_cast<uint64_t>(phase);
         if (phase == params_.phase_match) {
           history.push_back(queue_);
           if (history.size() > static_cast<size_t>(lag) + 1) history.pop_front();
@@ -802,13 +819,34 @@ bool Bench::test_share(bool equal_keys, int busy_queues) {
               ++queue_[i * n_ + hot];
             }
           }
+
+        // served visits
+        for (int i = 0; i < n_; ++i) {
+          for (Visit& visit : visits[i])
+            if (visit.sample == now) visit.cells = queue_[i * n_ + hot];
+          while (!visits[i].empty() && visits[i].front().sample + key_delay - sample_delay <= now) {
+            landed[i] = visits[i].front();
+            visits[i].pop_front();
+          }
+        }
+
+        // the newer of the served visit and the rotating lag
+        const int64_t history_slot = static_cast<int64_t>(slot) - static_cast<int64_t>(history.size()) + 1;
+        const int64_t history_sample = history_slot * s_ + params_.phase_match;
         for (int i = 0; i < n_; ++i) {
           int64_t cells = history.front()[i * n_ + hot];
+          if (landed[i].cells >= 0 && static_cast<int64_t>(landed[i].sample) > history_sample) cells = landed[i].cells;
           key(i, hot) = equal_keys ? (cells > 0 ? 20000u : 0u) : length_key(cells);
         }
         return_credits(1.0, ~0u);
       },
       [&](int phase, uint64_t slot) {
+        if (phase == params_.phase_commit && bit(seen_commit_.src_valid, hot)) {
+          uint64_t head = slot * s_ + dequeue_phase + 1;
+          uint64_t visit = head + 1;
+          while (static_cast<int>(visit % s_) != served_phase) ++visit;
+          visits[seen_commit_.src[hot]].push_back({visit + sample_delay, -1});
+        }
         if (slot < warmup) return;
         if (phase == params_.phase_match)
           for (int i = 0; i < n_; ++i)

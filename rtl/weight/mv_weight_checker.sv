@@ -3,7 +3,7 @@ module mv_weight_checker
 #(
     parameter int Entries = 64,
     parameter int EntryWidth = 6,
-    parameter int CountWidth = 5
+    parameter int CountWidth = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +24,7 @@ module mv_weight_checker
     input logic [RateWidth-1:0] rate_floor
 );
 
-  localparam int ScanSlots = (Entries + SlotCycles - 2) / (SlotCycles - 1) + 1;
+  localparam int ScanSlots = (Entries + SlotCycles - 3) / (SlotCycles - 2) + 1;
 
   // event counts never reach saturation
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry

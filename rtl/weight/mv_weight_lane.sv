@@ -25,7 +25,7 @@ module mv_weight_lane
 
   localparam int Entries = Outputs * NumClasses;
   localparam int EntryWidth = $clog2(Entries);
-  localparam int CountWidth = 5;
+  localparam int CountWidth = 6;
   localparam int StampWidth = 6;
   localparam int IntervalWidth = 7;
   localparam int DecayWidth = 25;
@@ -42,6 +42,7 @@ module mv_weight_lane
   localparam int LogTableFrac = 14;
   localparam int LogSumWidth = LogIntWidth + LogTableFrac + 2;
   localparam int RefreshPhase = 0;
+  localparam int ServedPhase = RefreshPhase + 1;
   localparam int WriteStage = 7;
   localparam int NumeratorStage = 11;
   localparam int KeyStage = 13;
@@ -117,11 +118,15 @@ module mv_weight_lane
   logic [Entries-1:0] dirty;
   logic [Entries-1:0] in_flight;
   logic [Entries-1:0] candidates;
+  logic [Entries-1:0] served_candidates;
   entry_index_t scan_q;
   entry_index_t refresh_q;
   logic dirty_found;
   entry_index_t dirty_entry;
+  logic served_found;
+  entry_index_t served_entry;
   logic refresh_slot;
+  logic served_slot;
   logic visit;
   entry_index_t visit_entry;
 
@@ -137,22 +142,33 @@ module mv_weight_lane
   end
 
   assign candidates = dirty & ~in_flight;
+  assign served_candidates = candidates & head_pending_q;
 
   // first candidate at or after the scan position, wrapping
   always_comb begin
     logic [2*Entries-1:0] doubled;
+    logic [2*Entries-1:0] doubled_served;
     doubled = {candidates, candidates};
+    doubled_served = {served_candidates, served_candidates};
     dirty_found = |candidates;
+    served_found = |served_candidates;
     dirty_entry = '0;
+    served_entry = '0;
     for (int position = 2 * Entries - 1; position >= 0; position--) begin
       if (doubled[position] && (position >= int'(scan_q))) begin
         dirty_entry = entry_index_t'(position % Entries);
+      end
+      if (doubled_served[position] && (position >= int'(scan_q))) begin
+        served_entry = entry_index_t'(position % Entries);
       end
     end
   end
 
   assign refresh_slot = (phase == phase_t'(RefreshPhase));
+  assign served_slot  = (phase == phase_t'(ServedPhase));
 
+  // a queue whose head changed takes phase 1 without moving the scan position,
+  // so a served key follows its dequeue and the scan still reaches every queue
   always_comb begin
     if (clearing_q) begin
       visit = 1'b0;
@@ -160,6 +176,9 @@ module mv_weight_lane
     end else if (refresh_slot) begin
       visit = !in_flight[refresh_q];
       visit_entry = refresh_q;
+    end else if (served_slot && served_found) begin
+      visit = 1'b1;
+      visit_entry = served_entry;
     end else begin
       visit = dirty_found;
       visit_entry = dirty_entry;
@@ -172,7 +191,9 @@ module mv_weight_lane
       refresh_q <= '0;
     end else if (!clearing_q) begin
       if (refresh_slot) refresh_q <= refresh_q + entry_index_t'(1);
-      if (!refresh_slot && dirty_found) scan_q <= dirty_entry + entry_index_t'(1);
+      if (!refresh_slot && !(served_slot && served_found) && dirty_found) begin
+        scan_q <= dirty_entry + entry_index_t'(1);
+      end
     end
   end
 

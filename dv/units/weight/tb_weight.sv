@@ -4,7 +4,7 @@ module tb_weight;
   localparam int LaneQueues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
   localparam int KeyCycles = 14;
   localparam int KeySlots = (KeyCycles + SlotCycles - 1) / SlotCycles;
-  localparam int LagSlots = (LaneQueues + SlotCycles - 2) / (SlotCycles - 1) + 1 + KeySlots;
+  localparam int LagSlots = (LaneQueues + SlotCycles - 3) / (SlotCycles - 2) + 1 + KeySlots;
   localparam int AgeLagSlots = LaneQueues + 1 + KeySlots;
 
   logic clk = 1'b0;
@@ -169,6 +169,7 @@ module tb_weight;
     test_age();
     test_age_sweep();
     test_age_clear();
+    test_served_first();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");

@@ -1135,3 +1135,73 @@ task automatic test_age_clear();
   for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
   $display("age clear: %0d queues, override kept in %0d cycles", Queues, kept);
 endtask
+
+// a served queue is visited in the first phase 1 after its head change, while
+// every queue of the lane has pending arrivals
+task automatic test_served_first();
+  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int Trials = 8;
+  localparam int KeyDelay = 15;
+  int late;
+  int worst;
+
+  cfg.active.rate_shift = 4'd8;
+  cfg.active.length_ceiling = 5'd16;
+  cfg.active.age_limit = 16'hFFFF;
+  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = len_t'(1);
+
+  late = 0;
+  worst = 0;
+  for (int trial = -1; trial < Trials; trial++) begin
+    int q;
+    int output_index;
+    int class_index;
+    int slots;
+    int due;
+    int seen;
+    real old_log;
+
+    slots = (trial < 0) ? 300 : 2 * LagSlots;
+
+    // one arrival per slot to every output, class by slot
+    for (int slot_index = 0; slot_index < slots; slot_index++) begin
+      to_phase(PhEnqueue);
+      arrival.valid = 1'b1;
+      arrival.dropped = 1'b0;
+      arrival.cls = class_t'(slot_index % NumClasses);
+      arrival.bitmap = '1;
+      @(posedge clk);
+      #1 arrival.valid = 1'b0;
+    end
+    if (trial < 0) continue;
+    q = (trial * 19 + 5) % Queues;
+    output_index = q / NumClasses;
+    class_index = q % NumClasses;
+
+    // dequeue step to twelve times the length
+    to_phase(PhDequeue);
+    old_log = key_log(weight.class_key[output_index][class_index]);
+    weight.head_change[output_index][class_index] = 1'b1;
+    weight.class_len[output_index][class_index] = len_t'(12);
+    due = 1;
+    while ((int'(slot.phase) + due) % SlotCycles != 1) due++;
+    due += KeyDelay;
+    seen = -1;
+    for (int cycle = 1; cycle <= due + 4 * SlotCycles; cycle++) begin
+      @(posedge clk);
+      #1 weight.head_change = '0;
+      if (seen < 0 && key_log(weight.class_key[output_index][class_index]) >= old_log + 3.0) seen = cycle;
+    end
+    if (seen < 0 || seen > due) late++;
+    if (seen > worst) worst = seen;
+    check(seen > 0 && seen <= due, $sformatf(
+          "queue %0d showed its dequeue %0d cycles after the head change, bound %0d", q, seen, due));
+
+    weight.class_len[output_index][class_index] = len_t'(1);
+    pulse_head(output_index, class_index);
+  end
+
+  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+  $display("served first: %0d dequeues, latest key %0d cycles after the head change, %0d late", Trials,
+           worst, late);
+endtask
