@@ -245,6 +245,10 @@ Its class length is sampled eight cycles after the visit and the VOQ key
 changes sixteen cycles after the visit. For a dequeue in slot t the length
 is sampled in phase 1 of slot t+3 in the large build and of slot t+2 in the
 small build, and the key changes in phase 1 of slot t+5 and of slot t+3.
+``make test-weight`` steps the class length of a served queue while every
+queue of the lane has pending arrivals and finds its class key changed at
+most 17 cycles after the head change in the large build and 18 in the
+formal build, against bounds of 17 and 21 cycles.
 
 A model should compare against the recurrences above as follows. For
 arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
