@@ -94,6 +94,12 @@ int SchedulerModel::pend(int input, int output) const {
   return count;
 }
 
+bool SchedulerModel::matched_elsewhere(const Engine* engine, int input, int output) const {
+  for (const Engine& other : engines_)
+    if (&other != engine && other.input_match[input] == output) return true;
+  return false;
+}
+
 int SchedulerModel::pend_out(int output) const {
   int count = 0;
   for (const Engine& engine : engines_) count += bit(engine.reserve_out, output);
@@ -109,6 +115,7 @@ SchedulerModel::Engine SchedulerModel::snapshot(uint64_t cycle, uint64_t slot,
   engine.input_match.assign(n_, -1);
   engine.output_match.assign(n_, -1);
   engine.grant.assign(n_, -1);
+  engine.claimed.assign(n_, 0);
   engine.accept.assign(n_, -1);
   engine.ext_cand.assign(n_, 0);
 
@@ -128,37 +135,46 @@ SchedulerModel::Engine SchedulerModel::snapshot(uint64_t cycle, uint64_t slot,
   return engine;
 }
 
-// the grant arbiters ignore the age bit of a held pair, and a grant request
-// that still carries it claims the pair
+// the grant arbiters ignore the age bit of a held pair, and a grant that
+// still carries it claims the pair it grants, never the losing requests
 void SchedulerModel::grant_stage(Engine& engine, const CycleInputs& in, std::vector<uint32_t>& claim) const {
   const uint32_t age_bit = 1u << (p_.key_width - 1);
   for (int j = 0; j < n_; ++j) {
     engine.grant[j] = -1;
+    engine.claimed[j] = 0;
     if (engine.output_match[j] >= 0) continue;
     uint64_t best = 0;
+    uint32_t best_key = 0;
     for (int i = 0; i < n_; ++i) {
       if (engine.input_match[i] >= 0 || !engine.request[i * n_ + j]) continue;
       uint32_t key = in.voq_key[i * n_ + j];
       if (bit(hold_[i], j)) key &= ~age_bit;
-      if (key & age_bit) claim[i] |= 1u << j;
       uint64_t value = (static_cast<uint64_t>(key) << 1) | (i >= grant_ptr_[j] ? 1u : 0u);
       if (engine.grant[j] < 0 || value > best) {
         engine.grant[j] = i;
         best = value;
+        best_key = key;
       }
+    }
+    if (engine.grant[j] >= 0 && (best_key & age_bit)) {
+      engine.claimed[j] = 1;
+      claim[engine.grant[j]] |= 1u << j;
     }
   }
 }
 
+// an accept ranks a granted pair by its age bit only where its own grant claimed it
 void SchedulerModel::accept_stage(Engine& engine, const CycleInputs& in) const {
+  const uint32_t age_bit = 1u << (p_.key_width - 1);
   for (int i = 0; i < n_; ++i) {
     engine.accept[i] = -1;
     if (engine.input_match[i] >= 0) continue;
     uint64_t best = 0;
     for (int j = 0; j < n_; ++j) {
       if (engine.grant[j] != i) continue;
-      uint64_t value = (static_cast<uint64_t>(in.voq_key[i * n_ + j]) << 1) |
-                       (j >= accept_ptr_[i] ? 1u : 0u);
+      uint32_t key = in.voq_key[i * n_ + j];
+      if (!engine.claimed[j]) key &= ~age_bit;
+      uint64_t value = (static_cast<uint64_t>(key) << 1) | (j >= accept_ptr_[i] ? 1u : 0u);
       if (engine.accept[i] < 0 || value > best) {
         engine.accept[i] = j;
         best = value;
@@ -221,6 +237,7 @@ CommitView SchedulerModel::extend(const Engine* engine, const CycleInputs& in) c
     for (int k = 0; k < n_; ++k) {
       int i = (first + k) % n_;
       if (!bit(match.valid, i) || !bit(engine->ext_cand[i], j)) continue;
+      if (matched_elsewhere(engine, i, j)) continue;
       int others = pend(i, j) - engine->reserve[i * n_ + j];
       if (static_cast<int64_t>(in.voq_len[i * n_ + j]) <= others) continue;
       view.bitmap[i] |= 1u << j;

@@ -69,6 +69,7 @@ class SchedulerModel {
     std::vector<int> input_match;
     std::vector<int> output_match;
     std::vector<int> grant;
+    std::vector<uint8_t> claimed;
     std::vector<int> accept;
     MatchView presented;
     std::vector<uint32_t> ext_cand;
@@ -76,6 +77,7 @@ class SchedulerModel {
   };
 
   int pend(int input, int output) const;
+  bool matched_elsewhere(const Engine* engine, int input, int output) const;
   int pend_out(int output) const;
   Engine snapshot(uint64_t cycle, uint64_t slot, const CycleInputs& in) const;
   void grant_stage(Engine& engine, const CycleInputs& in, std::vector<uint32_t>& claim) const;
