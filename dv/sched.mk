@@ -2,7 +2,8 @@ SCHED_BUILD := $(BUILD_DIR)/scheddv
 SCHED_SEED ?= 1
 SCHED_MATRICES ?= 10000
 MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
-SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie
+SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie \
+  age_claim age_accept age_extend second_bind
 # run and reported, but not counted, because they miss on some seeds (doc/verification_scheduler.rst)
 SCHED_KNOWN := share_lag
 SCHED_VERILATOR_FLAGS := --cc --exe --output-groups 8 --assert -Wno-fatal \

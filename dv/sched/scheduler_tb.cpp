@@ -27,6 +27,10 @@ constexpr int kLastKeySample = 3 + 5 * 2;
 constexpr int kResetCycles = 4;
 constexpr size_t kReportedFailures = 5;
 constexpr int kLaneQueues = 64;
+constexpr uint32_t kAgeBit = 1u << 18;
+constexpr int kTierShift = 15;
+
+uint32_t class_key(int tier, uint32_t length) { return (static_cast<uint32_t>(tier) << kTierShift) | length; }
 
 bool bit(uint32_t mask, int index) { return (mask >> index) & 1u; }
 
@@ -145,6 +149,13 @@ class Bench {
   bool test_disable();
   bool test_target();
   bool test_share(bool equal_keys, int busy_queues);
+  bool test_age_claim();
+  bool test_age_accept();
+  bool test_age_extend();
+  bool test_second_bind();
+
+  bool override_cleared(int64_t served_slot, int phase, uint64_t slot) const;
+  void expect_sequence(const char* what, const std::vector<int>& seen, const std::vector<int>& expected);
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -851,6 +862,214 @@ bool Bench::test_share(bool equal_keys, int busy_queues) {
   return failures_.empty();
 }
 
+// the head change of a cell served in slot t clears its override in PhBind of slot t+1
+bool Bench::override_cleared(int64_t served_slot, int phase, uint64_t slot) const {
+  if (served_slot < 0) return false;
+  int64_t now = static_cast<int64_t>(slot);
+  return now > served_slot + 1 || (now == served_slot + 1 && phase >= params_.phase_bind);
+}
+
+void Bench::expect_sequence(const char* what, const std::vector<int>& seen, const std::vector<int>& expected) {
+  if (seen == expected) return;
+  std::ostringstream os;
+  os << what << " seen";
+  for (int value : seen) os << " " << value;
+  os << ", expected";
+  for (int value : expected) os << " " << value;
+  fail(os.str());
+}
+
+// inputs 1 and 2 age on output 0 together, input 5 keeps it busy on tier 7
+bool Bench::test_age_claim() {
+  queue_mode_ = true;
+  const int out = 0, first = 1, second = 2, busy = 5;
+  const uint64_t start = 4, watched = 10;
+  int64_t served_first = -1, served_second = -1;
+  std::vector<int> sources;
+
+  bool ok = cycles(
+      start + l_ + watched,
+      [&](int phase, uint64_t slot) {
+        if (slot == start && phase == 0) {
+          set_queue(first, out, 1);
+          set_queue(second, out, 2);
+          set_queue(busy, out, 1000);
+        }
+        random_keys();
+        for (int i = 0; i < n_; ++i) key(i, out) = 0;
+        if (queue_[first * n_ + out] > 0)
+          key(first, out) = class_key(0, 4096) | (override_cleared(served_first, phase, slot) ? 0 : kAgeBit);
+        if (queue_[second * n_ + out] > 0)
+          key(second, out) = class_key(0, 4096) | (override_cleared(served_second, phase, slot) ? 0 : kAgeBit);
+        if (queue_[busy * n_ + out] > 0) key(busy, out) = class_key(7, 2048);
+        return_credits(1.0, ~0u);
+      },
+      [&](int phase, uint64_t slot) {
+        if (phase != params_.phase_commit || slot < start + l_) return;
+        int source = bit(seen_commit_.src_valid, out) ? seen_commit_.src[out] : -1;
+        if (source == first && served_first < 0) served_first = static_cast<int64_t>(slot);
+        if (source == second && served_second < 0) served_second = static_cast<int64_t>(slot);
+        sources.push_back(source);
+      });
+
+  // the pair that lost the first aged grant was never claimed, so it wins the next engine on its age
+  std::vector<int> expected = {first, second};
+  while (expected.size() < sources.size()) expected.push_back(busy);
+  if (ok) expect_sequence("output 0 sources from the first engine", sources, expected);
+  return ok && failures_.empty();
+}
+
+// input 3: an aged tier-0 head with four cells behind it on output 5, tier 7 on output 6
+bool Bench::test_age_accept() {
+  queue_mode_ = true;
+  const int input = 3, aged = 5, busy = 6;
+  const uint64_t start = 4, watched = 10;
+  int64_t served_aged = -1;
+  std::vector<int> outputs;
+
+  bool ok = cycles(
+      start + l_ + watched,
+      [&](int phase, uint64_t slot) {
+        if (slot == start && phase == 0) {
+          set_queue(input, aged, 5);
+          set_queue(input, busy, 1000);
+        }
+        std::fill(in_.voq_key.begin(), in_.voq_key.end(), 0);
+        if (queue_[input * n_ + aged] > 0)
+          key(input, aged) = class_key(0, 6000) | (override_cleared(served_aged, phase, slot) ? 0 : kAgeBit);
+        if (queue_[input * n_ + busy] > 0) key(input, busy) = class_key(7, 2048);
+        return_credits(1.0, ~0u);
+      },
+      [&](int phase, uint64_t slot) {
+        if (phase != params_.phase_commit || slot < start + l_) return;
+        uint32_t bitmap = bit(seen_commit_.valid, input) ? seen_commit_.bitmap[input] : 0;
+        for (int i = 0; i < n_; ++i)
+          if (i != input && bit(seen_commit_.valid, i)) fail(where(slot, phase) + ": commit on an empty input");
+        if (bit(bitmap, aged) && served_aged < 0) served_aged = static_cast<int64_t>(slot);
+        outputs.push_back(popcount(bitmap) == 1 ? __builtin_ctz(bitmap) : -1);
+      });
+
+  // only the engine that claimed (3,5) ranks it by age, the others take tier 7
+  std::vector<int> expected = {aged};
+  while (expected.size() < outputs.size()) expected.push_back(busy);
+  if (ok) expect_sequence("input 3 outputs from the first engine", outputs, expected);
+  return ok && failures_.empty();
+}
+
+// multicast P of input 2 heads (2,1) and (2,4) and ages on output 4 after engine A has matched (2,1)
+bool Bench::test_age_extend() {
+  queue_mode_ = true;
+  const int input = 2, heavy = 7, primary = 1, aged = 4;
+  const uint64_t start = 4, watched = 10;
+  bool left_primary = false, left_aged = false;
+  int64_t served_aged = -1;
+  std::vector<uint32_t> bitmaps;
+  std::vector<int> sources;
+
+  bool ok = cycles(
+      start + l_ + watched,
+      [&](int phase, uint64_t slot) {
+        if (slot == start && phase == 0) {
+          set_queue(input, primary, 1);
+          set_queue(input, aged, 3);
+        }
+        bool late = slot > start + 1 || (slot == start + 1 && phase >= params_.phase_snapshot);
+        if (slot == start + 1 && phase == params_.phase_snapshot) set_queue(heavy, aged, 1000);
+        std::fill(in_.voq_key.begin(), in_.voq_key.end(), 0);
+        if (queue_[input * n_ + primary] > 0) key(input, primary) = class_key(2, 3000);
+        if (queue_[input * n_ + aged] > 0) {
+          bool age = late && !override_cleared(served_aged, phase, slot);
+          key(input, aged) = class_key(2, 1000) | (age ? kAgeBit : 0);
+        }
+        if (queue_[heavy * n_ + aged] > 0) key(heavy, aged) = class_key(2, 2000);
+
+        // the tile offers P's other queue while P still heads it
+        in_.ext_cand[input] = 0;
+        if (bit(seen_match_.valid, input)) {
+          if (seen_match_.out[input] == primary && !left_aged) in_.ext_cand[input] = 1u << aged;
+          if (seen_match_.out[input] == aged && !left_primary) in_.ext_cand[input] = 1u << primary;
+        }
+        return_credits(1.0, ~0u);
+      },
+      [&](int phase, uint64_t slot) {
+        if (phase != params_.phase_commit || slot < start + l_) return;
+        uint32_t bitmap = bit(seen_commit_.valid, input) ? seen_commit_.bitmap[input] : 0;
+        if (bit(bitmap, primary)) left_primary = true;
+        if (bit(bitmap, aged) && !left_aged) {
+          left_aged = true;
+          served_aged = static_cast<int64_t>(slot);
+        }
+        bitmaps.push_back(bitmap);
+        sources.push_back(bit(seen_commit_.src_valid, aged) ? seen_commit_.src[aged] : -1);
+      });
+
+  // engine B holds (2,4) matched, so P leaves on output 4 with B one slot later
+  std::vector<int> seen_bitmaps(bitmaps.begin(), bitmaps.end());
+  std::vector<int> expected_bitmaps = {1 << primary, 1 << aged};
+  std::vector<int> expected_sources = {-1, input};
+  while (expected_bitmaps.size() < bitmaps.size()) expected_bitmaps.push_back(0);
+  while (expected_sources.size() < sources.size()) expected_sources.push_back(heavy);
+  if (ok) {
+    expect_sequence("input 2 commit bitmaps from engine A", seen_bitmaps, expected_bitmaps);
+    expect_sequence("output 4 sources from engine A", sources, expected_sources);
+  }
+  return ok && failures_.empty();
+}
+
+// two engines hold (3,0) matched, and the override of class a leaves its key in PhBind of the second commit
+bool Bench::test_second_bind() {
+  queue_mode_ = true;
+  const int input = 3, out = 0, first_ext = 2, later_ext = 4, other_ext = 6;
+  const uint64_t start = 4, watched = 8;
+  int64_t served_aged = -1;
+  std::vector<uint32_t> bitmaps;
+
+  bool ok = cycles(
+      start + l_ + watched,
+      [&](int phase, uint64_t slot) {
+        if (slot == start && phase == 0) {
+          set_queue(input, out, 1000);
+          set_queue(input, first_ext, 1000);
+          set_queue(input, later_ext, 1000);
+          set_queue(input, other_ext, 1000);
+        }
+        std::fill(in_.voq_key.begin(), in_.voq_key.end(), 0);
+        if (slot < start) {
+          in_.ext_cand[input] = 0;
+          return_credits(1.0, ~0u);
+          return;
+        }
+
+        // class a (tier 0) is aged until its served head changes, class b is tier 7
+        bool aged = !override_cleared(served_aged, phase, slot);
+        uint32_t class_a = class_key(0, 3000) | (aged ? kAgeBit : 0);
+        uint32_t class_b = class_key(7, 1000);
+        key(input, out) = std::max(class_a, class_b);
+        for (int j : {first_ext, later_ext, other_ext}) key(input, j) = class_key(0, 100);
+
+        // P (to 0 and 2) first, then P2 (to 0 and 4) while class a keeps its override, else Q (to 0 and 6).
+        // Outside PhBind the candidates follow the keys of PhMatch, so a sample from another cycle shows.
+        bool bind_aged = phase == params_.phase_bind ? aged : !override_cleared(served_aged, params_.phase_match, slot);
+        in_.ext_cand[input] = 0;
+        if (bit(seen_match_.valid, input) && seen_match_.out[input] == out) {
+          if (served_aged < 0) in_.ext_cand[input] = 1u << first_ext;
+          else in_.ext_cand[input] = bind_aged ? 1u << later_ext : 1u << other_ext;
+        }
+        return_credits(1.0, ~0u);
+      },
+      [&](int phase, uint64_t slot) {
+        if (phase != params_.phase_commit || slot < start + l_) return;
+        uint32_t bitmap = bit(seen_commit_.valid, input) ? seen_commit_.bitmap[input] : 0;
+        if (served_aged < 0 && bit(bitmap, first_ext)) served_aged = static_cast<int64_t>(slot);
+        if (bitmaps.size() < 2) bitmaps.push_back(bitmap);
+      });
+
+  std::vector<int> seen(bitmaps.begin(), bitmaps.end());
+  std::vector<int> expected = {(1 << out) | (1 << first_ext), (1 << out) | (1 << other_ext)};
+  if (ok) expect_sequence("input 3 bitmaps of the first two commits", seen, expected);
+  return ok && failures_.empty();
+}
+
 int Bench::run() {
   if (!start()) return 1;
   const std::string& test = options_.test;
@@ -901,6 +1120,14 @@ int Bench::run() {
     ok = test_share(true, 1);
   } else if (test == "share_lag") {
     ok = test_share(false, kLaneQueues);
+  } else if (test == "age_claim") {
+    ok = test_age_claim();
+  } else if (test == "age_accept") {
+    ok = test_age_accept();
+  } else if (test == "age_extend") {
+    ok = test_age_extend();
+  } else if (test == "second_bind") {
+    ok = test_second_bind();
   } else if (test == "target") {
     if (options_.matrix_file.empty()) {
       fail("target needs --matrix-file");
