@@ -73,6 +73,8 @@ int main(int argc, char** argv) {
       {"share_weighted", scenario_share_weighted},
       {"starvation", scenario_starvation},
       {"latency", scenario_latency},
+      {"age_claim", scenario_age_claim},
+      {"age_accept", scenario_age_accept},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

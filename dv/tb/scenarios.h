@@ -42,4 +42,7 @@ int scenario_registers_shadow(Env& env, Options& options);
 int scenario_egress_tier_stall(Env& env, Options& options);
 int scenario_reset_flush_xoff(Env& env, Options& options);
 
+int scenario_age_claim(Env& env, Options& options);
+int scenario_age_accept(Env& env, Options& options);
+
 }  // namespace mv
