@@ -66,11 +66,12 @@ the next cycle.
      - snapshot and reservations, with the commit of slot s subtracted
    * - T0+1+5r
      - ``voq_key``
-     - grant of iteration r, with the age bit of held pairs cleared, and
-       claims of aged pairs
+     - grant of iteration r, with the age bit of held pairs cleared, and a
+       claim of each granted pair whose key still has the age bit
    * - T0+3+5r
      - ``voq_key``
-     - accept of iteration r
+     - accept of iteration r, with the age bit cleared on every granted
+       pair that the same grant did not claim
    * - T0+5+5r
      - none
      - matches, reservation drops, pointer updates in iteration 0
@@ -82,13 +83,15 @@ the next cycle.
      - none
    * - ``PhCommit`` of slot s+L
      - ``voq_len``, ``slot_count``
-     - extension, ``commit_bitmap``, ``src``, credit use, reservation release
+     - extension (never onto a pair that another engine holds matched),
+       ``commit_bitmap``, ``src``, credit use, reservation release
    * - every cycle
      - ``credit_return``
      - credit increment
 
-The model forms ``hold`` at the end of every cycle from the claims of that
-cycle and the three before it, the matches of the engines still in flight
+A request that loses its grant is not claimed, so it keeps its age bit in
+the grant stage of the next engine. The model forms ``hold`` at the end of
+every cycle from the claims of that cycle and the three before it, the matches of the engines still in flight
 after the cycle's updates, and the commit bitmaps of the last two commits.
 
 ``commit_valid`` is expected equal to the ``match_valid`` of the same slot.
@@ -172,9 +175,46 @@ requires ``out_enable`` to hold from ``PhBind`` to ``PhCommit``.
    * - ``share_lag``
      - as ``share`` with keys as old as the weight generator's full event lag
      - shares, below (known issue)
+   * - ``age_claim``
+     - from slot 4, inputs 1 and 2 hold aged tier-0 heads of equal key for
+       output 0, input 2 with one more cell behind, input 5 a long tier-7
+       queue for output 0
+     - output 0 serves input 1, then input 2 in the next slot on its age,
+       then input 5 only
+   * - ``age_accept``
+     - from slot 4, input 3 holds an aged tier-0 head with four cells behind
+       it for output 5 and a long tier-7 queue for output 6, and no other
+       input has cells
+     - input 3 is committed to output 5 once, then to output 6 in every
+       following slot
+   * - ``age_extend``
+     - from slot 4, multicast cell P of input 2 heads VOQs (2, 1) (one cell)
+       and (2, 4) (three cells). The key of (2, 4) takes the age bit at the
+       snapshot of the next engine, when input 7 also gets a heavier queue
+       for output 4. ``ext_cand`` follows P
+     - the first commit sends P to output 1 only, the next sends P to
+       output 4, and output 4 serves input 7 after that
+   * - ``second_bind``
+     - input 3 alone, with cells for outputs 0, 2, 4 and 6 and the largest
+       key on output 0, so that every engine holds (3, 0) matched. The
+       candidates follow the class that a bind would pick from the class
+       keys of the cycle: aged P (outputs 0 and 2), then P2 (0 and 4) while
+       class a keeps its override, or Q of tier 7 (0 and 6) once the
+       override has left in ``PhBind`` of the slot after P's commit. Outside
+       ``PhBind`` the candidates follow the keys of ``PhMatch``
+     - the first two commits send outputs {0, 2} and {0, 6}
    * - ``target``
      - 10,000 random N by N key matrices on the large build
      - matched weight, below
+
+In the four age tests the harness clears the age bit of a served head in
+``PhBind`` of the slot after its commit, which is when the head change
+reaches the class key in the large build. Their expected outcomes are
+written from the age and extension rules and checked besides the model, so
+``--model-only`` checks the model against the rules. The class bind itself
+is made in the queue manager, which this testbench does not contain, so
+``second_bind`` checks only that the scheduler extends with the candidates
+of ``PhBind`` of its own slot.
 
 Matched weight
 --------------
