@@ -482,6 +482,22 @@ Tests
      - the same probe arriving at a queue that has stood empty for longer
        than ``AGE_LIMIT`` slots
      - the probe does not leave before it has waited ``AGE_LIMIT`` slots
+   * - ``age_claim_l1_{small,large}``
+     - inputs 1 and 2 each send a tier-0 cell to output 0 in the same cycle,
+       input 2 one more behind it, under a tier-6 backlog of input 5 (see
+       Aged heads)
+     - input 2's head leaves first and input 1's in the next slot, each
+       head within the starvation bound and not before it aged
+   * - ``age_accept_l2_{small,large}``
+     - input 3 sends five tier-0 cells to output 5 while it keeps a tier-6
+       backlog for output 6 (see Aged heads)
+     - each of the five leaves only on its own age, within the starvation
+       bound, and output 6 loses no more than one slot to each
+   * - ``age_bind_voq_{small,large}``
+     - as ``age_accept_l2``, with the five tier-0 cells in the tier-6 VOQ
+       (3, 6)
+     - each of the five leaves only on its own age, within the starvation
+       bound
    * - ``target_mcast_latency_small``
      - 25% multicast with fanouts 2 to 8 at 80% mean output load
      - 99th-percentile latency of the top class under 40 slots
@@ -586,6 +602,50 @@ since reset, which is longer than ``AGE_LIMIT`` in the large build and with
 as a note unless ``idle_rule=1`` is given, as in ``age_idle_queue_small``,
 which holds the probe to the same rule as every other cell: it has not
 waited, so it must not win over the higher tier.
+
+Aged heads
+----------
+
+The ``age_claim`` and ``age_accept`` scenarios check how an aged head wins
+its grant when another aged head, or the cells behind it, compete for the
+same output or input. Both write ``AGE_LIMIT`` (150 slots in the cases) and
+keep the reset ``CLASS_TIER``, so that class c has tier c. The aged cells
+are class 0. A busy input sends one class 6 cell per slot to its output for
+the whole test. A helper input (input 4) first sends 200 class 7 cells to
+the same output at line rate, which take the output from the busy input,
+and the test goes on once the last of them has left. The busy input is then
+left with a queue of about 200 cells that it keeps at line rate, while the
+egress buffer of its output holds no backlog, so every slot that the output
+loses shows as a gap at its transmit port.
+
+In ``age_claim`` the busy input is input 5 and the output is output 0.
+``RATE_CFG`` gets a rate floor of 0x1000, above the rate of any class 0
+queue of the test, so that the key of a class 0 queue follows its length.
+Inputs 1 and 2 then send a class 0 cell to output 0 in the same cycle and
+input 2 a second one behind it. Both heads age in the same slot, and input
+2's has the larger key. Output 0 keeps class order, so the transmit order
+of the class 0 cells is their commit order. The test fails unless input 1's
+head is the next cell after input 2's head on output 0 and starts exactly
+one slot later, because a VOQ that loses a grant keeps its age for the next
+one.
+
+In ``age_accept`` input 3 is the busy input for output 6, and it sends five
+class 0 cells to output 5 (``mode=output``) or to output 6 (``mode=voq``).
+Each of them can only leave on its own age, because the class 6 queue
+outweighs it at input 3 and inside the VOQ until then. With
+``mode=output`` the test also fails when output 6 goes more than one slot
+without a cell within 30 slots of any of the five departures. With
+``mode=voq`` every engine holds VOQ (3, 6) matched, and each bind chooses
+the class again from the class keys of its own ``PhBind`` cycle, after the
+head change of the served head has cleared its override.
+
+In both scenarios a head must leave after it has waited ``AGE_LIMIT``
+slots and no later than ``AGE_LIMIT`` + 80 slots after it reached the head
+of its queue. The first head of a queue reaches it in its enqueue slot, and
+a cell behind it when the cell ahead leaves. The departure is the first beat
+at the transmit port, and for a cell behind another the wait is the
+distance between the two departures, so that the egress latency cancels.
+Both tests drain the switch and fail on any drop.
 
 Tier order
 ----------

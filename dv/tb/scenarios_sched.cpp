@@ -1,6 +1,8 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <map>
+#include <string>
 #include <vector>
 
 #include "regs.h"
@@ -13,7 +15,8 @@ namespace {
 
 // CLASS_TIER keeps its reset value, so class c has tier c
 constexpr int kLowClass = 0;
-constexpr int kHighClass = 7;
+constexpr int kBusyClass = 6;
+constexpr int kHelperClass = 7;
 constexpr uint32_t kFloorMask = 0xFFFF0000u;
 constexpr int kFloorShift = 16;
 
@@ -42,12 +45,12 @@ bool configure_age(Env& env, int age_limit, int floor) {
   return env.model().errors() == 0;
 }
 
-// The busy input sends one tier-7 cell per slot for good. A helper input shares the output for a burst, so the busy
-// input is left with a queue that it keeps at line rate while the egress buffer stays empty.
+// The busy input sends one tier-6 cell per slot for good. A tier-7 burst of a helper input takes the output first, so
+// the busy input is left with a queue that it keeps at line rate while the egress buffer stays empty.
 bool build_backlog(Env& env, const AgedRun& run) {
-  env.per_slot = [&env, run] { env.send(run.busy_input, unicast(run.output, kHighClass)); };
+  env.per_slot = [&env, run] { env.send(run.busy_input, unicast(run.output, kBusyClass)); };
   uint64_t last = 0;
-  for (int index = 0; index < run.helper_cells; ++index) last = env.send(run.helper_input, unicast(run.output, kHighClass));
+  for (int index = 0; index < run.helper_cells; ++index) last = env.send(run.helper_input, unicast(run.output, kHelperClass));
   env.run_until([&] { return (env.model().record(last).departed & bit(run.output)) != 0; },
                 static_cast<int64_t>(4 * run.helper_cells + 400) * kSlot, "helper burst to leave");
   return env.model().errors() == 0;
@@ -69,7 +72,7 @@ void check_wait(Env& env, const AgedRun& run, const char* name, int64_t head, in
     env.model().error("%s left %lld slots after reaching its head, the bound is AGE_LIMIT + %d = %d", name,
                       static_cast<long long>(wait), run.bound, run.age_limit + run.bound);
   if (wait <= run.age_limit)
-    env.model().error("%s left %lld slots after reaching its head, before it aged, although a tier-7 queue held its "
+    env.model().error("%s left %lld slots after reaching its head, before it aged, although a tier-6 queue held its "
                       "output or input",
                       name, static_cast<long long>(wait));
 }
@@ -95,7 +98,7 @@ void check_busy_output(Env& env, const std::vector<int64_t>& starts, int64_t aro
 
 }  // namespace
 
-// inputs 1 and 2 age together on output 0 under tier 7 from input 5, input 2 with one more cell behind its head
+// inputs 1 and 2 age together on output 0 under tier 6 from input 5, input 2 with one more cell behind its head
 
 int scenario_age_claim(Env& env, Options& options) {
   AgedRun run;
@@ -160,7 +163,8 @@ int scenario_age_claim(Env& env, Options& options) {
   return env.finish(true);
 }
 
-// input 3 holds an aged tier-0 head with cells behind it for output 5 and a tier-7 queue for output 6
+// input 3 holds an aged tier-0 head with cells behind it, for output 5 beside its tier-6 queue for output 6, or
+// inside that VOQ, where every engine holds the VOQ matched and each bind chooses the class again
 
 int scenario_age_accept(Env& env, Options& options) {
   AgedRun run;
@@ -169,43 +173,49 @@ int scenario_age_accept(Env& env, Options& options) {
   run.helper_cells = options.integer("helper_cells", 200);
   int behind = options.integer("behind", 4);
   int watch = options.integer("watch", 30);
+  std::string mode = options.text("mode", "output");
   if (!options.all_used()) return 1;
+  bool inside_voq = mode == "voq";
+  if (!inside_voq && mode != "output") {
+    env.model().error("mode=%s is neither output nor voq", mode.c_str());
+    return env.finish(false);
+  }
   run.output = 6;
   run.busy_input = 3;
   run.helper_input = 4;
-  const int aged_output = 5;
+  const int aged_output = inside_voq ? run.output : 5;
 
   wait_sweep(env);
   if (!configure_age(env, run.age_limit, 0)) return env.finish(false);
 
   std::map<uint64_t, int64_t> sent;
   std::vector<int64_t> busy_starts;
+  std::vector<uint64_t> cells;
   env.on_departure = [&](int port, uint64_t tag, int64_t start) {
-    if (port == aged_output) sent[tag] = start;
+    if (port == aged_output && std::find(cells.begin(), cells.end(), tag) != cells.end()) sent[tag] = start;
     if (port == run.output) busy_starts.push_back(start);
   };
   if (!build_backlog(env, run)) return env.finish(false);
 
-  std::vector<uint64_t> cells;
   for (int index = 0; index <= behind; ++index) cells.push_back(env.send(run.busy_input, unicast(aged_output, kLowClass)));
   env.run_until([&] { return sent.count(cells.back()) != 0; },
                 static_cast<int64_t>((behind + 1) * (run.age_limit + run.bound) + 400) * kSlot,
                 "aged head and the cells behind it to leave");
   env.run(static_cast<int64_t>(watch) * kSlot);
   if (sent.size() != cells.size()) {
-    env.model().error("only %zu of the %zu cells for output 5 left", sent.size(), cells.size());
+    env.model().error("only %zu of the %zu tier-0 cells left", sent.size(), cells.size());
     env.drain(drain_limit());
     return env.finish(false);
   }
 
-  // every cell behind the aged head waits for its own age, because tier 7 outweighs it at input 3
+  // every cell behind the aged head waits for its own age, because tier 6 outweighs it at input 3 and in the VOQ
   check_wait(env, run, "aged head", head_slot(env, cells[0]), slot_at(env, sent[cells[0]]));
   for (size_t index = 1; index < cells.size(); ++index) {
     char name[32];
     std::snprintf(name, sizeof(name), "cell %zu behind", index);
     check_wait(env, run, name, slot_at(env, sent[cells[index - 1]]), slot_at(env, sent[cells[index]]));
   }
-  for (size_t index = 0; index < cells.size(); ++index) {
+  for (size_t index = 0; index < cells.size() && !inside_voq; ++index) {
     char name[32];
     std::snprintf(name, sizeof(name), "output 5 cell %zu", index);
     check_busy_output(env, busy_starts, sent[cells[index]], watch, name);
