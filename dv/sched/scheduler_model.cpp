@@ -9,7 +9,9 @@ constexpr int kIterationCycles = 5;
 constexpr int kGrantOffset = 1;
 constexpr int kAcceptOffset = 3;
 constexpr int kUpdateOffset = 5;
-constexpr int kClaimCycles = kUpdateOffset - kGrantOffset;
+// a claim is known with the grant result two cycles after the issue and holds through the next cycle
+constexpr int kClaimLatency = 2;
+constexpr int kClaimResults = 2;
 constexpr int kHoldCommits = 2;
 
 bool bit(uint32_t mask, int index) { return (mask >> index) & 1u; }
@@ -83,7 +85,7 @@ void SchedulerModel::reset() {
   accept_ptr_.assign(n_, 0);
   committed_.assign(n_, 0);
   hold_.assign(n_, 0);
-  claim_history_.assign(kClaimCycles - 1, std::vector<uint32_t>(n_, 0));
+  claim_history_.assign(kClaimLatency + kClaimResults - 1, std::vector<uint32_t>(n_, 0));
   commit_history_.assign(kHoldCommits, std::vector<uint32_t>(n_, 0));
   match_due = commit_due = false;
 }
@@ -163,7 +165,8 @@ void SchedulerModel::grant_stage(Engine& engine, const CycleInputs& in, std::vec
   }
 }
 
-// an accept ranks a granted pair by its age bit only where its own grant claimed it
+// an accept ranks a granted pair by its age bit only where its own grant claimed it and no claim of another
+// engine has reached the hold yet
 void SchedulerModel::accept_stage(Engine& engine, const CycleInputs& in) const {
   const uint32_t age_bit = 1u << (p_.key_width - 1);
   for (int i = 0; i < n_; ++i) {
@@ -173,7 +176,7 @@ void SchedulerModel::accept_stage(Engine& engine, const CycleInputs& in) const {
     for (int j = 0; j < n_; ++j) {
       if (engine.grant[j] != i) continue;
       uint32_t key = in.voq_key[i * n_ + j];
-      if (!engine.claimed[j]) key &= ~age_bit;
+      if (!engine.claimed[j] || bit(hold_[i], j)) key &= ~age_bit;
       uint64_t value = (static_cast<uint64_t>(key) << 1) | (j >= accept_ptr_[i] ? 1u : 0u);
       if (engine.accept[i] < 0 || value > best) {
         engine.accept[i] = j;
@@ -304,12 +307,12 @@ void SchedulerModel::step(uint64_t cycle, const CycleInputs& in) {
   if (starting) engines_.push_back(std::move(fresh));
 }
 
-// a pair stays held from a claim until its accept is known, while an engine
-// holds it matched, and for two commits after it was served
+// a pair stays held for two cycles from the result of its claim, while an
+// engine holds it matched, and for two commits after it was served
 void SchedulerModel::update_hold(const std::vector<uint32_t>& claim, const Engine* committing) {
-  std::vector<uint32_t> next = claim;
-  for (const auto& history : claim_history_)
-    for (int i = 0; i < n_; ++i) next[i] |= history[i];
+  std::vector<uint32_t> next(n_, 0);
+  for (size_t age = kClaimLatency - 1; age < claim_history_.size(); ++age)
+    for (int i = 0; i < n_; ++i) next[i] |= claim_history_[age][i];
   for (const auto& history : commit_history_)
     for (int i = 0; i < n_; ++i) next[i] |= history[i];
   for (const Engine& engine : engines_)
