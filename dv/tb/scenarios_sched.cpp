@@ -19,6 +19,8 @@ constexpr int kBusyClass = 6;
 constexpr int kHelperClass = 7;
 constexpr uint32_t kFloorMask = 0xFFFF0000u;
 constexpr int kFloorShift = 16;
+constexpr uint32_t kCeilingMask = 0x1F0u;
+constexpr int kCeilingShift = 4;
 
 struct AgedRun {
   int age_limit = 0;
@@ -29,10 +31,13 @@ struct AgedRun {
   int helper_cells = 0;
 };
 
-bool configure_age(Env& env, int age_limit, int floor) {
+// a negative floor or ceiling keeps its RATE_CFG field
+bool configure_age(Env& env, int age_limit, int floor, int ceiling) {
   env.write(reg::kAgeLimit, static_cast<uint32_t>(age_limit));
-  if (floor > 0) {
-    uint32_t rate_cfg = (env.read(reg::kRateCfg) & ~kFloorMask) | (static_cast<uint32_t>(floor) << kFloorShift);
+  if (floor >= 0 || ceiling >= 0) {
+    uint32_t rate_cfg = env.read(reg::kRateCfg);
+    if (floor >= 0) rate_cfg = (rate_cfg & ~kFloorMask) | (static_cast<uint32_t>(floor) << kFloorShift);
+    if (ceiling >= 0) rate_cfg = (rate_cfg & ~kCeilingMask) | (static_cast<uint32_t>(ceiling) << kCeilingShift);
     env.write(reg::kRateCfg, rate_cfg);
     env.apply_config();
     env.expect_read(reg::kRateCfg, rate_cfg, "RATE_CFG");
@@ -106,6 +111,7 @@ int scenario_age_claim(Env& env, Options& options) {
   run.bound = options.integer("bound", 80);
   run.helper_cells = options.integer("helper_cells", 200);
   int floor = options.integer("rate_floor", 0x1000);
+  int ceiling = options.integer("ceiling", 0);
   if (!options.all_used()) return 1;
   run.output = 0;
   run.busy_input = 5;
@@ -114,7 +120,7 @@ int scenario_age_claim(Env& env, Options& options) {
   const int doubled = 2;
 
   wait_sweep(env);
-  if (!configure_age(env, run.age_limit, floor)) return env.finish(false);
+  if (!configure_age(env, run.age_limit, floor, ceiling)) return env.finish(false);
 
   std::vector<uint64_t> order;
   std::map<uint64_t, int64_t> sent;
@@ -125,7 +131,8 @@ int scenario_age_claim(Env& env, Options& options) {
   };
   if (!build_backlog(env, run)) return env.finish(false);
 
-  // both rates stay under the floor, so input 2's head has the larger key on its length alone
+  // Both rates stay under the floor and both lengths reach the ceiling at one cell, so the keys tie and input 1 wins
+  // the first grant by its lower index. Input 2 keeps its age and holds a cell beyond that grant's reservation.
   uint64_t lone = env.send(single, unicast(run.output, kLowClass));
   uint64_t pair_head = env.send(doubled, unicast(run.output, kLowClass));
   uint64_t pair_tail = env.send(doubled, unicast(run.output, kLowClass));
@@ -140,20 +147,20 @@ int scenario_age_claim(Env& env, Options& options) {
   // egress keeps one class in order, so the transmit order is the commit order
   size_t first = 0, second = 0;
   for (size_t index = 0; index < order.size(); ++index) {
-    if (order[index] == pair_head) first = index;
-    if (order[index] == lone) second = index;
+    if (order[index] == lone) first = index;
+    if (order[index] == pair_head) second = index;
   }
-  int64_t step = sent[lone] - sent[pair_head];
-  std::printf("RESULT %s input 2 head at cycle %lld, input 1 head at cycle %lld, %zu cells apart\n",
-              env.test_name.c_str(), static_cast<long long>(sent[pair_head]), static_cast<long long>(sent[lone]),
-              second - first);
+  int64_t step = sent[pair_head] - sent[lone];
+  std::printf("RESULT %s input 1 head at cycle %lld, input 2 head at cycle %lld, %lld cells apart\n",
+              env.test_name.c_str(), static_cast<long long>(sent[lone]), static_cast<long long>(sent[pair_head]),
+              static_cast<long long>(second) - static_cast<long long>(first));
   if (second != first + 1 || step != kSlot)
-    env.model().error("input 1's aged head did not follow input 2's in the next slot on output 0 (%lld cycles, %zu "
+    env.model().error("input 2's aged head did not follow input 1's in the next slot on output 0 (%lld cycles, %lld "
                       "cells apart), although no matching had granted it on its age",
-                      static_cast<long long>(step), second - first);
+                      static_cast<long long>(step), static_cast<long long>(second) - static_cast<long long>(first));
 
-  check_wait(env, run, "input 2 head", head_slot(env, pair_head), slot_at(env, sent[pair_head]));
   check_wait(env, run, "input 1 head", head_slot(env, lone), slot_at(env, sent[lone]));
+  check_wait(env, run, "input 2 head", head_slot(env, pair_head), slot_at(env, sent[pair_head]));
   check_wait(env, run, "input 2 second cell", slot_at(env, sent[pair_head]), slot_at(env, sent[pair_tail]));
 
   env.per_slot = nullptr;
@@ -186,7 +193,7 @@ int scenario_age_accept(Env& env, Options& options) {
   const int aged_output = inside_voq ? run.output : 5;
 
   wait_sweep(env);
-  if (!configure_age(env, run.age_limit, 0)) return env.finish(false);
+  if (!configure_age(env, run.age_limit, -1, -1)) return env.finish(false);
 
   std::map<uint64_t, int64_t> sent;
   std::vector<int64_t> busy_starts;
