@@ -71,7 +71,7 @@ the next cycle.
    * - T0+3+5r
      - ``voq_key``
      - accept of iteration r, with the age bit cleared on every granted
-       pair that the same grant did not claim
+       pair that the same grant did not claim or whose ``hold`` is set
    * - T0+5+5r
      - none
      - matches, reservation drops, pointer updates in iteration 0
@@ -90,9 +90,11 @@ the next cycle.
      - credit increment
 
 A request that loses its grant is not claimed, so it keeps its age bit in
-the grant stage of the next engine. The model forms ``hold`` at the end of
-every cycle from the claims of that cycle and the three before it, the matches of the engines still in flight
-after the cycle's updates, and the commit bitmaps of the last two commits.
+the grant stage of the next engine. A claim reaches ``hold`` with the grant
+result, two cycles after the grant stage that made it. The model forms
+``hold`` at the end of every cycle from the claims made two and three cycles
+before, the matches of the engines still in flight after the cycle's
+updates, and the commit bitmaps of the last two commits.
 
 ``commit_valid`` is expected equal to the ``match_valid`` of the same slot.
 An output is counted as matched in the extension pass only when its primary
