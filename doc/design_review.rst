@@ -285,7 +285,9 @@ and checked against the interface specification.
        stage. A stage issued one or two cycles later cannot see the claim
        and may grant the pair on its age too, and the accept rule of L2
        then keeps it from being accepted on that age.
-     - not yet covered
+     - ``age_claim`` in ``test-sched`` and ``age_claim_l1_{small,large}``
+       in ``test-top`` and ``test-top-large``. The large cases of both
+       failed before the fix.
    * - L2
      - Large build. Input 3 holds an aged tier-0 head with four cells
        behind it for output 5 and a long tier-7 queue for output 6, and no
@@ -305,7 +307,9 @@ and checked against the interface specification.
        The second condition is stronger than the first and covers two
        engines whose grant stages overlap, so that only the first engine
        to claim a head cell accepts it on its age.
-     - not yet covered
+     - ``age_accept`` in ``test-sched`` and ``age_accept_l2_{small,large}``
+       in ``test-top`` and ``test-top-large``. All four failed before the
+       fix.
    * - L3
      - Multicast cell P of class 2 at input 2 heads the class-2 queues for
        outputs 1 and 4 and has aged on output 4 only. Queue (2, 4) holds P
@@ -322,7 +326,8 @@ and checked against the interface specification.
        Those pairs are registered in ``PhBind`` with the other extension
        inputs. The aged head then leaves on that engine's grant, in a later
        slot on output j.
-     - not yet covered
+     - ``age_extend`` in ``test-sched``, which failed on both builds before
+       the fix
    * - L4
      - Port with ``tx_tready`` held high and every ``DRR_QUANTUM`` at 256.
        The last beat of cell X is on ``tx_tvalid`` in cycle t+2, and the
@@ -408,4 +413,7 @@ of a served cell reaches the weight lane in phase 0 and the override leaves
 the class key in phase 1, which is the ``PhBind`` cycle of the next slot.
 When two engines hold the same VOQ matched, the second bind finds the
 override cleared only if it reads the class keys of that cycle, and the
-documents do not say that it does.
+documents do not say that it does. ``age_bind_voq_{small,large}`` send
+five tier-0 cells into a VOQ that is busy with tier 6 and expect each to
+leave on its own age. Both fail, in the large build and in the small one,
+because every second cell behind an aged head leaves in the slot after it.
