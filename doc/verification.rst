@@ -1570,6 +1570,38 @@ case at a time, on the design before the normalised-length ceiling.
    * - ``starvation_class_large``
      - probes started on output 0 after 331, 357 and 365 slots (bound 380)
 
+Aged-head results
+~~~~~~~~~~~~~~~~~
+
+Measured on the current design by ``dv/run_tests.py --builds small large
+--only`` with the six cases named below, at ``AGE_LIMIT`` 150 (bound 230
+slots). Waits are in slots after the cell reached the head of its queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+   * - ``age_claim_l1_small``
+     - input 2's head one slot after input 1's, waits 184 and 185, input
+       2's second cell 191
+   * - ``age_claim_l1_large``
+     - input 2's head one slot after input 1's, waits 188 and 189, input
+       2's second cell 191. Before the claim fix input 2's head left two
+       slots after input 1's, with a tier-6 cell between them
+   * - ``age_accept_l2_small``
+     - waits 161, 192, 192, 193 and 193, output 6 one slot without a cell
+       at each departure
+   * - ``age_accept_l2_large``
+     - waits 165 and four of 192, output 6 one slot without a cell at each
+       departure. Before the accept fix the four cells behind the head
+       left in the four slots after it and output 6 went five slots without
+       a cell
+   * - ``age_bind_voq_small``
+     - waits 167, 1, 191, 1 and 191 (fails, listed)
+   * - ``age_bind_voq_large``
+     - waits 170, 1, 191, 1 and 191 (fails, listed)
+
 Flush, flow-control, counter and error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
