@@ -171,16 +171,17 @@ proof of `make formal` run on its mutated copy) and the 2 waived survivors.
   register loaded in `PhBind`, as the free outputs now are, would remove
   the path and has not been done.
 - The review of the later changes (`doc/design_review.rst`, rows L1 to L5)
-  found five faults from the documents, none covered by a test yet and none
-  checked against the RTL. In the scheduler's age hold a grant stage holds
-  every aged pair it was asked for, not only the one it grants (L1), the
-  accept arbiters still rank by the age bit, so the cells behind an aged
-  head can keep winning an input on its age (L2, medium), and the fanout
-  extension can spend an aged multicast head that another engine holds
-  (L3). In the egress a higher-tier cell that passes a chosen cell can
-  leave a one-cycle gap on a ready port, against the back-to-back rule
-  (L4), and the three-cycle tier rule has no clause for tiers applied while
-  a cell is about to be presented (L5).
+  found five faults from the documents. The three in the scheduler's age
+  hold and fanout extension (L1 to L3) are fixed and covered by
+  `make test-sched` and the `age_claim_l1_*` and `age_accept_l2_*` cases.
+  A VOQ that two engines hold matched in consecutive slots is still bound
+  from the class keys of the first commit, so the second commit can take
+  the cell behind an aged head on that head's age (`age_bind_voq_small`
+  and `age_bind_voq_large` fail and are listed). In the egress a
+  higher-tier cell that passes a chosen cell can leave a one-cycle gap on a
+  ready port, against the back-to-back rule (L4), and the three-cycle tier
+  rule has no clause for tiers applied while a cell is about to be
+  presented (L5).
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
