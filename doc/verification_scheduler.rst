@@ -296,15 +296,16 @@ passes on both builds with the model agreeing in every slot.
    * - result
      - value
    * - mean matched / maximum weight (large build, 10,000 matrices)
-     - 0.9254
+     - 0.9294
    * - lowest single-matrix ratio
-     - 0.7962
+     - 0.8132
    * - mean matching size
      - 30.71 of 32
 
 Half of the random keys carry the age bit, so the age hold clears it on
 many pairs that earlier matrices left matched in other engines. Before the
-hold the ratio was 0.9417 (lowest 0.8415).
+hold the ratio was 0.9417 (lowest 0.8415). While a grant stage claimed
+every aged pair it was asked for, the ratio was 0.9254 (lowest 0.7962).
 
 The worst share error of the four windows, as a fraction of 1/(N-1), at
 seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
