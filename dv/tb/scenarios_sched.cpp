@@ -86,16 +86,17 @@ void check_wait(Env& env, const AgedRun& run, const char* name, int64_t head, in
 void check_busy_output(Env& env, const std::vector<int64_t>& starts, int64_t around, int watch, const char* name) {
   int64_t from = around - static_cast<int64_t>(watch) * kSlot;
   int64_t to = around + static_cast<int64_t>(watch) * kSlot;
-  int64_t previous = -1;
+  int64_t previous = from;
   int64_t widest = 0;
   for (int64_t start : starts) {
     if (start < from || start > to) continue;
-    if (previous >= 0 && start - previous > widest) widest = start - previous;
+    widest = std::max(widest, start - previous);
     previous = start;
   }
+  widest = std::max(widest, to - previous);
   std::printf("RESULT %s busy output around %s: longest gap %lld slots\n", env.test_name.c_str(), name,
               static_cast<long long>(widest / kSlot));
-  if (previous < 0 || widest > 2 * kSlot)
+  if (widest > 2 * kSlot)
     env.model().error("the busy output went %lld slots without a cell around the departure of %s, where it may lose "
                       "one slot",
                       static_cast<long long>(widest / kSlot), name);
