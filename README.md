@@ -117,7 +117,7 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 | requirement target | result | make target |
 |---|---|---|
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 34 | `make test-top` (`target_uniform95_small`) |
-| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.54% (worst matrix 79.62%) | `make test-sched` |
+| scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.94% (worst matrix 81.32%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
 | large build, 1:2:4 rates within 10% of proportional | met at k = 12 (`target_share124_k12_large`): the groups get 0.158, 0.281 and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%, every input backlogged. Not met at k = 10: 0.182, 0.287 and 0.531, worst 22.8% (see Known issues). With no head ageing (`share124_k12_age_max_large`) the worst input error is 7.2% | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,284,589 input slots, 279,321 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
@@ -171,16 +171,17 @@ proof of `make formal` run on its mutated copy) and the 2 waived survivors.
   register loaded in `PhBind`, as the free outputs now are, would remove
   the path and has not been done.
 - The review of the later changes (`doc/design_review.rst`, rows L1 to L5)
-  found five faults from the documents, none covered by a test yet and none
-  checked against the RTL. In the scheduler's age hold a grant stage holds
-  every aged pair it was asked for, not only the one it grants (L1), the
-  accept arbiters still rank by the age bit, so the cells behind an aged
-  head can keep winning an input on its age (L2, medium), and the fanout
-  extension can spend an aged multicast head that another engine holds
-  (L3). In the egress a higher-tier cell that passes a chosen cell can
-  leave a one-cycle gap on a ready port, against the back-to-back rule
-  (L4), and the three-cycle tier rule has no clause for tiers applied while
-  a cell is about to be presented (L5).
+  found five faults from the documents. The three in the scheduler's age
+  hold and fanout extension (L1 to L3) are fixed and covered by
+  `make test-sched` and the `age_claim_l1_*` and `age_accept_l2_*` cases.
+  A VOQ that two engines hold matched in consecutive slots is still bound
+  from the class keys of the first commit, so the second commit can take
+  the cell behind an aged head on that head's age (`age_bind_voq_small`
+  and `age_bind_voq_large` fail and are listed). In the egress a
+  higher-tier cell that passes a chosen cell can leave a one-cycle gap on a
+  ready port, against the back-to-back rule (L4), and the three-cycle tier
+  rule has no clause for tiers applied while a cell is about to be
+  presented (L5).
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
