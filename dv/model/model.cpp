@@ -83,6 +83,8 @@ Model::Model()
       recent_freed_(kPorts),
       recent_freed_head_(kPorts),
       egress_bound_(kPorts, 0),
+      egress_cells_(kPorts),
+      egress_latest_(kPorts, -1),
       egress_done_(kPorts, 0),
       egress_now_(kPorts, 0) {
   reset_begin(0);
@@ -147,6 +149,10 @@ void Model::reset_begin(int64_t cycle) {
   std::fill(egress_bound_.begin(), egress_bound_.end(), 0);
   std::fill(egress_done_.begin(), egress_done_.end(), 0);
   std::fill(egress_now_.begin(), egress_now_.end(), 0);
+  for (auto& held : egress_cells_) held.clear();
+  std::fill(egress_latest_.begin(), egress_latest_.end(), -1);
+  quantum_floor_.fill(256);
+  payload_ceiling_ = 0;
 }
 
 void Model::reset_end(int64_t first_cycle) {
@@ -619,6 +625,7 @@ void Model::require_xoff_checks() {
 void Model::first_beat(uint64_t tag, int64_t cycle) {
   CellRecord& cell = records_[tag];
   cell.first_cycle = cycle;
+  if (cell.kind == CellKind::Good) payload_ceiling_ = std::max(payload_ceiling_, cell.header.length);
   if (!offered_to_admission(cell.kind)) return;
 
   if (cell.header.multicast) cell.header_sets = group_options(cell.header.dest, cycle);
@@ -887,7 +894,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
     error("output %d cycle %lld: more than one cell per slot transmitted", output, static_cast<long long>(start_cycle));
 
   cell.departed |= bit(output);
-  cell.departures.push_back({output, start_cycle, end_cycle});
+  cell.departures.push_back({output, start_cycle, end_cycle, present_cycle});
   ++served_[cell.input][output];
   if (voq_[cell.input][output] > 0) --voq_[cell.input][output];
   if (cell.sure && (cell.sure_copies & bit(output))) {
@@ -901,6 +908,42 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
     cell.settled = true;
     release(cell);
   }
+}
+
+void Model::egress_beat(int output, int64_t cycle, bool last_beat) {
+  if (last_beat) egress_latest_[output] = cycle;
+  bool out = false;
+  for (const OutPeriod& period : out_[output]) out |= period.from_early <= cycle && cycle < period.back_late();
+
+  // the discards of a flush are not seen, so the buffer counts as empty until the output is surely back
+  if (out) egress_cells_[output].clear();
+  else if (last_beat) egress_cells_[output].push_back(cycle);
+}
+
+// The sent cell is taken to be the oldest one held. The cells left then look younger than they are, so the rule is
+// never applied to a cell that is not old enough.
+void Model::egress_sent(int output) {
+  if (!egress_cells_[output].empty()) egress_cells_[output].pop_front();
+}
+
+void Model::quantum_written(int cls, int bytes) {
+  bytes &= 0xFFF;
+  if (bytes != 0) quantum_floor_[cls] = std::min(quantum_floor_[cls], bytes);
+}
+
+// called for the cycle after a last beat was accepted, with tx_tready high in both cycles
+void Model::back_to_back_check(int output, int64_t cycle, bool valid) {
+  const std::deque<int64_t>& held = egress_cells_[output];
+  if (held.empty() || held.front() > cycle - kBackToBackLead) return;
+  for (int quantum : quantum_floor_)
+    if (quantum < payload_ceiling_) return;
+  for (const OutPeriod& period : out_[output])
+    if (period.from_early <= cycle && period.back_late() > cycle - 2 * kSlot) return;
+  ++back_to_back_checks_;
+  if (!valid)
+    error("output %d: tx_tvalid low at cycle %lld after a last beat on a ready port, with %zu complete cells in the "
+          "egress buffer, the oldest since cycle %lld",
+          output, static_cast<long long>(cycle), held.size(), static_cast<long long>(held.front()));
 }
 
 uint64_t Model::served_since(int output, int cls, int64_t cycle) const {
@@ -938,9 +981,13 @@ CounterExpectation Model::counters() const {
     if (cell.kind != CellKind::Good) {
       if (cell.last_cycle < 0) continue;
       ++result.malformed[input];
-      // a cell found malformed after its first beat was offered to admission too
+
+      // a cell found malformed after its first beat also counts as admitted or dropped at its first beat
       if (offered_to_admission(cell.kind)) {
-        ++result.dropped[input][cls].high;
+        result.accepted[input][cls].low += cell.must_admit;
+        result.accepted[input][cls].high += !cell.must_drop;
+        result.dropped[input][cls].low += cell.must_drop;
+        result.dropped[input][cls].high += !cell.must_admit;
         ++result.late_malformed[input][cls];
       }
       continue;

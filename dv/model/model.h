@@ -27,10 +27,15 @@ constexpr int64_t kNever = INT64_MAX / 4;
 constexpr int64_t kXoffAdmitLatency = 3;
 constexpr int64_t kXoffFreeLatency = 2 * kSlot;
 
+// a complete cell held in the egress buffer this many cycles after its last beat came off the crossbar must be presented
+// in the cycle after a last beat on a ready port
+constexpr int64_t kBackToBackLead = 3;
+
 struct Departure {
   int output;
   int64_t cycle;
   int64_t end;
+  int64_t present;
 };
 
 // destination expectation of one cell for one group bitmap it may have read
@@ -154,6 +159,15 @@ class Model {
   void stat_clear(int64_t cycle);
   CounterExpectation counters() const;
   uint64_t served_since(int output, int cls, int64_t cycle) const;
+
+  // egress buffers as seen on the crossbar cell stream, and the back-to-back rule on a ready port
+  void egress_beat(int output, int64_t cycle, bool last_beat);
+  void egress_sent(int output);
+  size_t egress_cells(int output) const { return egress_cells_[output].size(); }
+  int64_t egress_latest(int output) const { return egress_latest_[output]; }
+  void quantum_written(int cls, int bytes);
+  void back_to_back_check(int output, int64_t cycle, bool valid);
+  uint64_t back_to_back_checks() const { return back_to_back_checks_; }
 
   // cells
   uint64_t new_cell(int input, CellKind kind, const Header& header);
@@ -283,6 +297,12 @@ class Model {
   std::vector<std::array<int, kClasses>> recent_freed_;
   std::vector<std::array<int, kClasses>> recent_freed_head_;
   std::vector<int> egress_bound_;
+  // cycle of the last beat of every complete cell held, oldest first
+  std::vector<std::deque<int64_t>> egress_cells_;
+  std::vector<int64_t> egress_latest_;
+  std::array<int, kClasses> quantum_floor_{};
+  int payload_ceiling_ = 0;
+  uint64_t back_to_back_checks_ = 0;
   std::vector<int> egress_done_;
   std::vector<int> egress_now_;
   int64_t clock_ = 0;

@@ -6,6 +6,7 @@
 #include <cstring>
 
 #include "Vmv_switch.h"
+#include "Vmv_switch_mv_cell_stream_if.h"
 #include "ports.h"
 #include "regs.h"
 #include "verilated.h"
@@ -107,7 +108,10 @@ void Env::reset(int low_cycles) {
     sink.stalled = false;
   }
   for (RxSource& source : rx_) source.xoff_history.clear();
-  for (TxSink& sink : tx_) sink.present = -1;
+  for (TxSink& sink : tx_) {
+    sink.present = -1;
+    sink.last_accepted = -1;
+  }
   apb_state_ = ApbState::Idle;
   apb_queued_ = false;
   apb_poll_ = false;
@@ -212,6 +216,7 @@ void Env::sample_tx(int output) {
   }
   uint8_t beat[kBeatBytes];
   bool last = get_bit(top_->tx_tlast, output);
+  if (sink.ready && sink.last_accepted == cycle_ - 1) model_.back_to_back_check(output, cycle_, valid);
   if (valid || sink.stalled) get_bytes(top_->tx_tdata, output * kDataWidth, beat, kBeatBytes);
   if (sink.stalled) {
     if (!valid)
@@ -247,7 +252,9 @@ void Env::sample_tx(int output) {
   }
   if (++sink.beat < kBeats) return;
   sink.beat = 0;
+  sink.last_accepted = cycle_;
   ++sink.cells;
+  model_.egress_sent(output);
   model_.departure(output, sink.cell.data(), sink.start, sink.present, cycle_);
   sink.present = -1;
   if (on_departure) on_departure(output, payload_tag(sink.cell.data()), sink.start);
@@ -270,6 +277,8 @@ void Env::sample_apb() {
   apb_result_.data = top_->prdata;
   apb_result_.error = top_->pslverr;
   apb_result_.done_cycle = cycle_;
+  bool quantum = apb_address_ >= reg::kDrrQuantum && apb_address_ < reg::kDrrQuantum + 4 * kClasses;
+  if (apb_write_ && quantum && !top_->pslverr) model_.quantum_written((apb_address_ - reg::kDrrQuantum) / 4, apb_data_);
 
   // a scenario's own FLUSH_BUSY read tells the model as much as the poll does
   if (!apb_write_ && apb_address_ == reg::kFlushBusy && !top_->pslverr) {
@@ -349,6 +358,9 @@ void Env::step() {
 
   // sample ahead of the rising edge
   for (int input = 0; input < kPorts; ++input) sample_rx(input, get_bit(top_->rx_tready, input));
+  const Vmv_switch_mv_cell_stream_if& cells = *top_->__PVT__mv_switch__DOT__cells;
+  for (int output = 0; output < kPorts; ++output)
+    model_.egress_beat(output, cycle_, rst_n_ && get_bit(cells.valid, output) && get_bit(cells.last, output));
   for (int output = 0; output < kPorts; ++output) sample_tx(output);
   sample_apb();
   check_idle_outputs();
@@ -604,6 +616,8 @@ int Env::finish(bool expect_no_drops) {
   model_.print_xoff_tally(test_name);
   model_.require_xoff_checks();
   model_.final_check(expect_no_drops);
+  std::printf("RESULT %s back-to-back checks %llu\n", test_name.c_str(),
+              static_cast<unsigned long long>(model_.back_to_back_checks()));
   std::printf("STAT %s cycles=%lld cells=%zu dropped=%llu\n", test_name.c_str(), static_cast<long long>(cycle_),
               model_.record_count(), static_cast<unsigned long long>(model_.dropped_cells()));
   if (model_.errors() == 0) {
@@ -740,7 +754,8 @@ void Env::check_counters() {
       in_range("dropped", port, cls, dropped, drop.low, drop.high);
       // every offered cell is either accepted or dropped
       uint64_t offered = expected.offered[port][cls];
-      in_range("accepted + dropped", port, cls, accepted + dropped, offered, offered + expected.late_malformed[port][cls]);
+      in_range("accepted + dropped", port, cls, accepted + dropped, offered + expected.late_malformed[port][cls],
+               offered + expected.late_malformed[port][cls]);
       in_range("flushed", port, cls, flushed, expected.flushed[port][cls].low, expected.flushed[port][cls].high);
       in_range("served", port, cls, served, expected.served[port][cls], expected.served[port][cls]);
       in_range("discarded", port, cls, discarded, expected.discarded[port][cls].low,

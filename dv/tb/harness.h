@@ -64,6 +64,7 @@ struct TxSink {
   int beat = 0;
   int64_t start = -1;
   int64_t present = -1;
+  int64_t last_accepted = -1;
   uint64_t cells = 0;
 };
 
