@@ -271,6 +271,14 @@ A malformed cell is discarded whole. It is not transmitted, takes no buffer
 once it ends, counts as one malformed cell of its input and does not count as
 an offered arrival. The next cell on the port is received normally.
 
+The first four checks look at the header alone, and a cell that fails one of
+them is never offered to admission. A cell that passes them is offered to
+admission at its first beat and counts there as accepted or dropped for its
+input and class, whatever its later beats show. When such a cell is then
+found malformed (byte qualifier, line error, early end or late end), it is
+discarded and also counts as one malformed cell of its input. This holds
+when the fault is on the first beat too.
+
 Admission
 ~~~~~~~~~
 
@@ -759,13 +767,14 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - accepted
      - input
      - class
-     - cells queued on at least one output
+     - cells queued on at least one output, and cells taken by admission
+       and then found malformed
    * - 1
      - dropped
      - input
      - class
-     - cells offered to admission and not queued: dropped at admission, at
-       a fenced input, or with an empty destination set
+     - cells dropped at admission (also when they are found malformed
+       later), at a fenced input, or with an empty destination set
    * - 2
      - flushed
      - input
@@ -776,7 +785,7 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - malformed
      - input
      - ignored
-     - malformed cells
+     - malformed cells of every kind
    * - 4
      - served
      - output
@@ -798,8 +807,10 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - memory
      - double-bit errors found
 
-Every event is counted, whatever the load. A set number above 7, a port of N
-or more or a memory above 2 reads as zero.
+Every event is counted, whatever the load. Every cell offered to admission
+counts exactly once as accepted or as dropped (Receive), and every malformed
+cell counts once as malformed. A set number above 7, a port of N or more or
+a memory above 2 reads as zero.
 
 Reset
 -----

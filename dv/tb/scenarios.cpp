@@ -121,7 +121,10 @@ int scenario_malformed(Env& env, Options& options) {
     good(input);
   }
   wait_received(env, 100000);
-  return finish_drained(env, true);
+  env.drain(drain_limit());
+  env.check_buffers_free();
+  env.check_counters();
+  return env.finish(true);
 }
 
 // register access types and reset values
