@@ -69,6 +69,8 @@ int main(int argc, char** argv) {
       {"ecc_single", scenario_ecc_single},
       {"registers_shadow", scenario_registers_shadow},
       {"egress_tier_stall", scenario_egress_tier_stall},
+      {"tier_apply_ready", scenario_tier_apply_ready},
+      {"tier_arrival_ready", scenario_tier_arrival_ready},
       {"reset_flush_xoff", scenario_reset_flush_xoff},
       {"share_weighted", scenario_share_weighted},
       {"starvation", scenario_starvation},

@@ -40,6 +40,8 @@ int scenario_ecc_double(Env& env, Options& options);
 int scenario_ecc_single(Env& env, Options& options);
 int scenario_registers_shadow(Env& env, Options& options);
 int scenario_egress_tier_stall(Env& env, Options& options);
+int scenario_tier_apply_ready(Env& env, Options& options);
+int scenario_tier_arrival_ready(Env& env, Options& options);
 int scenario_reset_flush_xoff(Env& env, Options& options);
 
 }  // namespace mv

@@ -166,6 +166,19 @@ void check_tier_order(Env& env, const std::vector<uint64_t>& high_tags, const st
               classes.c_str());
 }
 
+uint32_t reset_tiers() {
+  uint32_t tiers = 0;
+  for (int cls = 0; cls < kClasses; ++cls) tiers |= static_cast<uint32_t>(cls) << (3 * cls);
+  return tiers;
+}
+
+// class 0 on the top tier and class 7 on the bottom one
+uint32_t swapped_tiers() {
+  uint32_t tiers = 0;
+  for (int cls = 0; cls < kClasses; ++cls) tiers |= static_cast<uint32_t>(cls == 0 ? 7 : cls == 7 ? 0 : cls) << (3 * cls);
+  return tiers;
+}
+
 }  // namespace
 
 int scenario_counters_mixed(Env& env, Options& options) { return run_counter_traffic(env, options, false); }
@@ -453,9 +466,7 @@ int scenario_registers_shadow(Env& env, Options& options) {
       check_tier_order(env, low_tags, high_tags, what);
   };
   order_test(true, "reset tiers");
-  uint32_t swapped = 0;
-  for (int cls = 0; cls < kClasses; ++cls) swapped |= static_cast<uint32_t>(cls == 0 ? 7 : cls == 7 ? 0 : cls) << (3 * cls);
-  env.write(reg::kClassTier, swapped);
+  env.write(reg::kClassTier, swapped_tiers());
   order_test(true, "tiers written but not applied");
   env.apply_config();
   order_test(false, "tiers applied");
@@ -513,6 +524,159 @@ int scenario_egress_tier_stall(Env& env, Options& options) {
   env.tx(output).ready_probability = 1;
   env.drain(drain_limit());
   check_tier_order(env, high_tags, low_tags, "cells behind a stalled port");
+  env.check_buffers_free();
+  return env.finish(true);
+}
+
+// the reset tiers are applied while class 0 cells leave back to back and a class 7 cell waits behind them
+
+int scenario_tier_apply_ready(Env& env, Options& options) {
+  int cells = options.integer("cells", 6);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int output = 3;
+  const int late_input = kPorts - 1;
+  int failures = 0;
+  for (int offset = -kSlot - 1; offset <= 3; ++offset) {
+    env.write(reg::kClassTier, swapped_tiers());
+    env.apply_config();
+
+    // the class 0 cells reach the stalled port first, so one of them is presented before the class 7 cell arrives
+    env.tx(output).ready_probability = 0;
+    std::vector<uint64_t> low_tags;
+    for (int index = 0; index < cells; ++index) low_tags.push_back(env.send(index % late_input, unicast(output, 0)));
+    wait_inputs_empty(env, low_tags);
+    uint64_t high_tag = env.send(late_input, unicast(output, 7));
+    wait_inputs_empty(env, {high_tag});
+    if (env.model().egress_cells(output) != static_cast<size_t>(cells + 1))
+      env.model().error("offset %d: the cell stream brought %zu cells to output %d, %d were sent", offset,
+                        env.model().egress_cells(output), output, cells + 1);
+    env.write(reg::kClassTier, reset_tiers());
+
+    // the port restarts two cells ahead of the boundary, which lies offset cycles before the slot start of the copy
+    int64_t target = env.model().next_slot_start(env.cycle() + 4 * kSlot + 8);
+    int64_t boundary = target - offset;
+    int64_t release = boundary - 2 * kSlot;
+    int64_t write_start = target - kSlot / 2 - 2;
+    bool released = false;
+    bool written = false;
+    while (!released || !written) {
+      if (env.cycle() == release) {
+        env.tx(output).ready_probability = 1;
+        released = true;
+      }
+      if (env.cycle() == write_start) {
+        env.start_access(true, reg::kCtrl, reg::kCtrlApply);
+        written = true;
+      }
+      env.step();
+    }
+    env.run_until([&] { return !env.access_busy(); }, 20, "the apply write");
+    if (env.last_access().error) env.model().error("CTRL.APPLY write returned pslverr");
+    int64_t done = env.last_access().done_cycle;
+    env.model().apply(env.shadow(), done);
+    int64_t copy = env.model().next_slot_start(done + 1);
+    env.drain(drain_limit());
+
+    const CellRecord& high = env.model().record(high_tag);
+    if (high.departures.size() != 1) {
+      env.model().error("offset %d: the class 7 cell left %zu times", offset, high.departures.size());
+      continue;
+    }
+    int64_t high_present = high.departures[0].present;
+    std::vector<int64_t> low_present;
+    for (uint64_t tag : low_tags)
+      for (const Departure& departure : env.model().record(tag).departures) low_present.push_back(departure.present);
+    std::sort(low_present.begin(), low_present.end());
+
+    // old tiers before the copy, either order in its first three cycles, new tiers from then on
+    int errors = env.model().errors();
+    for (int64_t present : low_present) {
+      if (present >= copy + 3 && present < high_present)
+        env.model().error("offset %d: class 0 cell presented at cycle %lld, %lld cycles after the copy at %lld, ahead "
+                          "of the class 7 cell presented at %lld",
+                          offset, static_cast<long long>(present), static_cast<long long>(present - copy),
+                          static_cast<long long>(copy), static_cast<long long>(high_present));
+      if (high_present < copy && present > high_present)
+        env.model().error("offset %d: class 7 cell presented at cycle %lld, before the copy at %lld, ahead of a class 0 "
+                          "cell presented at %lld",
+                          offset, static_cast<long long>(high_present), static_cast<long long>(copy),
+                          static_cast<long long>(present));
+    }
+    if (env.model().errors() != errors) ++failures;
+
+    std::string order(low_present.size() + 1, '0');
+    order[std::count_if(low_present.begin(), low_present.end(), [&](int64_t present) { return present < high_present; })] =
+        '7';
+    std::printf("RESULT %s offset %d: copy at %lld, boundary at %lld, class 7 presented %lld cycles after the copy, "
+                "order %s\n",
+                env.test_name.c_str(), offset, static_cast<long long>(copy), static_cast<long long>(boundary),
+                static_cast<long long>(high_present - copy), order.c_str());
+  }
+  std::printf("RESULT %s rounds with a tier order error: %d\n", env.test_name.c_str(), failures);
+  env.write(reg::kClassTier, reset_tiers());
+  env.apply_config();
+  env.check_buffers_free();
+  return env.finish(true);
+}
+
+// a class 7 cell reaches the egress buffer at each phase of class 0 cells leaving back to back on a ready port
+
+int scenario_tier_arrival_ready(Env& env, Options& options) {
+  int cells = options.integer("cells", 16);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int output = 3;
+  const int late_input = kPorts - 1;
+  const int64_t tier_lead = 3;
+  int gaps = 0;
+  for (int phase = 0; phase < kSlot; ++phase) {
+    env.tx(output).ready_probability = 0;
+    std::vector<uint64_t> low_tags;
+    for (int index = 0; index < cells; ++index) low_tags.push_back(env.send(index % late_input, unicast(output, 0)));
+    wait_inputs_empty(env, low_tags);
+
+    // the class 7 cell arrives while the backlog drains, and its slot-aligned arrival meets each cell phase in turn
+    int64_t release = env.model().next_slot_start(env.cycle() + 2 * kSlot) + phase;
+    env.run_until([&] { return env.cycle() >= release; }, 4 * kSlot, "the restart");
+    env.tx(output).ready_probability = 1;
+    uint64_t high_tag = env.send(late_input, unicast(output, 7));
+    env.drain(drain_limit());
+
+    const CellRecord& high = env.model().record(high_tag);
+    int64_t arrival = env.model().egress_latest(output);
+    if (high.departures.size() != 1 || arrival < release) {
+      env.model().error("phase %d: the class 7 cell left %zu times, last arrival at cycle %lld", phase,
+                        high.departures.size(), static_cast<long long>(arrival));
+      continue;
+    }
+    std::vector<Departure> sent;
+    for (uint64_t tag : low_tags)
+      for (const Departure& departure : env.model().record(tag).departures) sent.push_back(departure);
+    for (const Departure& departure : sent)
+      if (departure.present >= arrival + tier_lead && departure.present < high.departures[0].present)
+        env.model().error("phase %d: class 0 cell presented at cycle %lld, %lld cycles after the class 7 cell reached "
+                          "the buffer, which was presented at %lld",
+                          phase, static_cast<long long>(departure.present),
+                          static_cast<long long>(departure.present - arrival),
+                          static_cast<long long>(high.departures[0].present));
+    sent.push_back(high.departures[0]);
+    std::sort(sent.begin(), sent.end(),
+              [](const Departure& left, const Departure& right) { return left.present < right.present; });
+    std::string gap_note = "none";
+    for (size_t index = 1; index < sent.size(); ++index) {
+      int64_t idle = sent[index].present - sent[index - 1].end - 1;
+      if (idle <= 0 || sent[index - 1].present < release) continue;
+      ++gaps;
+      gap_note = std::to_string(idle) + " idle cycles from " + std::to_string(sent[index - 1].end + 1 - arrival);
+    }
+    std::printf("RESULT %s phase %d: class 7 cell off the crossbar at %lld, presented %lld cycles later, gap %s\n",
+                env.test_name.c_str(), phase, static_cast<long long>(arrival),
+                static_cast<long long>(high.departures[0].present - arrival), gap_note.c_str());
+  }
+  std::printf("RESULT %s rounds with a gap on the ready port: %d\n", env.test_name.c_str(), gaps);
   env.check_buffers_free();
   return env.finish(true);
 }
