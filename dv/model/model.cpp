@@ -942,8 +942,9 @@ void Model::back_to_back_check(int output, int64_t cycle, bool valid) {
   ++back_to_back_checks_;
   if (!valid)
     error("output %d: tx_tvalid low at cycle %lld after a last beat on a ready port, with %zu complete cells in the "
-          "egress buffer, the oldest since cycle %lld",
-          output, static_cast<long long>(cycle), held.size(), static_cast<long long>(held.front()));
+          "egress buffer, the oldest since cycle %lld and the newest since cycle %lld",
+          output, static_cast<long long>(cycle), held.size(), static_cast<long long>(held.front()),
+          static_cast<long long>(held.back()));
 }
 
 uint64_t Model::served_since(int output, int cls, int64_t cycle) const {
