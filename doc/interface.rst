@@ -273,11 +273,12 @@ an offered arrival. The next cell on the port is received normally.
 
 The first four checks look at the header alone, and a cell that fails one of
 them is never offered to admission. A cell that passes them is offered to
-admission at its first beat and counts there as accepted or dropped for its
-input and class, whatever its later beats show. When such a cell is then
-found malformed (byte qualifier, line error, early end or late end), it is
-discarded and also counts as one malformed cell of its input. This holds
-when the fault is on the first beat too.
+admission at its first beat and may take a buffer cell there. When such a cell
+is then found malformed (byte qualifier, line error, early end or late end),
+it is discarded, its buffer cell is released at its last beat, and it counts
+only as one malformed cell of its input. It counts neither as accepted nor as
+dropped, whatever admission decided at its first beat. This holds when the
+fault is on the first beat too.
 
 Admission
 ~~~~~~~~~
@@ -767,14 +768,13 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - accepted
      - input
      - class
-     - cells queued on at least one output, and cells taken by admission
-       and then found malformed
+     - cells queued on at least one output
    * - 1
      - dropped
      - input
      - class
-     - cells dropped at admission (also when they are found malformed
-       later), at a fenced input, or with an empty destination set
+     - well-formed cells dropped at admission, at a fenced input, or with an
+       empty destination set
    * - 2
      - flushed
      - input
@@ -807,10 +807,9 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - memory
      - double-bit errors found
 
-Every event is counted, whatever the load. Every cell offered to admission
-counts exactly once as accepted or as dropped (Receive), and every malformed
-cell counts once as malformed. A set number above 7, a port of N or more or
-a memory above 2 reads as zero.
+Every event is counted, whatever the load. Every cell received counts exactly
+once, as accepted, as dropped or as malformed (Receive). A set number above
+7, a port of N or more or a memory above 2 reads as zero.
 
 Reset
 -----

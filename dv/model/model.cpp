@@ -966,9 +966,7 @@ CounterExpectation Model::counters() const {
   result.served.resize(kPorts);
   result.discarded.resize(kPorts);
   result.offered.resize(kPorts);
-  result.late_malformed.resize(kPorts);
   for (auto& row : result.offered) row.fill(0);
-  for (auto& row : result.late_malformed) row.fill(0);
   result.corrected = injected_single_;
   result.uncorrectable = injected_double_;
   for (auto& row : result.served) row.fill(0);
@@ -982,15 +980,6 @@ CounterExpectation Model::counters() const {
     if (cell.kind != CellKind::Good) {
       if (cell.last_cycle < 0) continue;
       ++result.malformed[input];
-
-      // a cell found malformed after its first beat also counts as admitted or dropped at its first beat
-      if (offered_to_admission(cell.kind)) {
-        result.accepted[input][cls].low += cell.must_admit;
-        result.accepted[input][cls].high += !cell.must_drop;
-        result.dropped[input][cls].low += cell.must_drop;
-        result.dropped[input][cls].high += !cell.must_admit;
-        ++result.late_malformed[input][cls];
-      }
       continue;
     }
     if (cell.last_cycle < 0) continue;

@@ -124,7 +124,6 @@ struct CounterExpectation {
   std::vector<std::array<uint64_t, 3>> corrected;
   std::vector<std::array<uint64_t, 3>> uncorrectable;
   std::vector<std::array<uint64_t, kClasses>> offered;
-  std::vector<std::array<uint64_t, kClasses>> late_malformed;
   uint64_t known_lossless_drops = 0;
   uint64_t lossless_offered = 0;
 };

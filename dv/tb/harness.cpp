@@ -752,10 +752,9 @@ void Env::check_counters() {
       const CounterRange& drop = expected.dropped[port][cls];
       in_range("accepted", port, cls, accepted, accept.low, accept.high);
       in_range("dropped", port, cls, dropped, drop.low, drop.high);
-      // every offered cell is either accepted or dropped
+      // every well-formed offered cell is either accepted or dropped
       uint64_t offered = expected.offered[port][cls];
-      in_range("accepted + dropped", port, cls, accepted + dropped, offered + expected.late_malformed[port][cls],
-               offered + expected.late_malformed[port][cls]);
+      in_range("accepted + dropped", port, cls, accepted + dropped, offered, offered);
       in_range("flushed", port, cls, flushed, expected.flushed[port][cls].low, expected.flushed[port][cls].high);
       in_range("served", port, cls, served, expected.served[port][cls], expected.served[port][cls]);
       in_range("discarded", port, cls, discarded, expected.discarded[port][cls].low,
