@@ -271,6 +271,15 @@ A malformed cell is discarded whole. It is not transmitted, takes no buffer
 once it ends, counts as one malformed cell of its input and does not count as
 an offered arrival. The next cell on the port is received normally.
 
+The first four checks look at the header alone, and a cell that fails one of
+them is never offered to admission. A cell that passes them is offered to
+admission at its first beat and may take a buffer cell there. When such a cell
+is then found malformed (byte qualifier, line error, early end or late end),
+it is discarded, its buffer cell is released at its last beat, and it counts
+only as one malformed cell of its input. It counts neither as accepted nor as
+dropped, whatever admission decided at its first beat. This holds when the
+fault is on the first beat too.
+
 Admission
 ~~~~~~~~~
 
@@ -792,8 +801,8 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - dropped
      - input
      - class
-     - cells offered to admission and not queued: dropped at admission, at
-       a fenced input, or with an empty destination set
+     - well-formed cells dropped at admission, at a fenced input, or with an
+       empty destination set
    * - 2
      - flushed
      - input
@@ -804,7 +813,7 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - malformed
      - input
      - ignored
-     - malformed cells
+     - malformed cells of every kind
    * - 4
      - served
      - output
@@ -826,8 +835,9 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - memory
      - double-bit errors found
 
-Every event is counted, whatever the load. A set number above 7, a port of N
-or more or a memory above 2 reads as zero.
+Every event is counted, whatever the load. Every cell received counts exactly
+once, as accepted, as dropped or as malformed (Receive). A set number above
+7, a port of N or more or a memory above 2 reads as zero.
 
 Reset
 -----
