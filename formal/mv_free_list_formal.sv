@@ -28,7 +28,7 @@ module mv_free_list_formal
   logic pop_q;
   len_t free_count;
 
-  assign pop = rst_n && pop_any && available;
+  assign pop  = rst_n && pop_any && available;
   assign push = rst_n && push_any && owned_q[push_ptr_any];
 
   mv_free_list dut (
@@ -55,17 +55,17 @@ module mv_free_list_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_q <= '1;
+      free_q  <= '1;
       owned_q <= '0;
-      pop_q <= 1'b0;
+      pop_q   <= 1'b0;
     end else begin
       pop_q <= pop;
       if (pop_q) begin
-        free_q[pop_ptr] <= 1'b0;
+        free_q[pop_ptr]  <= 1'b0;
         owned_q[pop_ptr] <= 1'b1;
       end
       if (push) begin
-        free_q[push_ptr_any] <= 1'b1;
+        free_q[push_ptr_any]  <= 1'b1;
         owned_q[push_ptr_any] <= 1'b0;
       end
     end
@@ -74,10 +74,29 @@ module mv_free_list_formal
   // a pointer is handed out only while free, and every free pointer can be popped
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (!pop_q || free_q[pop_ptr]);
-      assert (!pop_q || !(push && push_ptr_any == pop_ptr));
-      assert (available == (32'(free_count) - 32'(pop_q) != 0));
-      assert (!pop_single_error && !pop_double_error);
+      a_pop_free : assert (!pop_q || free_q[pop_ptr]);
+      a_pop_not_pushed : assert (!pop_q || !(push && push_ptr_any == pop_ptr));
+      a_available : assert (available == (32'(free_count) - 32'(pop_q) != 0));
+      a_no_error : assert (!pop_single_error && !pop_double_error);
+    end
+  end
+
+  // strengthening invariants of the unit checker
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_owned :
+      assert (owned_q == ~free_q && free_q == dut.u_free_list_checker.free_q
+          && pop_q == dut.u_free_list_checker.answer_q);
+      a_ranges : assert (dut.u_free_list_checker.g_queue.ranges);
+      a_pointers : assert (dut.u_free_list_checker.g_queue.pointers);
+      a_answer_state : assert (dut.u_free_list_checker.g_queue.answer_state);
+      a_answer_pointer : assert (dut.u_free_list_checker.g_queue.answer_pointer);
+      a_fresh_free : assert (dut.u_free_list_checker.g_queue.fresh_free);
+      a_free_total : assert (dut.u_free_list_checker.g_queue.free_total);
+      a_entry_clean : assert (&dut.u_free_list_checker.g_queue.entry_clean);
+      a_entry_free : assert (&dut.u_free_list_checker.g_queue.entry_free);
+      a_entry_unique : assert (&dut.u_free_list_checker.g_queue.entry_unique);
+      a_not_injected : assert (!dut.u_free_list_checker.injected_q);
     end
   end
 
