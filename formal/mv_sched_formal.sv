@@ -62,7 +62,7 @@ module mv_sched_formal
   logic at_commit;
   logic at_dequeue;
 
-  assign at_commit = phase_q == phase_t'(PhCommit);
+  assign at_commit  = phase_q == phase_t'(PhCommit);
   assign at_dequeue = phase_q == phase_t'(PhDequeue);
 
   always_ff @(posedge clk) begin
@@ -142,6 +142,34 @@ module mv_sched_formal
     end
   end
 
+  // strengthening invariants, the booking checker's and the harness models
+  logic [NumPorts-1:0] length_cover;
+  logic [NumPorts-1:0] credit_match;
+
+  always_comb begin
+    for (int in = 0; in < NumPorts; in++) begin
+      length_cover[in] = 1'b1;
+      for (int out = 0; out < NumPorts; out++) begin
+        if (32'(length_q[in][out]) < 32'(dut.pend[in][out])
+            + 32'(at_dequeue && dequeue_q[in][out])) begin
+          length_cover[in] = 1'b0;
+        end
+        if (int'(length_q[in][out]) > CellsPerInput) length_cover[in] = 1'b0;
+      end
+      if (dequeue_q[in] != dut.committed[in]) length_cover[in] = 1'b0;
+    end
+    for (int out = 0; out < NumPorts; out++) begin
+      credit_match[out] = int'(held_q[out]) + int'(dut.out_credit[out]) == EgressCells;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_length_cover : assert (&length_cover);
+      a_credit_match : assert (&credit_match);
+    end
+  end
+
   // reachability of the checked cases
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -149,6 +177,8 @@ module mv_sched_formal
       cover (sched.commit_valid == '1);
       cover (sched.src_valid[0] && held_q[0] == (EgressCreditWidth + 1)'(EgressCells - 1));
       cover (sched.commit_bitmap[1][2] && length_q[1][2] == len_t'(1));
+      cover (phase_q == phase_t'(PhSnapshot) && length_q[1][2] == len_t'(1) && dut.pend[1][2] != '0
+          && !dequeue_q[1][2]);
     end
   end
 
