@@ -9,6 +9,7 @@ module mv_voq_checker
     input logic   frozen,
 
     input logic enq_valid,
+    input ptr_t enq_ptr,
     input port_mask_t enq_bitmap,
     input port_mask_t enq_hit,
     input class_t enq_cls,
@@ -39,6 +40,7 @@ module mv_voq_checker
 
     input port_mask_t flushing,
     input logic walk_fire,
+    input logic report_fire,
     input port_t walk_out_q,
     input class_t walk_cls_q,
     input ptr_t walk_ptr_q,
@@ -117,6 +119,62 @@ module mv_voq_checker
   c_flush_fenced_cells :
   cover property (@(posedge clk) disable iff (!rst_n) fenced_cells_flushing);
 
+  // Expected order of every class list, a ring of pointers per output and
+  // class kept from the enqueues. A frozen tile stops checking, because a
+  // double-bit error leaves its lists as they were.
+  ptr_t order_q[NumPorts][NumClasses][CellsPerInput];
+  ptr_t order_head_q[NumPorts][NumClasses];
+  len_t order_len_q[NumPorts][NumClasses];
+  logic order_stop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head_q <= '{default: '0};
+      order_len_q  <= '{default: '0};
+      order_stop_q <= 1'b0;
+    end else begin
+      if (frozen) order_stop_q <= 1'b1;
+      for (int j = 0; j < NumPorts; j++) begin
+        logic   leave;
+        class_t leave_cls;
+        leave = pop[j] || (walk_fire && walk_out_q == port_t'(j));
+        leave_cls = pop[j] ? bind_cls_q : walk_cls_q;
+        if (enq_hit[j]) begin
+          order_q[j][enq_cls][order_head_q[j][enq_cls]+ptr_t'(order_len_q[j][enq_cls])] <= enq_ptr;
+        end
+        for (int c = 0; c < NumClasses; c++) begin
+          logic push_here;
+          logic leave_here;
+          push_here  = enq_hit[j] && enq_cls == class_t'(c);
+          leave_here = leave && leave_cls == class_t'(c);
+          if (report_fire && walk_out_q == port_t'(j) && walk_cls_q == class_t'(c)) begin
+            order_len_q[j][c] <= '0;
+          end else begin
+            order_len_q[j][c] <= order_len_q[j][c] + len_t'(push_here) - len_t'(leave_here);
+          end
+          if (leave_here) order_head_q[j][c] <= order_head_q[j][c] + ptr_t'(1);
+        end
+      end
+    end
+  end
+
+  logic [NumPorts-1:0] service_order;
+  logic walk_order;
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      service_order[j] = !pop[j] || order_stop_q || frozen || (order_len_q[j][bind_cls_q] != '0
+          && order_q[j][bind_cls_q][order_head_q[j][bind_cls_q]] == bind_ptr_q);
+    end
+    walk_order = !walk_fire || order_stop_q || (order_len_q[walk_out_q][walk_cls_q] != '0
+        && order_q[walk_out_q][walk_cls_q][order_head_q[walk_out_q][walk_cls_q]] == walk_ptr_q);
+  end
+
+  a_service_order :
+  assert property (@(posedge clk) disable iff (!rst_n) &service_order);
+  a_walk_order :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_order);
+
   for (genvar j = 0; j < NumPorts; j++) begin : g_port
     len_t class_sum;
 
@@ -162,6 +220,7 @@ bind mv_voq_mgr mv_voq_checker #(
     .phase        (slot.phase),
     .frozen       (frozen),
     .enq_valid    (voq_enq.valid),
+    .enq_ptr      (enq_ptr),
     .enq_bitmap   (voq_enq.bitmap),
     .enq_hit      (enq_hit),
     .enq_cls      (enq_cls),
@@ -188,6 +247,7 @@ bind mv_voq_mgr mv_voq_checker #(
     .voq_len_q    (voq_len_q),
     .flushing     (flush.flushing),
     .walk_fire    (walk_fire),
+    .report_fire  (report_fire),
     .walk_out_q   (walk_out_q),
     .walk_cls_q   (walk_cls_q),
     .walk_ptr_q   (walk_ptr_q),
