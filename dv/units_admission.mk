@@ -20,6 +20,8 @@ ADMISSION_SOURCES := \
   rtl/admission/mv_admission_release.sv \
   rtl/admission/mv_admission.sv \
   rtl/admission/mv_admission_checker.sv \
+  rtl/admission/mv_free_list_checker.sv \
+  rtl/admission/mv_refcount_checker.sv \
   rtl/top/mv_slot_timer.sv \
   dv/units/admission/tb_admission.sv
 
