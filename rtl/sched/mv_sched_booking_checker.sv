@@ -13,6 +13,7 @@ module mv_sched_booking_checker
     input port_mask_t engine_reserve[NumEngines][NumPorts],
     input port_mask_t engine_reserve_out[NumEngines],
     input port_mask_t engine_matched[NumEngines],
+    input port_mask_t own[NumPorts],
     input port_t engine_match_out[NumEngines][NumPorts],
     input pend_t pend[NumPorts][NumPorts],
     input pend_t pend_out[NumPorts],
@@ -126,23 +127,32 @@ module mv_sched_booking_checker
     end
   end
 
-  // one cell per output, one cell per input, taken from a VOQ that holds it
+  // One cell per output and per input. The matched VOQ of a commit is one
+  // that the committing engine reserved at its snapshot, and an extension
+  // VOQ holds a cell beyond those reserved by the other engines in flight.
+  // That the VOQ still holds the cell depends on the queue manager, so the
+  // formal harness checks it against its own lengths.
   logic output_once;
   logic input_once;
-  logic within_length;
+  logic commit_reserved;
   logic within_credit;
 
   always_comb begin
     output_once = 1'b1;
     input_once = 1'b1;
-    within_length = 1'b1;
+    commit_reserved = 1'b1;
     within_credit = 1'b1;
     for (int out = 0; out < NumPorts; out++) begin
       int takers;
       takers = 0;
       for (int in = 0; in < NumPorts; in++) begin
         takers += int'(commit_bitmap[in][out]);
-        if (commit_bitmap[in][out] && voq_len[in][out] == '0) within_length = 1'b0;
+        if (commit_bitmap[in][out]) begin
+          if (port_t'(out) == match_out[in] ? !own[in][out]
+              : voq_len[in][out] <= len_t'(pend[in][out]) - len_t'(own[in][out])) begin
+            commit_reserved = 1'b0;
+          end
+        end
       end
       if (takers > 1 || (takers == 1) != src_valid[out]) output_once = 1'b0;
       if (src_valid[out] && credit[out] == '0) within_credit = 1'b0;
@@ -160,7 +170,7 @@ module mv_sched_booking_checker
     if (rst_n) begin
       a_output_once : assert (output_once);
       a_input_once : assert (input_once);
-      a_within_length : assert (within_length);
+      a_reserved : assert (commit_reserved);
       a_within_credit : assert (within_credit);
       a_engine_timing : assert (engine_timing);
       a_pend_exact : assert (pend_exact);
@@ -181,8 +191,8 @@ module mv_sched_booking_checker
   a_one_cell_per_input :
   assert property (disable iff (!rst_n) input_once);
 
-  a_commit_within_length :
-  assert property (disable iff (!rst_n) within_length);
+  a_commit_reserved :
+  assert property (disable iff (!rst_n) commit_reserved);
 
   a_commit_within_credit :
   assert property (disable iff (!rst_n) within_credit);
@@ -217,6 +227,7 @@ bind mv_scheduler mv_sched_booking_checker #(
     .engine_reserve_out(engine_reserve_out),
     .engine_matched    (engine_matched),
     .engine_match_out  (engine_match_out),
+    .own               (own),
     .pend              (pend),
     .pend_out          (pend_out),
     .credit            (out_credit),
