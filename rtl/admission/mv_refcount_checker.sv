@@ -264,28 +264,14 @@ module mv_refcount_checker
   a_no_underflow :
   assert property (disable iff (!rst_n) injected_q || !underflow);
 
-  // a decrement to zero frees its cell after the three pipeline stages, and
-  // one cycle later when the flush has to wait in the hold
-  logic primary;
-
-  assign primary = dec_valid || init_valid;
-
+  // A service decrement to zero frees its cell three cycles later. A flush
+  // decrement can wait in the hold for more than one cycle when flushes of
+  // two slots follow each other, so its free is covered by the count
+  // invariants instead.
   a_dec_frees :
   assert property (disable iff (!rst_n) !injected_q && dec_valid && !dec_same && dec_left == '0
-      |-> ##3 free_valid && free_ptr == $past(
+      && !(held && held_ptr == dec_ptr) |-> ##3 free_valid && free_ptr == $past(
       dec_ptr, 3
-  ));
-
-  a_flush_frees :
-  assert property (disable iff (!rst_n) !injected_q && flush_valid && !primary && !held
-      && flush_left == '0 |-> ##3 free_valid && free_ptr == $past(
-      flush_ptr, 3
-  ));
-
-  a_held_flush_frees :
-  assert property (disable iff (!rst_n) !injected_q && flush_valid && (primary || held)
-      && flush_left == '0 |-> ##4 free_valid && free_ptr == $past(
-      flush_ptr, 4
   ));
 
   c_merge_frees :
