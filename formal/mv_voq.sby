@@ -1,15 +1,26 @@
 [tasks]
+prove
+pdr
 bmc
+deep
 cover
 
 [options]
+prove: mode prove
+prove: depth 3
+pdr: mode prove
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 24
+deep: mode bmc
+deep: depth 36
 cover: mode cover
-cover: depth 64
+cover: depth 40
 
 [engines]
+prove: smtbmc bitwuzla
+pdr: abc pdr
 bmc: smtbmc bitwuzla
+deep: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -217,6 +217,141 @@ module mv_voq_formal
     end
   end
 
+  // strengthening invariants, the lists and the registers of the slot pipeline
+  logic [NumPorts-1:0][NumClasses-1:0] list_state;
+  logic [NumPorts-1:0][NumClasses-1:0] list_links;
+  logic [NumPorts-1:0] best_state;
+  logic [NumPorts-1:0] extend_state;
+
+  for (genvar j = 0; j < NumPorts; j++) begin : g_list
+    ptr_t link[CellsPerInput];
+    logic link_single[CellsPerInput];
+    logic link_double[CellsPerInput];
+    ptr_t refill;
+    logic refill_single;
+    logic refill_double;
+
+    for (genvar p = 0; p < CellsPerInput; p++) begin : g_word
+      mv_secded_dec #(
+          .DataWidth(PtrWidth)
+      ) u_decoder (
+          .code        (dut.g_bank[j].u_next.mem[p]),
+          .data        (link[p]),
+          .single_error(link_single[p]),
+          .double_error(link_double[p])
+      );
+    end
+
+    mv_secded_dec #(
+        .DataWidth(PtrWidth)
+    ) u_refill_decoder (
+        .code        (dut.read_code[j]),
+        .data        (refill),
+        .single_error(refill_single),
+        .double_error(refill_double)
+    );
+
+    always_comb begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int length;
+        logic refilling;
+        length = int'(expected_len_q[j][c]);
+        refilling = dut.refill_q[j] && dut.refill_cls_q[j] == class_t'(c);
+        list_state[j][c] = dut.len_q[j][c] == expected_len_q[j][c] && length <= CellsPerInput;
+        if (length >= 1) begin
+          if (dut.head_q[j][c] != expected_q[j][c][0]) list_state[j][c] = 1'b0;
+          if (dut.tail_q[j][c] != expected_q[j][c][length-1]) list_state[j][c] = 1'b0;
+        end
+        if (length >= 2) begin
+          if (refilling) begin
+            if (refill_single || refill_double || refill != expected_q[j][c][1]) begin
+              list_state[j][c] = 1'b0;
+            end
+          end else if (dut.second_q[j][c] != expected_q[j][c][1]) begin
+            list_state[j][c] = 1'b0;
+          end
+        end
+        if (refilling && length < 2) list_state[j][c] = 1'b0;
+        list_links[j][c] = 1'b1;
+        for (int k = 0; k < CellsPerInput; k++) begin
+          ptr_t entry;
+          entry = expected_q[j][c][k];
+          if (k < length) begin
+            if (class_of_q[entry] != class_t'(c) || !queued_q[j][entry]) list_links[j][c] = 1'b0;
+            for (int other = 0; other < k; other++) begin
+              if (expected_q[j][c][other] == entry) list_links[j][c] = 1'b0;
+            end
+          end
+          if (k >= 1 && k + 1 < length) begin
+            if (link_single[entry] || link_double[entry] || link[entry] != expected_q[j][c][k+1]) begin
+              list_links[j][c] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // the bound class of every output heads an occupied list from the dequeue to the next match
+  logic after_dequeue;
+
+  assign after_dequeue = phase_q > phase_t'(PhDequeue) || phase_q == phase_t'(PhMatch);
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      class_t best;
+      best = dut.best_cls_q[j];
+      best_state[j] = !after_dequeue || expected_voq[j] == '0 || (expected_len_q[j][best] != '0
+          && dut.best_ptr_q[j] == expected_q[j][best][0]);
+      extend_state[j] = 1'b1;
+      if (phase_q == phase_t'(PhBind) && dut.ext_q[j] || (phase_q == phase_t'(PhCommit)
+          || phase_q == phase_t'(PhDequeue)) && extend_q[j]) begin
+        extend_state[j] = expected_len_q[j][dut.bind_cls_q] != '0 && port_t'(j) != match_out_q
+            && expected_q[j][dut.bind_cls_q][0] == dut.bind_ptr_q;
+      end
+      if (phase_q != phase_t'(PhBind) && dut.ext_q[j]) extend_state[j] = 1'b0;
+    end
+  end
+
+  logic bind_state;
+  logic quiet_state;
+
+  always_comb begin
+    bind_state = 1'b1;
+    if (phase_q == phase_t'(PhBind) || phase_q == phase_t'(PhCommit)
+        || phase_q == phase_t'(PhDequeue)) begin
+      if (dut.bind_valid_q != match_q) bind_state = 1'b0;
+      if (match_q && (dut.bind_out_q != match_out_q
+          || expected_len_q[match_out_q][dut.bind_cls_q] == '0
+          || expected_q[match_out_q][dut.bind_cls_q][0] != dut.bind_ptr_q)) begin
+        bind_state = 1'b0;
+      end
+    end
+    if (phase_q == phase_t'(PhDequeue)) begin
+      if (dut.deq_valid_q != match_q) bind_state = 1'b0;
+      if (match_q && (dut.deq_bitmap_q != dequeue_q
+          || dequeue_q != ((port_mask_t'(1) << match_out_q) | extend_q))) begin
+        bind_state = 1'b0;
+      end
+    end else if (dut.deq_valid_q) begin
+      bind_state = 1'b0;
+    end
+    quiet_state = !dut.dbe_seen_q && !dut.inject_pending_q && dut.err_single_q == '0
+        && dut.err_double_q == '0 && !dut.walk_valid_q
+        && (dut.refill_q == '0 || phase_q == phase_t'(PhDequeue + 1));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_list_state : assert (&list_state);
+      a_list_links : assert (&list_links);
+      a_best_state : assert (&best_state);
+      a_extend_state : assert (&extend_state);
+      a_bind_state : assert (bind_state);
+      a_quiet_state : assert (quiet_state);
+    end
+  end
+
   // reachability
   logic [NumPorts-1:0] long_pop;
 
