@@ -3,14 +3,16 @@ FORMAL_DIR ?= $(BUILD_DIR)/formal
 SBY ?= sby
 
 # unit:task pairs from formal/mv_<unit>.sby
-FORMAL_RUNS ?= admission:bmc admission:cover free_list:bmc free_list:cover sched:bmc sched:cover ingress:prove ingress:bmc ingress:cover
+FORMAL_RUNS ?= free_list:prove refcount:prove sched:prove ingress:prove voq:bmc \
+  admission:cover free_list:cover refcount:cover sched:cover ingress:cover voq:cover
+FORMAL_DEEP_RUNS ?= admission:bmc voq:deep free_list:bmc refcount:bmc sched:bmc ingress:bmc
 
-.PHONY: formal-proofs
+.PHONY: formal-proofs formal-deep
 
 # every run is attempted, and a run whose status is not PASS fails the target
-formal-proofs:
+define formal_runs
 	@mkdir -p $(FORMAL_DIR); failed=""; \
-	for run in $(FORMAL_RUNS); do \
+	for run in $(1); do \
 	  unit=$${run%%:*}; task=$${run##*:}; \
 	  start=$$(date +%s); \
 	  $(SBY) -f -d $(FORMAL_DIR)/$${unit}_$$task formal/mv_$$unit.sby $$task \
@@ -19,5 +21,12 @@ formal-proofs:
 	  echo "formal $$unit $$task: $${status:-ERROR} in $$(( $$(date +%s) - start )) s"; \
 	  [ "$$status" = PASS ] || failed="$$failed $$unit:$$task"; \
 	done; \
-	if [ -n "$$failed" ]; then echo "formal-proofs failed:$$failed"; exit 1; fi; \
-	echo "formal-proofs passed"
+	if [ -n "$$failed" ]; then echo "$@ failed:$$failed"; exit 1; fi; \
+	echo "$@ passed"
+endef
+
+formal-proofs:
+	$(call formal_runs,$(FORMAL_RUNS))
+
+formal-deep:
+	$(call formal_runs,$(FORMAL_DEEP_RUNS))
