@@ -1,19 +1,56 @@
 Formal verification
 ===================
 
-The admission unit, its free list, the scheduler and the ingress are
-checked with SymbiYosys on the formal build (``rtl/formal.f``: N = 4 ports, C = 16 cells
-per input, S = 8 cycles per slot, E = 8 egress cells, L = 3 engines). Each
-unit is placed in a harness module in ``formal/`` that drives its ports with free values, keeps
+The free list, the reference counts, the scheduler, the queue manager, the
+admission unit and the ingress are checked with SymbiYosys on the formal
+build (``rtl/formal.f``: N = 4 ports, C = 16 cells per input, S = 8 cycles
+per slot, E = 8 egress cells, L = 3 engines). Each unit is placed in a
+harness module in ``formal/`` that drives its ports with free values, keeps
 those values inside the link protocol of the microarchitecture, and tracks
-the expected state itself. The assertions are immediate assertions in the
-harness. The harness starts the unit with one reset cycle.
+the expected state itself. The harness starts the unit with one reset cycle.
 
 Yosys reads the sources through ``read_slang`` with ``MV_BUILD_FORMAL`` and
-``FORMAL`` defined. ``rtl/admission/mv_admission_checker.sv`` is read as
-well, so its immediate assertions are part of the admission check.
-``rtl/sched/mv_sched_checker.sv`` is not read, because ``read_slang`` rejects
-its concurrent assertions and ``$onehot0``.
+``FORMAL`` defined, together with the bound checker of the unit. A checker
+states each property twice: as an immediate assertion, which the proof
+takes, and as a concurrent assertion under ``ifndef SYNTHESIS``, which the
+Verilator testbenches run. ``rtl/sched/mv_sched_checker.sv`` and
+``rtl/voq/mv_voq_checker.sv`` are not read, because ``read_slang`` rejects
+their concurrent assertions outside that guard.
+
+A full proof is k-induction (``smtbmc`` with bitwuzla) over the harness
+assertions and a set of strengthening invariants. An invariant on the
+unit's own state is a signal of its checker and also a concurrent assertion
+there, so the unit testbenches check it in simulation. An invariant that
+relates the unit to the harness's model is asserted in the harness only.
+Invariants that read a memory word by word are built only where a memory
+holds at most 64 words, which is the formal build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - method
+   * - every pointer is free or allocated, once, and none is lost
+     - ``mv_free_list``
+     - full proof
+   * - every count equals the copies still queued less the decrements not
+       yet applied, never falls below zero, and frees its cell once
+     - ``mv_refcount``
+     - full proof
+   * - one cell per output and per input in a slot, no VOQ or output
+       booked past its cells or credits
+     - ``mv_scheduler``
+     - full proof
+   * - cells of one output and class leave in the order they were queued
+     - ``mv_voq_mgr``
+     - bounded, depth 20 (``make formal``) and 36 (``make formal-deep``)
+   * - admission answers, buffer use, return path and flow control
+     - ``mv_admission``
+     - bounded, depth 48 (``make formal-deep``)
+   * - an ingress record is ready when it falls due
+     - ``mv_ingress``
+     - full proof
 
 Admission
 ---------
@@ -91,12 +128,13 @@ group-table sweep.
 Free list
 ---------
 
-A pointer re-enters allocation only after all C fresh pointers have been
-handed out, which takes 16 requests of the admission harness, one per slot.
-That is deeper than its bound, so ``mv_free_list`` is also checked alone in
-``formal/mv_free_list_formal.sv``. The harness pops in any cycle in which
-``available`` is high and pushes any pointer it holds in any cycle, with no
-memory errors. It keeps the set of free pointers, starting with all C.
+``formal/mv_free_list_formal.sv`` checks ``mv_free_list`` alone, because a
+pointer re-enters allocation only after all C fresh pointers have been
+handed out, which takes 16 slots of the admission harness. The harness pops
+in any cycle in which ``available`` is high and pushes any pointer it holds
+in any cycle, with no memory errors. It keeps the set of free pointers,
+starting with all C. ``rtl/admission/mv_free_list_checker.sv`` keeps the
+same set from the pops and pushes it sees, and is bound in every build.
 
 .. list-table::
    :header-rows: 1
@@ -104,18 +142,134 @@ memory errors. It keeps the set of free pointers, starting with all C.
    * - property
      - assertion
    * - exclusive ownership
-     - every popped pointer is in the free set
+     - every popped pointer is in the free set, and every pushed pointer
+       is not (``a_pop_free``, ``a_push_held``)
    * - no pointer lost
      - ``available`` is high exactly when the free set, less a pop awaiting
-       its answer, is not empty
+       its answer, is not empty (``a_available``)
    * - no false error
      - ``pop_single_error`` and ``pop_double_error`` stay low
+
+The checker's ``g_queue`` block holds the invariants. The queue holds the
+words from ``head_q`` up to ``level_q`` entries on. The fresh boundary is
+``fresh_q``, less one while a fresh pop awaits its answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - statement
+   * - ``ranges``, ``pointers``
+     - ``fresh_q`` and ``level_q`` are at most C, ``tail_q`` is ``head_q``
+       plus ``level_q``, and no injection is armed
+   * - ``answer_state``, ``answer_pointer``
+     - a fresh answer carries ``fresh_q`` - 1, and a recycled answer comes
+       only once ``fresh_q`` is C and reads a clean word of a free pointer
+   * - ``fresh_free``
+     - every pointer at or above the fresh boundary is free
+   * - ``entry_clean``, ``entry_free``, ``entry_unique``
+     - every queued word is a clean code word of a free pointer below the
+       fresh boundary, no two queued words hold one pointer, and none holds
+       the pointer of a recycled answer
+   * - ``free_total``
+     - the free set has exactly as many pointers as lie above the fresh
+       boundary, in the queue and in a recycled answer
+
+The invariants are checked by the admission testbench in the formal build
+and are switched off there after the first error injection.
+
+Reference counts
+----------------
+
+``formal/mv_refcount_formal.sv`` checks ``mv_refcount`` alone and keeps the
+number of queued copies of every cell. ``rtl/admission/mv_refcount_checker.sv``
+keeps the expected count of every cell from the requests it sees: the init
+count, less every service and flush decrement issued. A flush decrement
+that meets an init or a service decrement of its own cell applies after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - ``init``
+     - in ``PhEnqueue``, for a cell with no copies whose last free has been
+       seen, with a count of 1 to N
+   * - ``dec``
+     - in ``PhDequeue``, for a cell with copies, by 1 up to its copies
+   * - ``flush``
+     - at most one per slot, in any phase, for a cell with a copy left after
+       a ``dec`` of the same cycle, counting an ``init`` of the same cycle
+   * - memory errors
+     - none, and no injection
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - freed exactly once
+     - ``free_valid`` comes only for a cell whose last copy has gone and
+       whose free has not been seen (``a_free_after_last``,
+       ``a_free_expected``)
+   * - never below zero
+     - ``underflow`` stays low
+   * - merge
+     - the hold never overflows, and a service and a flush decrement of
+       one cell in one cycle both apply (``cell_count``)
+   * - no cell lost
+     - a cell whose last copy has gone has a decrement in flight or its free
+       in stage 3 (``cell_freeing``)
+   * - no false error
+     - ``single_error`` and ``double_error`` stay low
+
+The checker's ``g_counts`` block folds the operations in stage 1, stage 2
+and the hold into the count that stage 3 or the RAM holds for each cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - statement
+   * - ``cell_count``
+     - the folded count of every counted cell equals its expected count
+   * - ``cell_clean``
+     - the word of a counted cell is clean unless its init is still in
+       stage 1, 2 or 3
+   * - ``cell_state``, ``cell_freeing``
+     - a cell is counted with a non-zero count, or freeing with a zero
+       count, never both, and a freeing cell has its last decrement in
+       flight
+   * - ``flight_active``, ``flight_amounts``, ``flight_order``
+     - every operation in flight is on a counted or freeing cell, every
+       decrement is by at least 1, and no operation on a cell is ahead of
+       its init
+   * - ``free_last``
+     - a free in stage 3 is the last operation in flight on its cell
+   * - ``stage2_hits``, ``stage2_forward``, ``stage2_read``,
+       ``stage1_read``, ``written1_word``
+     - the merge flags of stage 2 match the writes ahead of it, the write
+       two operations ahead and the RAM word agree, an operation that
+       forwards nothing read the current word without error, and the last
+       write is in the RAM
+
+The harness adds that the checker's counts equal its copies, that no count
+or decrement in flight exceeds N, and that the hold is busy only in the
+cycle after ``PhEnqueue`` or ``PhDequeue``. The checker also asserts in
+simulation that a service decrement to zero frees its cell three cycles
+later. A flush decrement can wait in the hold for two cycles in the large
+build, where a flush in the last phase of one slot and one in the first
+phase of the next meet the hold in turn, so its free is covered by the
+invariants only.
 
 Scheduler
 ---------
 
 ``formal/mv_sched_formal.sv`` keeps its own length for every VOQ and the
 number of cells held in every egress buffer.
+``rtl/sched/mv_sched_booking_checker.sv`` holds the booking properties and
+their invariants, and reads the matched outputs of each engine from
+``g_engine``.
 
 .. list-table::
    :header-rows: 1
@@ -136,17 +290,101 @@ number of cells held in every egress buffer.
 
    * - property
      - assertion
-   * - no double booking
-     - no output is in the commit bitmaps of two inputs
-   * - crossbar source
-     - ``src_valid[j]`` is high exactly when one input commits to output j
+   * - one cell per output
+     - no output is in the commit bitmaps of two inputs, and ``src_valid[j]``
+       is high exactly when one input commits to output j
+       (``a_output_once``)
+   * - one cell per input
+     - a commit bitmap holds the matched output and extension candidates
+       of the same input only (``a_input_once``)
    * - no queue underrun
-     - every VOQ in a commit bitmap holds at least one cell
+     - every VOQ in a commit bitmap holds a cell in the harness lengths.
+       In the checker, the matched VOQ is one that the committing engine
+       reserved, and an extension VOQ holds more cells than the other
+       engines in flight reserve (``a_commit_reserved``)
    * - credit
-     - no cell is sent to an output whose egress buffer holds E cells, and
-       no buffer ever holds more than E
+     - no cell is sent to an output without a credit, and no egress buffer
+       ever holds more than E (``a_within_credit``)
    * - commit phase
      - commit bitmaps are empty outside ``PhCommit``
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - statement
+   * - ``engine_timing``
+     - ``next_engine`` is below L, and an engine in flight is at step s +
+       a x S, where s counts the cycles since the last snapshot (1 to S) and
+       a is its age in slots. The oldest engine is idle in the snapshot cycle
+       and is the committing one.
+   * - ``pend_exact``, ``pend_out_exact``
+     - ``pend`` of every VOQ and ``pend_out`` of every output equal the
+       number of engines in flight that reserve it
+   * - ``engine_matches``
+     - the outputs matched by an engine are its ``out_matched``, are
+       distinct, and are reserved by it, and its reserved outputs are in
+       ``reserve_out``
+   * - ``credit_cover``
+     - every output's credit is at most E and at least its ``pend_out``
+   * - harness ``length_cover``
+     - every harness length is at least ``pend`` plus, in ``PhDequeue``,
+       the commit of the slot, and the registered commit equals the
+       harness copy
+   * - harness ``credit_match``
+     - the egress occupancy plus the credit is E
+
+The k-induction depth of 8 covers the two arbiter stages between a grant
+request and its accept, so the arbiter registers need no invariant. The
+properties concern booking only. They do not depend on the age rules.
+
+Queue order
+-----------
+
+``formal/mv_voq_formal.sv`` drives ``mv_voq_mgr`` as the replicator and the
+scheduler would, with every output in service, no flush and no memory
+errors, and keeps one list of pointers per output and class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - ``voq_enq``
+     - in ``PhEnqueue``, a pointer that no list holds, any class and any
+       non-empty bitmap of outputs whose list has room
+   * - ``weight.class_key``
+     - free in every cycle
+   * - ``sched.match``
+     - in ``PhMatch``, any output that holds a cell
+   * - ``sched.commit``
+     - in ``PhCommit`` after a match, the matched output and any of the
+       extension candidates given in ``PhBind``
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - order
+     - the cell read in ``PhDequeue`` is the oldest of its class on every
+       output in the commit (``a_in_order``)
+   * - lengths
+     - ``voq_len`` equals the harness lengths
+   * - service interfaces
+     - a read comes exactly in the ``PhDequeue`` after a commit, and its
+       decrement names the read cell with the popcount of the commit
+
+``rtl/voq/mv_voq_checker.sv`` keeps the same order in simulation, a ring
+of pointers per output and class, and checks both the service pops
+(``a_service_order``) and the flush walk (``a_walk_order``) against it. It
+stops checking once the tile is frozen. The harness also holds invariants
+for a full proof: the head, second entry, tail and length of every list,
+each link word of the next-pointer banks, the class and uniqueness of every
+listed pointer, and the bind, extension and dequeue registers of the slot.
+They hold at every step of the bounded checks, but neither k-induction
+(``prove``, depth 3) nor ``abc pdr`` (``pdr``) decided the proof (see
+Results), so the order is a bounded check.
 
 Ingress
 -------
@@ -256,14 +494,20 @@ schedule (``a_current_drain``, ``a_early_drain``). Before the invariants
 were added, the bounded check of that copy failed ``a_ready_when_due`` at
 step 15.
 
-Build and engines
------------------
+Targets and engines
+-------------------
 
-``make formal-proofs`` runs the tasks below from ``formal/*.sby`` into
-``build/formal``, one after the other, and fails when any task does not
-report PASS, including a task that cannot run. A ``cover`` task fails when
-one of its cover statements is not reached within its depth, so a bound too
-short to reach the cases it is meant to check does not pass.
+``make formal`` runs ``make formal-proofs``, the runs of ``FORMAL_RUNS``
+from ``formal/*.sby`` into ``build/formal``, one after the other. It holds
+the full proofs, the bounded order check at depth 20 and every ``cover``
+task, and is meant to finish within ten minutes on two cores. ``make
+formal-deep`` runs ``FORMAL_DEEP_RUNS`` outside CI: the admission check at
+depth 48, the order check at depth 36 and the bounded checks of the units
+that also have a full proof. Both targets fail when any run does not report
+PASS, including a run that cannot start, is undecided or times out. A
+``cover`` task fails when one of its cover statements is not reached within
+its depth, so a bound too short to reach the cases it is meant to check
+does not pass.
 
 .. list-table::
    :header-rows: 1
@@ -271,93 +515,157 @@ short to reach the cases it is meant to check does not pass.
    * - task
      - engine
      - kind
-     - cases reached within the bound
-   * - ``mv_admission.sby bmc``, ``cover``
-     - smtbmc bitwuzla, smtbmc yices
-     - bounded, depth 48
-     - five allocations, counts decremented in parts, a freed pointer
-       pushed back to the free list (step 29), a refused request, a service
-       and a flush decrement of one cell in one cycle that free it (step
-       21), a cell freed by its flushed copy, ``xoff`` raised, a lossless
-       drop event
-   * - ``mv_free_list.sby bmc``, ``cover``
-     - smtbmc bitwuzla, smtbmc yices
-     - bounded, depth 23
-     - all C fresh pointers and the first recycled pops (from cycle 19),
-       down to one free pointer
-   * - ``mv_sched.sby bmc``, ``cover``
-     - smtbmc bitwuzla, smtbmc yices
-     - bounded, depth 96
-     - commits from cycle 28, fanout extension, every input committing,
-       an output sent its last credit (cycle 84)
+     - cases reached
+   * - ``mv_free_list.sby prove``
+     - smtbmc bitwuzla
+     - full proof, k-induction to depth 2
+     - every reachable state
+   * - ``mv_refcount.sby prove``
+     - smtbmc bitwuzla
+     - full proof, k-induction to depth 2
+     - every reachable state
+   * - ``mv_sched.sby prove``
+     - smtbmc bitwuzla
+     - full proof, k-induction to depth 8
+     - every reachable state
    * - ``mv_ingress.sby prove``
      - smtbmc bitwuzla
      - full proof, k-induction to depth 8
      - every reachable state
-   * - ``mv_ingress.sby bmc``, ``cover``
-     - smtbmc bitwuzla, smtbmc yices
-     - bounded, depth 24 (``cover`` 40)
-     - retirements of admitted cells, a lookup answered in its last allowed
-       cycle, a retirement just after the final beat drained (all by step
-       16)
+   * - ``mv_voq.sby bmc``, ``deep``
+     - smtbmc bitwuzla
+     - bounded, depth 20 and 36
+     - pops from lists of up to three and up to five cells
+   * - ``mv_admission.sby bmc``
+     - smtbmc bitwuzla
+     - bounded, depth 48
+     - see Admission
+   * - ``mv_free_list.sby cover``
+     - smtbmc yices
+     - depth 23
+     - all C fresh pointers and the first recycled pops (from cycle 19),
+       down to one free pointer
+   * - ``mv_refcount.sby cover``
+     - smtbmc yices
+     - depth 40
+     - a service and a flush decrement of one cell that free it, a flush
+       that frees alone, a partial decrement, a flush meeting the init of
+       its cell, and a freed cell counted and freed again
+   * - ``mv_sched.sby cover``
+     - smtbmc yices
+     - depth 96
+     - commits from cycle 28, fanout extension, every input committing, an
+       output sent its last credit, and a snapshot that skips a VOQ whose
+       one cell an engine in flight holds
+   * - ``mv_voq.sby cover``
+     - smtbmc yices
+     - depth 40
+     - a multicast commit, a second class behind another cell, and a pop
+       from a list of four or more cells, which refills its second entry
+       from the bank
+   * - ``mv_admission.sby cover``, ``mv_ingress.sby cover``
+     - smtbmc yices
+     - depth 48 and 40
+     - see Admission and Ingress
 
 A depth of D covers the reset cycle and the D-1 cycles after it. The
-ingress ``prove`` task is the only full proof. The other ``.sby`` files
-also hold a ``prove`` task with ``abc pdr``, which is left out of ``make
-formal-proofs`` because it was still undecided when stopped: admission
-after 20 minutes (with a harness that did not yet drive flush decrements or
-the flow-control settings, and not run since), the free list after 10
-minutes and the scheduler after 15 minutes. Before the record invariants
-were added, the ingress ``prove`` task ran ``abc pdr`` and reached its time
-limit of 30 minutes undecided. The deepest bounds
-are set by run time, because the solver time per step grows steeply past
-them (about a minute per step for the free list beyond cycle 22).
+admission ``prove`` task (``abc pdr``) was still undecided after 20 minutes
+with an earlier harness and is in neither target. Its free list and count
+properties are proved on the units alone.
 
-The recycled path of the free list is reached only by the free-list
-harness, and only for its first few pops. The admission harness checks the
-return path up to the push into the free list but never pops a recycled
-pointer.
+Each full proof was also run on copies of the repository with one line of
+the design changed, and none of them passed: the free list reporting
+``available`` only with two recycled pointers left, the count merge without
+the flag of the write in stage 3, a flush that meets a service decrement
+issued at once instead of held, an extension candidate taken when the VOQ
+holds only reserved cells, a snapshot that ignores the commit of its own
+slot, and a request to an output whose credits its engines in flight
+already hold.
 
 Results
 -------
 
-Measured by ``make formal-proofs``, which runs one task at a time. The
-admission rows come from ``make formal-proofs FORMAL_RUNS="admission:bmc
-admission:cover"`` on a shared, heavily loaded machine, the ingress rows
-from ``make formal-proofs FORMAL_RUNS="ingress:prove ingress:bmc
-ingress:cover"`` on a shared machine, and the other rows from an earlier
-run of the whole target, which then took about seven and a half minutes.
+Measured by one run of ``make formal`` on the shared eight-core machine at
+a load average of 23 to 31 from other jobs, which took 1,273 s wall. The
+order check ran at depth 24 in that run and took 795 s. It now runs at
+depth 20 in ``make formal``, measured alone by ``make formal-proofs
+FORMAL_RUNS=voq:bmc`` on the same machine. On a lighter load the proofs
+took 36 s (free list), 18 s (counts), 21 s (scheduler) and 12 s (ingress),
+and the order check reached depth 24 in about 3 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - task
+     - target
      - result
      - run time
-   * - ``mv_admission.sby bmc``
-     - pass, depth 48
-     - 1171 s
-   * - ``mv_admission.sby cover``
-     - all 8 cover statements reached
-     - 14 s
-   * - ``mv_free_list.sby bmc``
-     - pass, depth 23
-     - 138 s
-   * - ``mv_free_list.sby cover``
-     - both cover statements reached
-     - 3 s
-   * - ``mv_sched.sby bmc``
-     - pass, depth 96
-     - 122 s
-   * - ``mv_sched.sby cover``
-     - all 4 cover statements reached
-     - 46 s
-   * - ``mv_ingress.sby prove``
+   * - ``mv_free_list.sby prove``
+     - ``make formal``
+     - pass, k-induction to depth 2
+     - 152 s
+   * - ``mv_refcount.sby prove``
+     - ``make formal``
+     - pass, k-induction to depth 2
+     - 51 s
+   * - ``mv_sched.sby prove``
+     - ``make formal``
      - pass, k-induction to depth 8
-     - 12 s
-   * - ``mv_ingress.sby bmc``
+     - 44 s
+   * - ``mv_ingress.sby prove``
+     - ``make formal``
+     - pass, k-induction to depth 8
+     - 37 s
+   * - ``mv_voq.sby bmc``
+     - ``make formal``
      - pass, depth 24
-     - 86 s
+     - 795 s
+   * - ``mv_voq.sby bmc``
+     - ``make formal-proofs FORMAL_RUNS=voq:bmc``
+     - @@VOQ20@@
+     - @@VOQ20T@@
+   * - ``mv_admission.sby cover``
+     - ``make formal``
+     - all 8 cover statements reached
+     - 27 s
+   * - ``mv_free_list.sby cover``
+     - ``make formal``
+     - both cover statements reached
+     - 5 s
+   * - ``mv_refcount.sby cover``
+     - ``make formal``
+     - all 6 cover statements reached
+     - 8 s
+   * - ``mv_sched.sby cover``
+     - ``make formal``
+     - all 5 cover statements reached
+     - 66 s
    * - ``mv_ingress.sby cover``
+     - ``make formal``
      - all 3 cover statements reached
-     - 11 s
+     - 17 s
+   * - ``mv_voq.sby cover``
+     - ``make formal``
+     - all 3 cover statements reached (step 29 for the long list)
+     - 71 s
+   * - ``mv_voq.sby prove``
+     - run alone
+     - undecided, stopped after 23 minutes in the induction step
+     - not a pass
+   * - ``mv_voq.sby pdr``
+     - run alone
+     - undecided, stopped after 15 minutes
+     - not a pass
+
+``make formal-deep`` was not run on the current design. Its admission
+check passed to depth 48 in 1,171 s in an earlier run on an admission unit
+and harness that have not changed since, and the order check at depth 36
+has not been run to its end (an earlier run of the same harness passed
+every step up to 36 before it was stopped). The bounded free list,
+scheduler and ingress checks of that target were last run before their
+full proofs, at depths 23, 96 and 24.
+
+The unit testbenches ran with the new checkers bound: ``make test-admission``
+(large and formal builds), ``make test-voq`` (small and large builds) and
+``make test-sched`` passed, the last with its listed ``share_lag`` case of
+the large build failing as before.

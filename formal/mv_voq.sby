@@ -10,7 +10,7 @@ prove: mode prove
 prove: depth 3
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 deep: mode bmc
 deep: depth 36
 cover: mode cover
