@@ -586,12 +586,13 @@ Results
 -------
 
 Measured by one run of ``make formal`` on the shared eight-core machine at
-a load average of 23 to 31 from other jobs, which took 1,273 s wall. The
-order check ran at depth 24 in that run and took 795 s. It now runs at
-depth 20 in ``make formal``, measured alone by ``make formal-proofs
-FORMAL_RUNS=voq:bmc`` on the same machine. On a lighter load the proofs
-took 36 s (free list), 18 s (counts), 21 s (scheduler) and 12 s (ingress),
-and the order check reached depth 24 in about 3 minutes.
+a load average of 23 to 31 from other jobs, which took 1,273 s wall, so the
+target did not meet its ten minutes there. The order check ran at depth 24
+in that run and took 795 s. It now runs at depth 20, measured alone by
+``make formal-proofs FORMAL_RUNS=voq:bmc`` at the same load (497 s). With
+it the tasks of ``make formal`` add up to about 980 s at that load. Earlier
+runs of the same proofs at a lighter load took 36 s (free list), 18 s
+(counts), 21 s (scheduler) and 12 s (ingress).
 
 .. list-table::
    :header-rows: 1
@@ -622,8 +623,8 @@ and the order check reached depth 24 in about 3 minutes.
      - 795 s
    * - ``mv_voq.sby bmc``
      - ``make formal-proofs FORMAL_RUNS=voq:bmc``
-     - @@VOQ20@@
-     - @@VOQ20T@@
+     - pass, depth 20
+     - 497 s
    * - ``mv_admission.sby cover``
      - ``make formal``
      - all 8 cover statements reached
@@ -657,13 +658,14 @@ and the order check reached depth 24 in about 3 minutes.
      - undecided, stopped after 15 minutes
      - not a pass
 
-``make formal-deep`` was not run on the current design. Its admission
-check passed to depth 48 in 1,171 s in an earlier run on an admission unit
-and harness that have not changed since, and the order check at depth 36
-has not been run to its end (an earlier run of the same harness passed
-every step up to 36 before it was stopped). The bounded free list,
-scheduler and ingress checks of that target were last run before their
-full proofs, at depths 23, 96 and 24.
+``make formal-deep`` was not run on the current design. Its admission check
+passed to depth 48 in 1,171 s in an earlier run on an admission unit and
+harness that have not changed since, and the order check at depth 36 has not
+been run to its end (an earlier run, before the harness held its invariants,
+passed every step up to 36 before it was stopped). The bounded free list,
+scheduler and ingress checks of that target were last run before their full
+proofs, at depths 23, 96 and 24, and the bounded count check (depth 24) has
+not been run.
 
 The unit testbenches ran with the new checkers bound: ``make test-admission``
 (large and formal builds), ``make test-voq`` (small and large builds) and

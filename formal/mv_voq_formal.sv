@@ -253,7 +253,7 @@ module mv_voq_formal
 
     always_comb begin
       for (int c = 0; c < NumClasses; c++) begin
-        int length;
+        int   length;
         logic refilling;
         length = int'(expected_len_q[j][c]);
         refilling = dut.refill_q[j] && dut.refill_cls_q[j] == class_t'(c);
