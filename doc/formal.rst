@@ -670,4 +670,7 @@ not been run.
 The unit testbenches ran with the new checkers bound: ``make test-admission``
 (large and formal builds), ``make test-voq`` (small and large builds) and
 ``make test-sched`` passed, the last with its listed ``share_lag`` case of
-the large build failing as before.
+the large build failing as before. Of the small-build top-level cases, 26
+were run with the checkers bound (the flush, flow, error, reset, multicast,
+rewrite and share cases picked with ``dv/run_tests.py --only``) and passed.
+The whole ``make test-top`` was not run.
