@@ -78,7 +78,7 @@ def candidate_lines(since=None):
 
 
 # the left side and operator of an assignment are never mutated
-ASSIGNMENT = re.compile(r"^\s*(?:(?:if|for)\s*\(.*?\)\s*)?(?:assign\s+)?[A-Za-z_][\w.\[\]:+\-*' ]*?\s(?:<=|=)\s")
+ASSIGNMENT = re.compile(r"^\s*(?:(?:else\s+)?(?:if|for)\s*\(.*?\)\s*)?(?:assign\s+)?[A-Za-z_][\w.\[\]:+\-*' ]*?\s(?:<=|=)\s")
 
 
 def mutate(text):
