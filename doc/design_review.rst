@@ -278,9 +278,16 @@ and checked against the interface specification.
        No matching has granted (2, 0) on its age or holds it matched, so
        the interface rule ranks it by age there and input 2 should win.
      - low
-     - A grant stage claims only the pair that it grants. A request that
-       loses the grant keeps its age bit in the next grant stage.
-     - not yet covered
+     - A grant stage claims only the pair that it grants. Each grant
+       result carries the age bit that its winner was ranked by, and that
+       bit, not the requests, sets ``hold`` from two cycles after the issue.
+       A request that loses the grant keeps its age bit in the next grant
+       stage. A stage issued one or two cycles later cannot see the claim
+       and may grant the pair on its age too, and the accept rule of L2
+       then keeps it from being accepted on that age.
+     - ``age_claim`` in ``test-sched`` and ``age_claim_l1_{small,large}``
+       in ``test-top`` and ``test-top-large``. The large cases of both
+       failed before the fix.
    * - L2
      - Large build. Input 3 holds an aged tier-0 head with four cells
        behind it for output 5 and a long tier-7 queue for output 6, and no
@@ -296,8 +303,13 @@ and checked against the interface specification.
      - medium
      - The grant result carries a claim bit per granted pair, and an
        accept stage takes bit 18 as zero for a granted pair that its own
-       engine did not claim.
-     - not yet covered
+       engine did not claim or whose ``hold`` is set in the accept cycle.
+       The second condition is stronger than the first and covers two
+       engines whose grant stages overlap, so that only the first engine
+       to claim a head cell accepts it on its age.
+     - ``age_accept`` in ``test-sched`` and ``age_accept_l2_{small,large}``
+       in ``test-top`` and ``test-top-large``. All four failed before the
+       fix.
    * - L3
      - Multicast cell P of class 2 at input 2 heads the class-2 queues for
        outputs 1 and 4 and has aged on output 4 only. Queue (2, 4) holds P
@@ -310,9 +322,12 @@ and checked against the interface specification.
        The interface rule serves the cells behind an aged head by weight.
      - low
      - The extension does not give output j to input i while another
-       engine in flight holds (i, j) matched. The aged head then leaves on
-       that engine's grant, one slot later on output j.
-     - not yet covered
+       engine in flight holds (i, j) matched at the start of ``PhCommit``.
+       Those pairs are registered in ``PhBind`` with the other extension
+       inputs. The aged head then leaves on that engine's grant, in a later
+       slot on output j.
+     - ``age_extend`` in ``test-sched``, which failed on both builds before
+       the fix
    * - L4
      - Port with ``tx_tready`` held high and every ``DRR_QUANTUM`` at 256.
        The last beat of cell X is on ``tx_tvalid`` in cycle t+2, and the
@@ -325,10 +340,13 @@ and checked against the interface specification.
        back to back on a ready port while the quanta are at least the
        payload length.
      - low
-     - The Transmit section gives the longest gap, in cycles, that a
-       higher-tier cell passing a chosen cell can leave on a ready port,
-       and excepts it from the back-to-back rule, so that the model can
-       check both.
+     - The egress drops a chosen cell in the cycle in which the offered
+       class changes, and reads the first beat of the new choice in that
+       cycle, so H is read in t+1 and follows X in t+3. A chosen cell whose
+       first beat is next on the bus when the last beat of X is accepted is
+       kept and presented, because a new choice could not follow without a
+       gap. The Transmit section states the back-to-back rule with the
+       arrival lead K = 3, the tier rule unchanged.
      - not yet covered
    * - L5
      - The active ``CLASS_TIER`` gives class 0 tier 7 and class 7 tier 0.
@@ -342,10 +360,14 @@ and checked against the interface specification.
        to leave first. No design can reorder a cell that is presented in
        the cycle of the copy, so the rule cannot hold as written.
      - low
-     - The Transmit section states that a cell presented in the cycle of a
-       copy that changes ``CLASS_TIER`` or in the two cycles after it may
-       be ordered by the old tiers, and the table of requests that meet
-       gets that row.
+     - The Transmit section states that a cell presented in the first
+       cycle of a copy that changes ``CLASS_TIER`` or in the two cycles
+       after it may be ordered by the old tiers, and the table of requests
+       that meet has that row. The egress drops a chosen cell in the first
+       cycle of the new tiers unless it is committed or kept for the next
+       cycle, so it presents by the old tiers in the copy cycle and the one
+       after it only. ``a_tier_order`` in the egress checker allows the old
+       order in the same three cycles.
      - not yet covered (``registers_shadow`` holds the port stalled
        across the apply)
 
@@ -398,4 +420,7 @@ of a served cell reaches the weight lane in phase 0 and the override leaves
 the class key in phase 1, which is the ``PhBind`` cycle of the next slot.
 When two engines hold the same VOQ matched, the second bind finds the
 override cleared only if it reads the class keys of that cycle, and the
-documents do not say that it does.
+documents do not say that it does. ``age_bind_voq_{small,large}`` send
+five tier-0 cells into a VOQ that is busy with tier 6 and expect each to
+leave on its own age. Both fail, in the large build and in the small one,
+because every second cell behind an aged head leaves in the slot after it.

@@ -98,7 +98,7 @@ of a beat is ``tdata[8k+7:8k]``.
    * - ``rx_tlast``
      - in
      - N
-     - last beat of a cell
+     - last beat of a cell, low while ``tx_tvalid`` is low
    * - ``rx_tuser``
      - in
      - N
@@ -271,6 +271,15 @@ A malformed cell is discarded whole. It is not transmitted, takes no buffer
 once it ends, counts as one malformed cell of its input and does not count as
 an offered arrival. The next cell on the port is received normally.
 
+The first four checks look at the header alone, and a cell that fails one of
+them is never offered to admission. A cell that passes them is offered to
+admission at its first beat and may take a buffer cell there. When such a cell
+is then found malformed (byte qualifier, line error, early end or late end),
+it is discarded, its buffer cell is released at its last beat, and it counts
+only as one malformed cell of its input. It counts neither as accepted nor as
+dropped, whatever admission decided at its first beat. This holds when the
+fault is on the first beat too.
+
 Admission
 ~~~~~~~~~
 
@@ -360,18 +369,34 @@ inputs sharing an output are served in proportion to their offered load. A
 queue whose head cell has waited longer than ``AGE_LIMIT`` slots wins over
 every queue without such a cell. Within a matched input and output the class
 served is chosen by the same order: age first, then tier, then normalised
-length, then the lower class number.
+length, then the lower class number. The class of a cell sent in slot s is
+chosen from the class weights as they stood in the commit cycle of slot s-1
+(phase 2), before the cells of that commit left their queues, and among the
+classes that still hold a cell after they left. When the same input and
+output are matched in two consecutive slots and the first sends an aged head
+cell, the second can therefore choose that class again by the same age
+override and send the next cell of that class.
 
-The age override counts for one grant of its head cell. Once a matching in
-flight has granted a VOQ on an aged key, or holds it matched, the other
-matchings rank that VOQ by tier and normalised length alone until the served
-cell's head change has reached the key. An aged head cell therefore takes one
-slot of its output, and the cells behind it are served by weight.
+The age override counts for one grant of its head cell. A matching claims a
+VOQ when one of its outputs grants that VOQ on its aged key, and it claims
+only the VOQ that it grants. A VOQ that loses a grant keeps its age for the
+next grant. Once a matching has claimed a VOQ, or holds it matched, the other
+matchings rank that VOQ by tier and normalised length alone, both where an
+output grants and where an input accepts, until the served cell's head
+change has reached the key. The matching that claimed the VOQ accepts it by
+age. The grants of two matchings can overlap in the scheduler pipeline, and
+a grant that starts before the claim of the other is known still ranks the
+VOQ by age, but its input then accepts that VOQ by tier and normalised
+length alone. An aged head cell therefore takes one slot of its output, and
+the cells behind it are served by weight.
 
 A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its
 head, when that output's egress buffer has room. These outputs are given out
-in a rotating input priority that advances by one input each slot.
+in a rotating input priority that advances by one input each slot. An output
+is not added for an input that another matching in flight holds matched to
+that output. The cell then stays at the head of that queue and is sent to
+that output by the commit of the other matching, in a later slot.
 
 The age override is the starvation guard. A head cell whose wait at the head
 of its queue passes ``AGE_LIMIT`` leaves its input no later than
@@ -397,10 +422,7 @@ to an output whose buffer is full.
 An output transmits whole cells of S beats with ``tx_tkeep`` all ones and
 ``tx_tlast`` on beat S-1. Once ``tx_tvalid`` is high it stays high, with data
 unchanged, until ``tx_tready`` is sampled high. A port with ``tx_tready``
-held high carries one beat per cycle, so cells leave back to back while the
-``DRR_QUANTUM`` of every class of the tier being served is at least the
-payload length of its cells. Smaller quanta can leave gaps of up to 15 cycles
-between cells.
+held high carries one beat per cycle.
 
 When several classes hold cells, the highest tier with a waiting cell is
 served first. Classes of equal tier share the output by deficit round robin:
@@ -412,9 +434,24 @@ in increasing class number, starting after the class served last.
 The next cell is chosen from the cells that the egress buffer holds when it
 is needed, and a cell is charged to its class when its first beat is
 presented on ``tx_tvalid``. A cell whose first beat is on ``tx_tvalid``
-keeps its place whatever arrives later. A cell of a higher tier whose last
-beat reached the egress buffer at least 3 cycles before the first beat of a
-lower-tier cell is presented leaves before that cell.
+keeps its place whatever arrives later. A cell waits in the egress buffer
+from the cycle in which its last beat reaches the buffer until its first
+beat is presented. The arrival lead is K = 3 cycles, and a cell whose last
+beat reached the buffer in cycle t has waited for the lead from cycle t + K.
+
+Cells leave back to back. Outside a flush, in the cycle after a last beat is
+accepted, ``tx_tvalid`` is high whenever a waiting cell has waited for the
+lead. This
+holds while, in that cycle and the K - 1 cycles before it, the payload
+length of every waiting cell of the highest waiting tier is at most the
+``DRR_QUANTUM`` of its class. Smaller quanta can leave gaps of up to 15
+cycles between cells.
+
+A cell of a higher tier that has waited for the lead when the first beat of
+a lower-tier cell is presented leaves before that cell. A cell presented in
+the first cycle in which a copy of changed ``CLASS_TIER`` values is in
+effect, or in either of the two cycles after it, may instead be ordered by
+the tiers before the copy.
 
 Registers
 ---------
@@ -498,7 +535,7 @@ the datapath uses. Reset sets both copies to the reset values.
    * - 0x02C
      - ``RATE_CFG``
      - shadow
-     - 0x0040_008A
+     - 0x0040_008C
      - [3:0] rate time constant k, [8:4] normalised-length ceiling
        exponent w, [31:16] rate floor
    * - 0x030
@@ -764,8 +801,8 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - dropped
      - input
      - class
-     - cells offered to admission and not queued: dropped at admission, at
-       a fenced input, or with an empty destination set
+     - well-formed cells dropped at admission, at a fenced input, or with an
+       empty destination set
    * - 2
      - flushed
      - input
@@ -776,7 +813,7 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - malformed
      - input
      - ignored
-     - malformed cells
+     - malformed cells of every kind
    * - 4
      - served
      - output
@@ -798,8 +835,9 @@ sets every counter to zero without showing a clear in ``CTRL`` or
      - memory
      - double-bit errors found
 
-Every event is counted, whatever the load. A set number above 7, a port of N
-or more or a memory above 2 reads as zero.
+Every event is counted, whatever the load. Every cell received counts exactly
+once, as accepted, as dropped or as malformed (Receive). A set number above
+7, a port of N or more or a memory above 2 reads as zero.
 
 Reset
 -----
@@ -866,3 +904,12 @@ Where requests meet
      - every event at least 16 slots old is included
    * - events during a ``STAT_CLEAR``
      - they may or may not be counted
+   * - a higher-tier cell reaching the egress buffer while a lower-tier cell
+       is about to be presented
+     - the higher-tier cell leaves first if it has waited for the arrival
+       lead K when the lower-tier cell would be presented, otherwise either
+       may leave first, and in both cases the cells leave back to back
+   * - an apply that changes ``CLASS_TIER`` while a cell is about to be
+       presented
+     - a cell presented in the first cycle of the new tiers or in the two
+       cycles after it may be ordered by the old tiers

@@ -66,11 +66,12 @@ the next cycle.
      - snapshot and reservations, with the commit of slot s subtracted
    * - T0+1+5r
      - ``voq_key``
-     - grant of iteration r, with the age bit of held pairs cleared, and
-       claims of aged pairs
+     - grant of iteration r, with the age bit of held pairs cleared, and a
+       claim of each granted pair whose key still has the age bit
    * - T0+3+5r
      - ``voq_key``
-     - accept of iteration r
+     - accept of iteration r, with the age bit cleared on every granted
+       pair that the same grant did not claim or whose ``hold`` is set
    * - T0+5+5r
      - none
      - matches, reservation drops, pointer updates in iteration 0
@@ -82,14 +83,18 @@ the next cycle.
      - none
    * - ``PhCommit`` of slot s+L
      - ``voq_len``, ``slot_count``
-     - extension, ``commit_bitmap``, ``src``, credit use, reservation release
+     - extension (never onto a pair that another engine holds matched),
+       ``commit_bitmap``, ``src``, credit use, reservation release
    * - every cycle
      - ``credit_return``
      - credit increment
 
-The model forms ``hold`` at the end of every cycle from the claims of that
-cycle and the three before it, the matches of the engines still in flight
-after the cycle's updates, and the commit bitmaps of the last two commits.
+A request that loses its grant is not claimed, so it keeps its age bit in
+the grant stage of the next engine. A claim reaches ``hold`` with the grant
+result, two cycles after the grant stage that made it. The model forms
+``hold`` at the end of every cycle from the claims made two and three cycles
+before, the matches of the engines still in flight after the cycle's
+updates, and the commit bitmaps of the last two commits.
 
 ``commit_valid`` is expected equal to the ``match_valid`` of the same slot.
 An output is counted as matched in the extension pass only when its primary
@@ -171,10 +176,47 @@ requires ``out_enable`` to hold from ``PhBind`` to ``PhCommit``.
      - shares, below
    * - ``share_lag``
      - as ``share`` with keys as old as the weight generator's full event lag
-     - shares, below (known issue)
+     - shares, below
+   * - ``age_claim``
+     - from slot 4, inputs 1 and 2 hold aged tier-0 heads of equal key for
+       output 0, input 2 with one more cell behind, input 5 a long tier-7
+       queue for output 0
+     - output 0 serves input 1, then input 2 in the next slot on its age,
+       then input 5 only
+   * - ``age_accept``
+     - from slot 4, input 3 holds an aged tier-0 head with four cells behind
+       it for output 5 and a long tier-7 queue for output 6, and no other
+       input has cells
+     - input 3 is committed to output 5 once, then to output 6 in every
+       following slot
+   * - ``age_extend``
+     - from slot 4, multicast cell P of input 2 heads VOQs (2, 1) (one cell)
+       and (2, 4) (three cells). The key of (2, 4) takes the age bit at the
+       snapshot of the next engine, when input 7 also gets a heavier queue
+       for output 4. ``ext_cand`` follows P
+     - the first commit sends P to output 1 only, the next sends P to
+       output 4, and output 4 serves input 7 after that
+   * - ``second_bind``
+     - input 3 alone, with cells for outputs 0, 2, 4 and 6 and the largest
+       key on output 0, so that every engine holds (3, 0) matched. The
+       candidates follow the class that a bind would pick from the class
+       keys of the cycle: aged P (outputs 0 and 2), then P2 (0 and 4) while
+       class a keeps its override, or Q of tier 7 (0 and 6) once the
+       override has left in ``PhBind`` of the slot after P's commit. Outside
+       ``PhBind`` the candidates follow the keys of ``PhMatch``
+     - the first two commits send outputs {0, 2} and {0, 6}
    * - ``target``
      - 10,000 random N by N key matrices on the large build
      - matched weight, below
+
+In the four age tests the harness clears the age bit of a served head in
+``PhBind`` of the slot after its commit, which is when the head change
+reaches the class key in the large build. Their expected outcomes are
+written from the age and extension rules and checked besides the model, so
+``--model-only`` checks the model against the rules. The class bind itself
+is made in the queue manager, which this testbench does not contain, so
+``second_bind`` checks only that the scheduler extends with the candidates
+of ``PhBind`` of its own slot.
 
 Matched weight
 --------------
@@ -196,14 +238,19 @@ placed either in the scheduler or in the weights. Every input except input 0
 offers 1.24/(N-1) cells per slot to output 0, one arrival each time a running
 sum of the rate passes a whole cell, from a random phase. Each queue starts
 with 80 to 111 cells, and credits are returned as soon as they are used. The
-key of VOQ (i, 0) is ``floor(1024 log2(length / rate))``, the length being
-the emulated length in ``PhMatch`` of the slot that lies the key lag
-earlier. The key lag is the weight generator's event lag, ceil(Q/(S-1)) + 3
-slots for Q busy queues in a lane. In ``share`` and ``share_tie`` Q is 1, as
-in the fairness target, which gives 4 slots. In ``share_lag`` Q is 64, which
-gives 25 slots on the large build and 13 on the small one. ``share_tie``
+key of VOQ (i, 0) is ``floor(1024 log2(length / rate))``. Its length is the
+newer of two samples. The first is the emulated length in ``PhMatch`` of the
+slot that lies the key lag earlier, where the key lag bounds the weight
+generator's rotating visits at ceil(Q/(S-2)) + 3 slots for Q busy queues in
+a lane. The second is the length taken by the visit that the weight
+generator makes after each dequeue (Class-queue weights, section Lag and
+tolerance). For a commit in slot t it is the emulated length in phase 1 of
+slot t+3 (large build) or t+2 (small build), and it is used from phase 1 of
+slot t+5 or t+3. In ``share`` and ``share_tie`` Q is 1, as in the fairness
+target, which gives a key lag of 4 slots. In ``share_lag`` Q is 64, which
+gives 35 slots on the large build and 14 on the small one. ``share_tie``
 gives every non-empty VOQ the same key, so only the pointers decide.
-``--key-lag`` overrides the lag.
+``--key-lag`` overrides the key lag.
 
 After 2,000 warm-up slots the run is measured in four windows of 10,000
 slots, and each window is checked on its own. A test fails when output 0
@@ -211,11 +258,11 @@ sends nothing in a slot of a window, when input 0 appears as the source, when
 a queue falls to L cells or fewer, or when any input's share of a window
 differs from 1/(N-1) by more than 5% of 1/(N-1).
 
-``share_lag`` is a known issue. On the large build, keys 25 slots old let
-the input with the largest key win every engine until its own service shows
-in its key, about L + 25 grants in a row, and the resulting swings of queue
-length move a share of 322 cells by up to 24 cells. ``make test-sched`` runs
-it and prints its result without counting it.
+The served-queue visit decides ``share_lag``. With every key a whole event
+lag old (25 slots on the large build before the visit was added) the input
+with the largest key wins every engine until its own service shows in its
+key, about L + 25 grants in a row, and the test misses the 5% rule on the
+large build.
 
 Running
 -------
@@ -254,19 +301,21 @@ passes on both builds with the model agreeing in every slot.
    * - result
      - value
    * - mean matched / maximum weight (large build, 10,000 matrices)
-     - 0.9254
+     - 0.9294
    * - lowest single-matrix ratio
-     - 0.7962
+     - 0.8132
    * - mean matching size
      - 30.71 of 32
 
 Half of the random keys carry the age bit, so the age hold clears it on
 many pairs that earlier matrices left matched in other engines. Before the
-hold the ratio was 0.9417 (lowest 0.8415).
+hold the ratio was 0.9417 (lowest 0.8415). While a grant stage claimed
+every aged pair it was asked for, the ratio was 0.9254 (lowest 0.7962).
 
 The worst share error of the four windows, as a fraction of 1/(N-1), at
-seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
-``Vsched --test <test> --seed <seed>``):
+seeds 1, 2 and 3 (seed 1 as ``make test-sched`` runs it, the others from
+``Vsched --test <test> --seed <seed>``), with the served-queue visit in the
+key model:
 
 .. list-table::
    :header-rows: 1
@@ -275,18 +324,16 @@ seeds 1, 2 and 3 (seed 1 from ``make test-sched``, the others from
      - small build
      - large build
    * - ``share``
-     - 0.25%, 0.38%, 0.31%
-     - 1.68%, 1.73%, 2.30%
+     - 0.32%, 0.32%, 0.31%
+     - 1.73%, 1.11%, 1.37%
    * - ``share_tie``
-     - 0.04%, 0.04%, 0.04%
-     - 0.44%, 0.44%, 0.44%
+     - 0.04% (seed 1)
+     - 0.44% (seed 1)
    * - ``share_lag``
-     - 0.88%, 0.95%, 1.08%
-     - 4.52%, 7.57% (fails), 5.45% (fails)
+     - 0.45%, 0.46%, 0.45%
+     - 2.04%, 2.61%, 2.30%
 
-These figures predate later scheduler changes. ``make test-sched`` on the
-current design gives at seed 1 ``share`` 0.32% and 2.04%, ``share_tie``
-0.04% and 0.44%, and ``share_lag`` 1.16% and 6.33% (fails) on the small and
-large builds. The large build before the age hold gives the same 2.04% and
-6.33%, because these keys never carry the age bit. Seeds 2 and 3 were not
-run again.
+Without the served-queue visit the same scheduler gave at seed 1 ``share``
+0.32% and 2.04% and ``share_lag`` 1.16% and 6.33% (fails) on the small and
+large builds. An earlier scheduler gave ``share_lag`` 7.57% and 5.45% on the
+large build at seeds 2 and 3.

@@ -2,9 +2,12 @@ SCHED_BUILD := $(BUILD_DIR)/scheddv
 SCHED_SEED ?= 1
 SCHED_MATRICES ?= 10000
 MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
-SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie
+SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie \
+  age_claim age_accept age_extend second_bind
 # run and reported, but not counted, because they miss on some seeds (doc/verification_scheduler.rst)
-SCHED_KNOWN := share_lag
+SCHED_TESTS += share_lag
+SCHED_KNOWN := $(filter $(SCHED_TESTS),$(shell sed 's/ .*//' dv/known_issues.txt))
+SCHED_TESTS := $(filter-out $(SCHED_KNOWN),$(SCHED_TESTS))
 SCHED_BUILDS ?= large small
 # the matching-ratio run on 10,000 matrices of the large build, off with SCHED_TARGET=
 SCHED_TARGET ?= large
