@@ -1539,12 +1539,13 @@ whether it fits 75 minutes on two idle cores is not shown.
      - 55 minutes
      - 1,181 s
 
-``test-top`` has since given each case an hour. Of the parts measured,
-``mutants`` is the largest. Besides its baselines and the 31 rows that are
-killed, 12 rows (10 listed as equivalent and 2 waived) run their whole
-test, and 10 of them then a proof of 683 s wall (M37, alone) up to about
-26 minutes (M44, in an earlier run), each with one yosys process per
-partition of the unit.
+``test-top`` has since given each case an hour. Neither run reached
+``mutants``, which the parts measured show to be the largest share. Besides
+the baselines and the rows that are killed early, the 12 rows listed as
+equivalent (10) or waived (2) run their whole test, and the 10 equivalent
+rows then a proof of 683 s wall (M37, alone) up to about 26 minutes (M44,
+in an earlier run), each with one yosys process per partition of the
+unit.
 
 Results
 -------
