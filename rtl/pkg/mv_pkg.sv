@@ -18,6 +18,13 @@ package mv_pkg;
   localparam int NumGroups = 16;
   localparam int EgressCells = 8;
   localparam int GroupTableCopies = 1;
+`elsif MV_BUILD_PNR
+  localparam int NumPorts = 4;
+  localparam int DataWidth = 256;
+  localparam int CellsPerInput = 64;
+  localparam int NumGroups = 16;
+  localparam int EgressCells = 8;
+  localparam int GroupTableCopies = 1;
 `else
   localparam int NumPorts = 8;
   localparam int DataWidth = 256;

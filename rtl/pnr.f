@@ -1,0 +1,3 @@
++define+MV_BUILD_PNR
+-F sources.f
+-F checkers.f
