@@ -46,9 +46,7 @@ mutants:
 
 formal: formal-proofs
 
-# not set up yet, so it fails rather than passes
-pnr:
-	@echo "$@: not set up yet, see Known issues in README.md"; exit 1
+include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,78 @@
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_BLOCKS ?= egress sched xbar
+GATE_DIR = $(BUILD_DIR)/gate
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+# platform cell models and the project's own macro models
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_MACROS = $(wildcard syn/ram/sim/*.sv)
+# the cell models warn on their timing checks, so warnings do not stop the build
+GATE_VFLAGS = $(TOPDV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
+
+.PHONY: pnr pnr-layout pnr-check pnr-gate pnr-synth-switch
+
+pnr: pnr-layout pnr-gate
+
+# the blocks run one after the other to stay within the memory of the machine
+pnr-layout:
+	@mkdir -p $(PNR_DIR)
+	@set -e; for block in $(PNR_BLOCKS); do \
+	  echo "pnr: laying out $$block, log in $(PNR_DIR)/$$block.log"; \
+	  syn/pnr/run_pnr.sh $$block $(PNR_DIR)/$$block > $(PNR_DIR)/$$block.log 2>&1 || \
+	    { tail -20 $(PNR_DIR)/$$block.log; exit 1; }; \
+	done
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	python3 syn/pnr/check_pnr.py $(foreach block,$(PNR_BLOCKS),$(block)=$(PNR_DIR)/$(block))
+
+# the whole switch of the layout build, synthesized only, because it is far
+# too large to lay out on this machine
+pnr-synth-switch:
+	syn/pnr/run_pnr.sh switch $(PNR_DIR)/switch synth
+
+# A unit's synthesized netlist takes the place of its rtl in the switch, which
+# then runs one top-level case. The netlist also goes through reset in Icarus
+# from unknown flops and memories.
+# $(1) block, $(2) build, $(3) rtl and checker files replaced, $(4) case
+define PNR_GATE
+PNR_GATE_UNITS += $(1)
+GATE_NETLIST_$(1) = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+GATE_SHIM_$(1) = $$(filter-out %_reset_tb.sv,$$(wildcard dv/gate/$(1)/*.sv))
+GATE_RTL_$(1) = $$(addprefix rtl/,$$(filter-out $(3),$$(shell cat rtl/sources.f rtl/checkers.f)))
+
+.PHONY: pnr-gate-$(1) pnr-gate-test-$(1) pnr-gate-reset-$(1)
+pnr-gate-$(1): pnr-gate-test-$(1) pnr-gate-reset-$(1)
+
+$$(GATE_NETLIST_$(1)):
+	@mkdir -p $(PNR_DIR)/$(1)
+	syn/pnr/run_pnr.sh $(1) $(PNR_DIR)/$(1) synth
+
+$(GATE_DIR)/$(1)/$(2)/Vmv_switch: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(TOPDV_TB) $$(GATE_SHIM_$(1))
+	@mkdir -p $$(@D)
+	@echo "gate: building the $(2) switch on the $(1) netlist"
+	@{ $$(VERILATOR) $$(GATE_VFLAGS) -Mdir $$(@D) -o Vmv_switch -CFLAGS -DMV_BUILD_$$(shell echo $(2) | tr a-z A-Z) \
+	  +define+MV_BUILD_$$(shell echo $(2) | tr a-z A-Z) rtl/lint.vlt dv/tb/hier.vlt $$(GATE_RTL_$(1)) \
+	  $$(GATE_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) $$(GATE_SHIM_$(1)) $$(TOPDV_CPP) && \
+	  $$(MAKE) -C $$(@D) -f Vmv_switch_hier.mk -j $$(TOPDV_JOBS) $$(TOPDV_OPT) hier_build; } \
+	  > $$(@D)/verilate.log 2>&1 || { tail -40 $$(@D)/verilate.log; exit 1; }
+
+pnr-gate-test-$(1): $(GATE_DIR)/$(1)/$(2)/Vmv_switch
+	python3 dv/run_tests.py --build-dir $(GATE_DIR)/$(1) --jobs 1 --builds $(2) --only $(4) --timeout 3600
+
+$(GATE_DIR)/$(1)/reset.vvp: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) dv/gate/$(1)/mv_$(1)_reset_tb.sv
+	@mkdir -p $$(@D)
+	$$(IVERILOG) -g2012 -o $$@ -s mv_$(1)_reset_tb $$(GATE_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) \
+	  dv/gate/$(1)/mv_$(1)_reset_tb.sv
+
+pnr-gate-reset-$(1): $(GATE_DIR)/$(1)/reset.vvp
+	$$(VVP) -n $$< | tee $(GATE_DIR)/$(1)/reset.log
+	@grep -q '^PASS' $(GATE_DIR)/$(1)/reset.log
+endef
+
+$(eval $(call PNR_GATE,sched,small,sched/%,on_off_mixed_small))
+
+pnr-gate: $(foreach unit,$(PNR_GATE_UNITS),pnr-gate-$(unit))

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of finished layout runs and fail on any miss."""
+
+import argparse
+import os
+import re
+import sys
+
+TIMING = re.compile(r"timing (\w+) (setup|hold) worst (-?[0-9.]+) failing (\d+)$")
+NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
+CELLS = re.compile(r"cells (\d+) macros (\d+)$")
+AREA = re.compile(r"Design area (-?[0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
+VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, errors="replace") as handle:
+        return [line.strip() for line in handle]
+
+
+def signoff_figures(path):
+    figures = {"timing": {}}
+    for number, line in enumerate(read_lines(path), 1):
+        if not line:
+            continue
+        timing, nets, cells = TIMING.match(line), NETS.match(line), CELLS.match(line)
+        if timing:
+            figures["timing"][(timing[1], timing[2])] = (float(timing[3]), int(timing[4]))
+        elif nets:
+            figures["nets"], figures["unrouted"] = int(nets[1]), int(nets[2])
+        elif cells:
+            figures["cells"], figures["macros"] = int(cells[1]), int(cells[2])
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    for key in ("nets", "cells"):
+        if key not in figures:
+            raise ReportError(f"{path}: no '{key}' line")
+    for corner, check in (("WC", "setup"), ("BC", "hold")):
+        if (corner, check) not in figures["timing"]:
+            raise ReportError(f"{path}: no {check} figure at {corner}")
+    return figures
+
+
+def last_match(path, pattern, what):
+    found = None
+    for line in read_lines(path):
+        match = pattern.search(line)
+        if match:
+            found = match
+    if not found:
+        raise ReportError(f"{path}: no {what}")
+    return found
+
+
+def check_block(name, work):
+    logs = os.path.join(work, "logs", "asap7", name, "base")
+    reports = os.path.join(work, "reports", "asap7", name, "base")
+    figures = signoff_figures(os.path.join(reports, "6_signoff.rpt"))
+    area = last_match(os.path.join(logs, "6_report.log"), AREA, "design area")
+    figures["area"], figures["utilization"] = float(area[1]), float(area[2])
+    drc = last_match(os.path.join(logs, "5_2_route.log"), VIOLATIONS, "router violation count")
+    figures["drc"] = int(drc[1])
+    return figures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("runs", nargs="+", metavar="NAME=WORK", help="design nickname and flow work directory")
+    arguments = parser.parse_args()
+
+    failed = False
+    print(f"{'block':8} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} {'nets':>7} {'unrouted':>8} "
+          f"{'drc':>4} {'setup WC':>9} {'fail':>5} {'hold BC':>8} {'fail':>5}  result")
+    for run in arguments.runs:
+        name, _, work = run.partition("=")
+        try:
+            figures = check_block(name, work)
+        except ReportError as error:
+            print(f"{name:8} ERROR {error}")
+            failed = True
+            continue
+        setup = figures["timing"][("WC", "setup")]
+        hold = figures["timing"][("BC", "hold")]
+        passed = (figures["unrouted"] == 0 and figures["drc"] == 0 and setup[0] >= 0 and setup[1] == 0
+                  and hold[0] >= 0 and hold[1] == 0)
+        failed |= not passed
+        print(f"{name:8} {figures['cells']:7d} {figures['macros']:6d} {figures['area']:9.0f} "
+              f"{figures['utilization']:4.0f}% {figures['nets']:7d} {figures['unrouted']:8d} {figures['drc']:4d} "
+              f"{setup[0]:9.1f} {setup[1]:5d} {hold[0]:8.1f} {hold[1]:5d}  {'PASS' if passed else 'FAIL'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

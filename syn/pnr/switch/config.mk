@@ -1,0 +1,20 @@
+MV_ROOT ?= $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+
+export DESIGN_NAME = mv_switch
+export DESIGN_NICKNAME = switch
+
+MV_MACROS = fakeram7_64x256 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# the cell buffer banks go on fakeram7_64x256 through the layout view of the
+# single-port wrapper, and the egress buffers on fakeregfile_64x64
+MV_RAM_WRAPPERS = common/mv_ram_sp.sv common/mv_ram_1r1w.sv
+export VERILOG_FILES = \
+	$(addprefix $(MV_ROOT)/rtl/,$(filter-out $(MV_RAM_WRAPPERS),$(shell cat $(MV_ROOT)/rtl/sources.f))) \
+	$(MV_ROOT)/syn/pnr/mv_ram_sp.sv \
+	$(MV_ROOT)/syn/ram/mv_ram_1r1w.sv
+export VERILOG_DEFINES = -DMV_BUILD_PNR
+export SDC_FILE = $(MV_ROOT)/syn/pnr/switch/constraints.sdc
+
+include $(MV_ROOT)/syn/pnr/layout.mk
