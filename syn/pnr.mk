@@ -9,6 +9,7 @@ ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
 	asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
 GATE_MACROS = $(wildcard syn/ram/sim/*.sv)
+GATE_VERILATOR_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/DFFHQx4_ASAP7_75t_R.v
 # the cell models warn on their timing checks, so warnings do not stop the build
 GATE_VFLAGS = $(TOPDV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 
@@ -41,7 +42,7 @@ pnr-synth-switch:
 define PNR_GATE
 PNR_GATE_UNITS += $(1)
 GATE_NETLIST_$(1) = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-GATE_SHIM_$(1) = $$(filter-out %_reset_tb.sv,$$(wildcard dv/gate/$(1)/*.sv))
+GATE_SHIM_$(1) = $$(filter-out %_reset_tb.sv,$$(wildcard dv/gate/$(1)/*.sv)) $$(GATE_RENAMED_$(1))
 GATE_RTL_$(1) = $$(addprefix rtl/,$$(filter-out $(3),$$(shell cat rtl/sources.f rtl/checkers.f)))
 
 .PHONY: pnr-gate-$(1) pnr-gate-test-$(1) pnr-gate-reset-$(1)
@@ -51,12 +52,13 @@ $$(GATE_NETLIST_$(1)):
 	@mkdir -p $(PNR_DIR)/$(1)
 	syn/pnr/run_pnr.sh $(1) $(PNR_DIR)/$(1) synth
 
-$(GATE_DIR)/$(1)/$(2)/Vmv_switch: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(TOPDV_TB) $$(GATE_SHIM_$(1))
+$(GATE_DIR)/$(1)/$(2)/Vmv_switch: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(TOPDV_TB) $$(GATE_SHIM_$(1)) \
+	  dv/gate/DFFHQx4_ASAP7_75t_R.v
 	@mkdir -p $$(@D)
 	@echo "gate: building the $(2) switch on the $(1) netlist"
 	@{ $$(VERILATOR) $$(GATE_VFLAGS) -Mdir $$(@D) -o Vmv_switch -CFLAGS -DMV_BUILD_$$(shell echo $(2) | tr a-z A-Z) \
 	  +define+MV_BUILD_$$(shell echo $(2) | tr a-z A-Z) rtl/lint.vlt dv/tb/hier.vlt $$(GATE_RTL_$(1)) \
-	  $$(GATE_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) $$(GATE_SHIM_$(1)) $$(TOPDV_CPP) && \
+	  $$(GATE_VERILATOR_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) $$(GATE_SHIM_$(1)) $$(TOPDV_CPP) && \
 	  $$(MAKE) -C $$(@D) -f Vmv_switch_hier.mk -j $$(TOPDV_JOBS) $$(TOPDV_OPT) hier_build; } \
 	  > $$(@D)/verilate.log 2>&1 || { tail -40 $$(@D)/verilate.log; exit 1; }
 
@@ -74,5 +76,14 @@ pnr-gate-reset-$(1): $(GATE_DIR)/$(1)/reset.vvp
 endef
 
 $(eval $(call PNR_GATE,sched,small,sched/%,on_off_mixed_small))
+
+# the netlist of the large egress unit serves output 0 only, because 32 copies
+# would make the model too large to build here
+GATE_RENAMED_egress = $(GATE_DIR)/egress/mv_egress_rtl.sv
+$(GATE_DIR)/egress/mv_egress_rtl.sv: rtl/egress/mv_egress.sv
+	@mkdir -p $(@D)
+	sed 's/^module mv_egress$$/module mv_egress_rtl/' $< > $@
+
+$(eval $(call PNR_GATE,egress,large,egress/mv_egress.sv egress/mv_egress_checker.sv,unicast_short_large))
 
 pnr-gate: $(foreach unit,$(PNR_GATE_UNITS),pnr-gate-$(unit))

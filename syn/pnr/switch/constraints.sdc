@@ -1,12 +1,12 @@
 current_design mv_switch
 
-set clock_period 2083
-set input_max [expr {$clock_period * 0.2}]
+set clk_period 2083
+set input_max [expr {$clk_period * 0.2}]
 set input_min 50
-set output_max [expr {$clock_period * 0.2}]
+set output_max [expr {$clk_period * 0.2}]
 set output_min 0
 
-create_clock -name core_clock -period $clock_period [get_ports clk]
+create_clock -name core_clock -period $clk_period [get_ports clk]
 
 # every port but the clock, reset included
 set inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk]]
