@@ -76,6 +76,7 @@ pnr-gate-reset-$(1): $(GATE_DIR)/$(1)/reset.vvp
 endef
 
 $(eval $(call PNR_GATE,sched,small,sched/%,on_off_mixed_small))
+$(eval $(call PNR_GATE,xbar,small,xbar/mv_crossbar.sv xbar/mv_xbar_slice.sv,on_off_mixed_small))
 
 # the netlist of the large egress unit serves output 0 only, because 32 copies
 # would make the model too large to build here
