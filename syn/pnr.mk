@@ -15,15 +15,18 @@ GATE_VFLAGS = $(TOPDV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -W
 
 .PHONY: pnr pnr-layout pnr-check pnr-gate pnr-synth-switch
 
-pnr: pnr-layout pnr-gate
+# the gate checks use the netlists of the layout runs, so they start after them
+pnr:
+	@status=0; $(MAKE) --no-print-directory pnr-layout || status=1; \
+	  $(MAKE) --no-print-directory pnr-gate || status=1; exit $$status
 
 # the blocks run one after the other to stay within the memory of the machine
 pnr-layout:
 	@mkdir -p $(PNR_DIR)
-	@set -e; for block in $(PNR_BLOCKS); do \
+	@for block in $(PNR_BLOCKS); do \
 	  echo "pnr: laying out $$block, log in $(PNR_DIR)/$$block.log"; \
 	  syn/pnr/run_pnr.sh $$block $(PNR_DIR)/$$block > $(PNR_DIR)/$$block.log 2>&1 || \
-	    { tail -20 $(PNR_DIR)/$$block.log; exit 1; }; \
+	    { echo "pnr: the flow stopped on $$block"; tail -20 $(PNR_DIR)/$$block.log; }; \
 	done
 	@$(MAKE) --no-print-directory pnr-check
 
