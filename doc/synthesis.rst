@@ -701,11 +701,186 @@ after G cycles. Yosys merges the nine identical registers into one when the
 design is flattened, which failed by -381.8 ps, so this run keeps every
 module (``SYNTH_HIERARCHICAL`` with a minimum keep size of 0).
 
+Layout
+------
+
+``make pnr`` lays out three units with the stock OpenROAD flow on ASAP7 and
+checks each result. Every block has its own directory under ``syn/pnr/``
+with a ``config.mk`` and an SDC, and uses the wrapper of its synthesis run.
+The blocks run one after the other (``make pnr-layout``), each with 3 threads,
+and ``make pnr-check`` reads the sign-off figures from the reports of the
+flow. Layout output stays in ``build/pnr/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - build
+     - design
+     - size
+     - macros
+   * - ``egress``
+     - large
+     - ``mv_egress`` (output 0)
+     - 512-bit beats, 64 cells
+     - 16 ``fakeregfile_128x64``
+   * - ``sched``
+     - small
+     - ``mv_scheduler``
+     - 8 ports, 3 engines
+     - none
+   * - ``xbar``
+     - small
+     - ``mv_crossbar``
+     - 8 slices of 256 bits
+     - none
+
+The whole switch is not laid out. Its smallest useful build has 4 ports of
+256 bits, 64 buffer cells per input (one ``fakeram7_64x256`` per beat bank),
+8 egress cells and 16 groups (``MV_BUILD_PNR``, ``rtl/pnr.f``). Yosys hands
+535,078 gates of it to the mapper (``make pnr-synth-switch``), which is more
+than ten times the 40,000 cells that one layout run can hold in the memory of
+the build machine, where 60,000 cells take 18 GB. The mapping was stopped
+after 20 minutes. The units are therefore laid out one at a time at the sizes
+of the small build, and the egress unit also at the full size of the large
+build (40,590 cells, ``make synth-egress``), which makes a separate small
+egress run unnecessary. The input tile is not laid out. The small tile keeps a
+quarter of the 256 queues and weight entries of the large tile, which holds
+454,863 cells, so it is far above the limit as well.
+
+Constraints
+~~~~~~~~~~~
+
+Every SDC creates ``core_clock`` on ``clk`` with a period of 2,083 ps. Every
+other port, ``rst_n`` included, has these delays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum (ps)
+     - minimum (ps)
+   * - inputs
+     - 416.6 (20% of the period)
+     - 50
+   * - outputs
+     - 416.6
+     - 0
+
+The delays are taken from the clock at one register of the block
+(``-reference_pin``), which stands for the registers of the neighbouring
+units on the same clock tree. After clock tree synthesis that register sees
+the insertion delay of the tree, so a port path is timed like a path between
+two registers of the switch. The reference registers are ``sent_q`` in the
+egress unit, ``match_valid_q[0]`` in the scheduler and ``commit_valid_q`` of
+slice 0 in the crossbar. No timing exception is set.
+
+The first attempt took the delays from the ideal clock edge. The egress and
+crossbar runs then stopped in the clock tree step, because the resizer reached
+its buffer limit after 8,383 and 9,981 hold buffers. Every input path had to
+be delayed by the whole insertion delay of the capturing clock, which reaches
+379 ps at the slow corner and 270 ps at the fast corner at the egress macros.
+In the egress unit the beat data goes from ``in_data`` straight to the write
+data pins of the macros, so 1,024 macro pins needed that delay.
+
+The flow runs at 40% core utilization and a placement density of 0.55, with a
+macro halo of 2 um. Timing is taken at two corners: ``WC`` (SS, 0.63 V,
+100 C) and ``BC`` (FF, 0.77 V, 25 C). The macros have one Liberty view for
+both corners.
+
+Sign-off check
+~~~~~~~~~~~~~~
+
+``syn/pnr/signoff.tcl`` runs at the end of the final report step of the flow
+and writes ``6_signoff.rpt`` with the worst slack and the number of failing
+endpoints for setup and hold at each corner, the number of signal nets
+without a wire, and the cell and macro counts (fill and tap cells excluded).
+``syn/pnr/check_pnr.py`` reads that report, the last violation count of the
+detailed router (``5_2_route.log``) and the design area line of
+``6_report.log``. A block passes with every net routed, no router violation,
+no negative setup slack at ``WC`` and no negative hold slack at ``BC``. The
+check fails on a missing report, a missing figure or a line that it cannot
+parse.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make pnr-gate`` runs two checks on the synthesized netlist of each laid-out
+unit (``1_2_yosys.v`` of its layout run). Neither runs in CI.
+
+In the first, the netlist takes the place of the unit's RTL in the switch,
+which then runs one top-level case of the C++ testbench (``make
+pnr-gate-test-<block>``). The platform's ASAP7 cell models and the macro
+models of ``syn/ram/sim`` are used. A stand-in module under
+``dv/gate/<block>/`` carries the interfaces of the unit to the flat ports of
+its netlist. The bound checkers of every other unit stay in, and the crossbar
+checker also binds to the crossbar stand-in, so it checks the crossbar
+netlist. The egress netlist serves output 0 of the large build only, and the
+other 31 outputs keep the RTL, which the build copies under the name
+``mv_egress_rtl``.
+
+The platform's model of the flip-flop (``DFFHQx4_ASAP7_75t_R``, the only
+sequential cell in these netlists) is a table primitive, which updates its
+output in the active region of a Verilator model. RTL flops on the same edge
+then read the new value, and the crossbar checker (``a_source_reads``)
+failed in the first slot that carried cells. The Verilator build therefore
+uses ``dv/gate/DFFHQx4_ASAP7_75t_R.v``, a model of the same function that
+updates with the RTL flops.
+
+In the second, Icarus runs the netlist alone from unknown values in every flop
+and memory (``make pnr-gate-reset-<block>``). Reset is held for 8 cycles with
+idle inputs and a running slot phase, and every control output must be known
+from the first edge in reset through 64 slots after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - top-level case
+     - control outputs checked in Icarus
+   * - ``sched``
+     - ``on_off_mixed_small``
+     - ``match_valid``, ``commit_valid``, ``src_valid``
+   * - ``xbar``
+     - ``on_off_mixed_small``
+     - ``out_valid``, ``out_first``, ``out_last``
+   * - ``egress``
+     - ``unicast_short_large``
+     - ``tx_tvalid``, ``tx_tlast``, ``credit_return``, ``served``,
+       ``discarded``, ``egress_busy``
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - make target
+     - result
+   * - ``pnr-gate-test-sched``
+     - passes (4,000 slots, 8,213 cells)
+   * - ``pnr-gate-reset-sched``
+     - passes
+   * - ``pnr-gate-test-xbar``
+     - passes (4,000 slots, 8,213 cells)
+   * - ``pnr-gate-reset-xbar``
+     - passes
+   * - ``pnr-gate-test-egress``
+     - passes (300 slots, 5,750 cells)
+   * - ``pnr-gate-reset-egress``
+     - fails, listed in ``dv/known_issues.txt``
+
+The egress netlist leaves ``tx_tlast`` unknown after reset for as long as no
+beat has been written. ``tx_tlast`` is the last mark of the entry at the head
+of the output beat store (``out_q`` in ``mv_egress``), which is not reset.
+Its other control outputs are known from the first edge in reset.
+
 Not run
 -------
 
-* No placement, routing or fast-corner (hold) timing was run. Every figure
-  is before placement at the slow corner.
+* Every synthesis figure is before placement at the slow corner. Placement,
+  routing and fast-corner timing were run only for the blocks of the layout
+  section.
+* The input tile, the group table, the control and statistics unit and the
+  whole switch were not laid out, so no path between units was placed and
+  routed.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``), the
   scheduler's ``out_enable`` and the tile's ``cfg_active`` keep the 417 ps
   input delay in every run, including the crossing runs, although they come
