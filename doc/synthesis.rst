@@ -738,13 +738,14 @@ flow. Layout output stays in ``build/pnr/``.
 The whole switch is not laid out. Its smallest useful build has 4 ports of
 256 bits, 64 buffer cells per input (one ``fakeram7_64x256`` per beat bank),
 8 egress cells and 16 groups (``MV_BUILD_PNR``, ``rtl/pnr.f``). Yosys hands
-535,078 gates of it to the mapper (``make pnr-synth-switch``), which is more
-than ten times the 40,000 cells that one layout run can hold in the memory of
-the build machine, where 60,000 cells take 18 GB. The mapping was stopped
-after 20 minutes. The units are therefore laid out one at a time at the sizes
-of the small build, and the egress unit also at the full size of the large
-build (40,590 cells, ``make synth-egress``), which makes a separate small
-egress run unnecessary. The input tile is not laid out. The small tile keeps a
+535,078 gates of it to the mapper (``make pnr-synth-switch``), so the mapped
+netlist is far past the 40,000 cells that one layout run can hold in the
+memory of the build machine, where 60,000 cells take 18 GB. The mapping was
+stopped after 20 minutes. The scheduler and the crossbar are therefore laid
+out one at a time at the sizes of the small build, and the egress unit at the
+full size of the large build (40,590 cells, ``make synth-egress``). The small
+egress unit has the same logic on narrower beats and gets no run of its own.
+The input tile is not laid out. The small tile keeps a
 quarter of the 256 queues and weight entries of the large tile, which holds
 454,863 cells, so it is far above the limit as well.
 
