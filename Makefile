@@ -5,6 +5,8 @@ BUILD_DIR ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+# case runners and mutant copies each take half the cores, and at least two
+HALF_JOBS := $(shell n=$$(nproc); echo $$(( n / 2 > 2 ? n / 2 : 2 )))
 
 .PHONY: all lint elab test coverage formal mutants synth pnr clean
 
@@ -41,7 +43,7 @@ test:
 
 # deliberate one-line faults, each applied to a copy of the repository
 MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= $(HALF_JOBS)
 # Where make test runs in the same make, the mutants wait for it, so that the
 # copies find every unmutated object in ccache.
 mutants: $(filter test,$(MAKECMDGOALS))

@@ -1,6 +1,6 @@
 TOPDV_DIR ?= $(BUILD_DIR)/topdv
 TOPDV_RTL_ROOT ?= .
-TOPDV_JOBS ?= 2
+TOPDV_JOBS ?= $(HALF_JOBS)
 TOPDV_TB := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt dv/model/*.cpp dv/model/*.h)
 TOPDV_RTL := $(wildcard $(TOPDV_RTL_ROOT)/rtl/*.f $(TOPDV_RTL_ROOT)/rtl/*/*.sv $(TOPDV_RTL_ROOT)/rtl/lint.vlt)
 TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/scenarios_fair.cpp dv/tb/traffic.cpp \

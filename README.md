@@ -38,7 +38,7 @@ The core clock is specified at 480 MHz. `rtl/sources.f` lists the design and
 The test command is:
 
 ```
-make -j2 lint test elab formal coverage mutants
+make -j"$(nproc)" lint test elab formal coverage mutants
 ```
 
 `.ci/run` installs what the run needs and runs this command.
