@@ -803,6 +803,51 @@ no negative setup slack at ``WC`` and no negative hold slack at ``BC``. The
 check fails on a missing report, a missing figure or a line that it cannot
 parse.
 
+Results
+~~~~~~~
+
+No block has finished ``make pnr`` yet, so no block has passed the sign-off
+check. The runs below are the second attempt at each block, with the
+constraints above, and were made on the shared machine with 3 threads each.
+The egress router was held while the scheduler router ran, to keep the two
+within 12 GB. The figures come from the reports of the last finished step of
+each run (``build/pnr/<block>/reports/asap7/<block>/base/``) and are before
+detailed routing. Slack is the worst over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - last finished step
+     - area (um2)
+     - utilization
+     - setup slack (ps)
+     - setup and hold violations
+   * - ``egress``
+     - global route
+     - 9,298
+     - 41%
+     - +88.0
+     - none
+   * - ``sched``
+     - global route
+     - 3,602
+     - 42%
+     - +280.0
+     - none
+   * - ``xbar``
+     - clock tree
+     - 6,726
+     - 42%
+     - +1,097.3
+     - none
+
+The scheduler router reported 7,996 violations after its first pass and went
+on with its repair passes. The clock tree of the egress unit needed 416 hold
+buffers and those of the scheduler and the crossbar none. The crossbar run
+was stopped in global routing to keep within the memory limit, and it will
+resume from its clock tree step.
+
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
