@@ -806,13 +806,13 @@ parse.
 Results
 ~~~~~~~
 
-No block has finished ``make pnr`` yet, so no block has passed the sign-off
-check. The runs below are the second attempt at each block, with the
-constraints above, and were made on the shared machine with 3 threads each.
-The egress router was held while the scheduler router ran, to keep the two
-within 12 GB. The figures come from the reports of the last finished step of
-each run (``build/pnr/<block>/reports/asap7/<block>/base/``) and are before
-detailed routing. Slack is the worst over both corners.
+No block has finished a layout run, so no block has passed ``make
+pnr-check``. The runs below are the second attempt at each block, with the
+constraints above. They were started side by side with ``syn/pnr/run_pnr.sh``,
+the script that ``make pnr-layout`` runs for each block in turn, on the shared
+machine with 3 threads each. The figures come from the reports of the last
+finished step of each run (``build/pnr/<block>/reports/asap7/<block>/base/``)
+and are before detailed routing. Slack is the worst over both corners.
 
 .. list-table::
    :header-rows: 1
@@ -842,11 +842,18 @@ detailed routing. Slack is the worst over both corners.
      - +1,097.3
      - none
 
-The scheduler router reported 7,996 violations after its first pass and went
-on with its repair passes. The clock tree of the egress unit needed 416 hold
-buffers and those of the scheduler and the crossbar none. The crossbar run
-was stopped in global routing to keep within the memory limit, and it will
-resume from its clock tree step.
+The clock tree of the egress unit needed 416 hold buffers, and those of the
+scheduler and the crossbar needed none.
+
+The detailed router of the scheduler left 7,996 violations after its first
+pass. In its second pass it reached 9.0 GB and was ended by the kernel when
+the machine ran out of memory. The crossbar run was stopped after its clock
+tree step to leave memory to the other two. It resumes from global routing
+when ``syn/pnr/run_pnr.sh xbar build/pnr/xbar`` is run again. The egress run
+was still in its first detailed routing pass, at 10 GB, when these notes were
+written (log ``build/pnr/egress/logs/asap7/egress/base/5_2_route.tmp.log``).
+At these sizes the detailed router needs 9 to 10 GB per block, so the blocks
+must run one at a time, as ``make pnr-layout`` does.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
