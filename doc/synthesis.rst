@@ -752,8 +752,8 @@ quarter of the 256 queues and weight entries of the large tile, which holds
 Constraints
 ~~~~~~~~~~~
 
-Every SDC creates ``core_clock`` on ``clk`` with a period of 2,083 ps. Every
-other port, ``rst_n`` included, has these delays:
+The SDC of every laid-out block creates ``core_clock`` on ``clk`` with a period
+of 2,083 ps. Every other port, ``rst_n`` included, has these delays:
 
 .. list-table::
    :header-rows: 1
