@@ -764,8 +764,8 @@ quarter of the 256 queues and weight entries of the large tile, which holds
 Constraints
 ~~~~~~~~~~~
 
-Every SDC creates ``core_clock`` on ``clk`` with a period of 2,083 ps. Every
-other port, ``rst_n`` included, has these delays:
+The SDC of every laid-out block creates ``core_clock`` on ``clk`` with a period
+of 2,083 ps. Every other port, ``rst_n`` included, has these delays:
 
 .. list-table::
    :header-rows: 1
@@ -814,6 +814,58 @@ detailed router (``5_2_route.log``) and the design area line of
 no negative setup slack at ``WC`` and no negative hold slack at ``BC``. The
 check fails on a missing report, a missing figure or a line that it cannot
 parse.
+
+Results
+~~~~~~~
+
+No block has finished a layout run, so no block has passed ``make
+pnr-check``. The runs below are the second attempt at each block, with the
+constraints above. They were started side by side with ``syn/pnr/run_pnr.sh``,
+the script that ``make pnr-layout`` runs for each block in turn, on the shared
+machine with 3 threads each. The figures come from the reports of the last
+finished step of each run (``build/pnr/<block>/reports/asap7/<block>/base/``)
+and are before detailed routing. Slack is the worst over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - last finished step
+     - area (um2)
+     - utilization
+     - setup slack (ps)
+     - setup and hold violations
+   * - ``egress``
+     - global route
+     - 9,298
+     - 41%
+     - +88.0
+     - none
+   * - ``sched``
+     - global route
+     - 3,602
+     - 42%
+     - +280.0
+     - none
+   * - ``xbar``
+     - clock tree
+     - 6,726
+     - 42%
+     - +1,097.3
+     - none
+
+The clock tree of the egress unit needed 416 hold buffers, and those of the
+scheduler and the crossbar needed none.
+
+The detailed router of the scheduler left 7,996 violations after its first
+pass. In its second pass it reached 9.0 GB and was ended by the kernel when
+the machine ran out of memory. The crossbar run was stopped after its clock
+tree step to leave memory to the other two. It resumes from global routing
+when ``syn/pnr/run_pnr.sh xbar build/pnr/xbar`` is run again. The egress run
+was still in its first detailed routing pass, at 10 GB, when these notes were
+written (log ``build/pnr/egress/logs/asap7/egress/base/5_2_route.tmp.log``).
+At these sizes the detailed router needs 9 to 10 GB per block, so the blocks
+must run one at a time, as ``make pnr-layout`` does.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
