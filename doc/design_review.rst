@@ -347,7 +347,10 @@ and checked against the interface specification.
        kept and presented, because a new choice could not follow without a
        gap. The Transmit section states the back-to-back rule with the
        arrival lead K = 3, the tier rule unchanged.
-     - not yet covered
+     - ``run_tier_pass`` in ``test-egress`` with the ``a_back_to_back``
+       assertion of the egress checker, and ``tier_arrival_ready_small``
+       and ``tier_arrival_ready_large`` with the back-to-back check of the
+       top-level model in every case. Each failed before the fix.
    * - L5
      - The active ``CLASS_TIER`` gives class 0 tier 7 and class 7 tier 0.
        A class 7 cell H has stood in the egress buffer for many cycles,
@@ -368,8 +371,9 @@ and checked against the interface specification.
        cycle, so it presents by the old tiers in the copy cycle and the one
        after it only. ``a_tier_order`` in the egress checker allows the old
        order in the same three cycles.
-     - not yet covered (``registers_shadow`` holds the port stalled
-       across the apply)
+     - ``run_tier_copy`` in ``test-egress`` and ``tier_apply_ready_small``
+       and ``tier_apply_ready_large``, which copy the tiers at every offset
+       around a cell boundary on a ready port. Each failed before the fix.
 
 The age hold was also worked through with one aged queue per output and
 per input, which is the case that the starvation bound covers. There every
@@ -424,3 +428,8 @@ documents do not say that it does. ``age_bind_voq_{small,large}`` send
 five tier-0 cells into a VOQ that is busy with tier 6 and expect each to
 leave on its own age. Both fail, in the large build and in the small one,
 because every second cell behind an aged head leaves in the slot after it.
+The specification now states the rule as built: the class of a cell sent in
+slot s is chosen from the class weights of the commit cycle of slot s-1,
+because reading the keys of the bind's own cycle would put the class order,
+the head compare and the extension candidates in one cycle across the tile
+link. The two cases stay in the suite as listed known issues.

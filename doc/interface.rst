@@ -388,7 +388,9 @@ age. The grants of two matchings can overlap in the scheduler pipeline, and
 a grant that starts before the claim of the other is known still ranks the
 VOQ by age, but its input then accepts that VOQ by tier and normalised
 length alone. An aged head cell therefore takes one slot of its output, and
-the cells behind it are served by weight.
+the cells behind it are served by weight, apart from the one cell that a
+second consecutive commit of the same input and output can send by the
+class choice above.
 
 A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its

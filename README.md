@@ -29,6 +29,7 @@ robin.
 | large | 32 | 512 bits | 4 cycles | 2,048 cells | 4,096 | 5 | `rtl/large.f` |
 | small | 8 | 256 bits | 8 cycles | 1,024 cells | 1,024 | 3 | `rtl/small.f` |
 | formal | 4 | 256 bits | 8 cycles | 16 cells | 16 | 3 | `rtl/formal.f` (proofs only) |
+| layout | 4 | 256 bits | 8 cycles | 64 cells | 16 | 3 | `rtl/pnr.f` (synthesis trial of the whole switch for `make pnr-synth-switch`) |
 
 The core clock is specified at 480 MHz. `rtl/sources.f` lists the design and
 `rtl/checkers.f` the bound assertion checkers.
@@ -52,13 +53,15 @@ make -j"$(nproc)" lint test elab formal coverage mutants
 | `test-top-large` | every large-build top-level test (outside `make test`) |
 | `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`) |
 | `coverage` | `make test`, then the line and branch figures per RTL unit and the cover points of `doc/verification.rst` (section Coverage) from the data of that run (`coverage-report` alone reads the data of an earlier run). It fails under 90% lines or branches, on a missed cover point or on missing data |
-| `formal` | SymbiYosys on the formal build: a full proof that an ingress record is ready when it falls due, and bounded checks of the admission unit, its free list, the scheduler and the ingress (`doc/formal.rst`) |
+| `formal` | SymbiYosys on the formal build: full proofs of the free list, the reference counts, scheduler booking and ingress record readiness, the queue order of the queue manager bounded to depth 20, and the cover tasks (`doc/formal.rst`) |
+| `formal-deep` | the longer bounded checks outside CI: queue order to depth 36, the admission unit to depth 48 and the reference count unit |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
 | `synth-tile`, `synth-egress`, `synth-xbar` | synthesis and static timing of one large-build input tile (memories on ASAP7 macros), one egress unit and the crossbar |
 | `synth-group` | synthesis and static timing of the large-build multicast group table (9 copies of 4,096 x 32 bits on ASAP7 macros) |
 | `synth-crossing` | timing of the scheduler and tile netlists against each other |
 | `synth-ram-check` | the RAM synthesis views against a reference memory |
+| `pnr` | layout of the scheduler and crossbar at small-build size and of the large-build egress unit on ASAP7, one after the other (`pnr-layout`), the sign-off figures from the flow reports (`pnr-check`), and the gate-level checks of each unit's netlist (`pnr-gate`): one top-level case with the netlist in place of the unit, and a reset from unknown state in Icarus. Outside CI |
 
 SciPy is installed from PyPI into a virtual environment outside the
 repository (`MV_VENV`, by default `/tmp/mv-venv`). Where ccache is
@@ -73,7 +76,8 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 ## Features
 
 - AXI4-Stream receive with header decode, CRC-16 header check and discard of
-  every malformed-cell kind, one header per slot even for short frames.
+  every malformed-cell kind, one header per slot even for short frames. A
+  cell counts exactly once, as accepted, dropped or malformed.
 - Admission with per-class reserved minimums and a dynamic threshold of
   alpha times the free shared pool (alpha a power of two from 1/64 to 512).
   Lossless classes have their own headroom outside the pool and a per-class
@@ -101,10 +105,15 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
   pointers, or in proportion to their offered rates once they drop.
 - Scheduler with 5 (large) or 3 (small) interleaved engines on shared
   two-stage grant and accept arbiters, three iterations, VOQ and output
-  reservations, egress credits and the fanout-extension pass.
+  reservations, egress credits and the fanout-extension pass. An aged key
+  counts for one grant of its head cell: a grant stage claims only the pair
+  it grants, an accept ranks by age only in the engine that claimed the
+  pair, and the extension leaves a pair that another engine holds matched.
 - Crossbar with one buffer read per input per slot, egress buffers of 64
   cells with strict priority and byte-deficit round robin, and AXI4-Stream
-  transmit with backpressure.
+  transmit with backpressure. A ready port sends cells back to back
+  whenever a complete cell has been in the buffer for three cycles, also
+  when a higher-tier cell passes the chosen one.
 - APB register block with shadow configuration applied at a slot boundary,
   group-table access, error records, five interrupt sources, and 48-bit
   statistics counters (accepted, dropped, flushed, malformed, served,
