@@ -455,6 +455,18 @@ Tests
        port started 16 slots later
      - after the presented cell, the three class 7 cells leave before the
        second class 0 cell
+   * - ``tier_arrival_ready_{small,large}``
+     - a class 7 cell brought into the egress buffer of a ready port at
+       every phase of a draining class 0 backlog
+     - back to back on the port (see Back-to-back transmit), and the class 7
+       cell ahead of every class 0 cell not yet presented 3 cycles after it
+       arrived
+   * - ``tier_apply_ready_{small,large}``
+     - the reset tiers applied at every offset around a class 0 cell
+       boundary on a ready port, with a class 7 cell waiting
+     - back to back on the port, old tiers only for a cell presented in the
+       cycle of the copy or the two cycles after it, new tiers for every
+       later cell
    * - ``reset_flush_xoff_small``
      - reset while a flush runs and ``xoff`` is high, a register write in
        the first cycle after reset
@@ -650,6 +662,21 @@ a cell behind it when the cell ahead leaves. The departure is the first beat
 at the transmit port, and for a cell behind another the wait is the
 distance between the two departures, so that the egress latency cancels.
 Both tests drain the switch and fail on any drop.
+
+Back-to-back transmit
+---------------------
+
+The model checks the back-to-back rule of the Transmit section on every
+ready port in every top-level case. The harness reads the cell stream from
+the crossbar into the egress units (``valid``, ``first`` and ``last`` of
+the interface instance ``cells`` in ``mv_switch``, made public by
+``dv/tb/hier.vlt``), and the model keeps the cycle of each complete cell's
+last beat per output. In the cycle after a last beat, with ``tx_tready``
+high in both cycles, ``tx_tvalid`` must be high when a held cell is at least
+``kBackToBackLead`` (3) cycles old. The check is off while a
+``DRR_QUANTUM`` written since reset is below the longest payload offered,
+and for two slots after an output leaves service. Each case reports its
+count of checks.
 
 Tier order
 ----------
