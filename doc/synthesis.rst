@@ -930,12 +930,15 @@ from the first edge in reset through 64 slots after it.
    * - ``pnr-gate-test-egress``
      - passes (300 slots, 5,750 cells)
    * - ``pnr-gate-reset-egress``
-     - fails, listed in ``dv/known_issues.txt``
+     - passes, on a netlist synthesized again after ``tx_tlast`` was gated
+       by ``tx_tvalid``
 
-The egress netlist leaves ``tx_tlast`` unknown after reset for as long as no
-beat has been written. ``tx_tlast`` is the last mark of the entry at the head
-of the output beat store (``out_q`` in ``mv_egress``), which is not reset.
-Its other control outputs are known from the first edge in reset.
+The first egress netlist left ``tx_tlast`` unknown after reset for as long
+as no beat had been written, because it was the last mark of the entry at
+the head of the output beat store (``out_q`` in ``mv_egress``), which is not
+reset. ``tx_tlast`` is now low while ``tx_tvalid`` is low. The gate-level
+case of the egress was run on the first netlist only, and the layout runs
+above used it too.
 
 Not run
 -------
