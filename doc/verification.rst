@@ -498,7 +498,7 @@ Tests
      - inputs 1 and 2 each send a tier-0 cell to output 0 in the same cycle,
        input 2 one more behind it, under a tier-6 backlog of input 5 (see
        Aged heads)
-     - input 1's head leaves first and input 2's in the next slot, each
+     - the two heads leave in consecutive slots, in either order, each
        head within the starvation bound and not before it aged
    * - ``age_accept_l2_{small,large}``
      - input 3 sends five tier-0 cells to output 5 while it keeps a tier-6
@@ -635,15 +635,15 @@ In ``age_claim`` the busy input is input 5 and the output is output 0.
 queue of the test, and a ceiling exponent w of 0, so that every class 0
 queue has the same key from its first cell on. Inputs 1 and 2 then send a
 class 0 cell to output 0 in the same cycle and input 2 a second one behind
-it. Both heads age in the same slot, their keys tie and input 1 wins the
-first grant by its lower index, because input 5 has moved the grant
-pointer of output 0 past both. Output 0 keeps class order, so the transmit
-order of the class 0 cells is their commit order. The test fails unless
-input 2's head is the next cell after input 1's head on output 0 and
-starts exactly one slot later. A VOQ that loses a grant keeps its age for
-the next one, and input 2's second cell lets the next engine request it
-beyond the reservation of the first. With one cell the next engine could
-not request it, and the head would leave a slot later.
+it. Both heads age in the same slot and their keys tie, so the rotating
+pointer of output 0, which the top level does not show, picks the first
+grant. Output 0 keeps class order, so the transmit order of the class 0
+cells is their commit order. The test fails unless the second head is the
+next cell after the first on output 0 and starts exactly one slot later,
+whichever input wins first. A VOQ that loses a grant keeps its age for the
+next one. The order of the two heads was input 1 first in the runs on the
+scheduler alone and input 2 first on the current design, whose weight lane
+visits served queues first.
 
 In ``age_accept`` input 3 is the busy input for output 6, and it sends five
 class 0 cells to output 5 (``mode=output``) or to output 6 (``mode=voq``).

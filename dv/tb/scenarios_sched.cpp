@@ -132,8 +132,8 @@ int scenario_age_claim(Env& env, Options& options) {
   };
   if (!build_backlog(env, run)) return env.finish(false);
 
-  // Both rates stay under the floor and both lengths reach the ceiling at one cell, so the keys tie and input 1 wins
-  // the first grant by its lower index. Input 2 keeps its age and holds a cell beyond that grant's reservation.
+  // Both rates stay under the floor and both lengths reach the ceiling at one cell, so the keys tie and the output's
+  // rotating pointer picks the first grant. The other head keeps its age and must win the grant of the next slot.
   uint64_t lone = env.send(single, unicast(run.output, kLowClass));
   uint64_t pair_head = env.send(doubled, unicast(run.output, kLowClass));
   uint64_t pair_tail = env.send(doubled, unicast(run.output, kLowClass));
@@ -155,9 +155,11 @@ int scenario_age_claim(Env& env, Options& options) {
   std::printf("RESULT %s input 1 head at cycle %lld, input 2 head at cycle %lld, %lld cells apart\n",
               env.test_name.c_str(), static_cast<long long>(sent[lone]), static_cast<long long>(sent[pair_head]),
               static_cast<long long>(second) - static_cast<long long>(first));
-  if (second != first + 1 || step != kSlot)
-    env.model().error("input 2's aged head did not follow input 1's in the next slot on output 0 (%lld cycles, %lld "
-                      "cells apart), although no matching had granted it on its age",
+  size_t apart = first > second ? first - second : second - first;
+  int64_t gap = step < 0 ? -step : step;
+  if (apart != 1 || gap != kSlot)
+    env.model().error("the two aged heads did not leave output 0 in consecutive slots (%lld cycles, %lld cells apart), "
+                      "although no matching had granted the later one on its age",
                       static_cast<long long>(step), static_cast<long long>(second) - static_cast<long long>(first));
 
   check_wait(env, run, "input 1 head", head_slot(env, lone), slot_at(env, sent[lone]));
