@@ -540,13 +540,41 @@ extension-candidate registers (``ext_q``) with +290.3 ps. The tile's own
 worst path (``cfg_active`` into the next-pointer macro, +289.1 ps) is
 unchanged. The run before the age hold gave +48.8 ps in both steps.
 
-The +49.3 ps of the crossing was taken with the 417 ps input delay on
+The +49.3 ps above was taken with the 417 ps input delay on
 ``slot_count``, which comes from the slot timer's counter register in the
 switch. The rotating start of the extension is now registered in
 ``PhBind`` like the free outputs, because ``slot_count`` changes only into
-phase 0, and in ``make synth`` ``slot_count`` reaches no output. The
-crossing figures above are from the scheduler netlist before that change.
-``make synth-crossing`` has not been run on the current scheduler netlist.
+phase 0, so ``slot_count`` reaches no output.
+
+A later run of ``make synth-crossing`` took the current scheduler netlist
+(the claim and accept rules, the extension rule and the registered rotating
+start) and the tile netlist of the table above, which is from the tile
+before the served-first visit of the weight lane. Every step meets timing,
+and no endpoint fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - worst slack (ps)
+     - worst path
+   * - 1, tile budget
+     - +289.1
+     - the tile's own worst path, unchanged
+   * - 2, scheduler with the tile's arrivals
+     - +253.6
+     - ``out_enable`` (417 ps input delay) to ``match_out``, 13 cells.
+       Register to output +339.4 ps (credit counters of ``u_reserve`` to
+       ``commit_bitmap``), input to register +728.7 ps (``voq_key`` into
+       the accept arbiters)
+   * - 3, tile with the scheduler's arrivals
+     - +253.6
+     - ``match_out`` to the extension-candidate registers (``ext_q``) of
+       the queue manager, 17 cells
+
+The scheduler-to-tile crossing is therefore no longer bounded by
+``slot_count``. The tile was not timed again with the served-first visit
+when these figures were taken.
 
 Crossbar
 --------
