@@ -122,102 +122,139 @@ plans in `doc/verification.rst` and `doc/verification_scheduler.rst`.
 
 ## Measured results
 
+Every row is at the reset register settings (`RATE_CFG` k = 12, ceiling
+w = 8), apart from the k = 10 row of the 1:2:4 target, which is kept for
+comparison.
+
 | requirement target | result | make target |
 |---|---|---|
-| small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 13 cells, largest `BUF_USED` 34 | `make test-top` (`target_uniform95_small`) |
+| small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 14 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.94% (worst matrix 81.32%) | `make test-sched` |
-| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged (Bernoulli arrivals at 0.04, k = 10, ceiling w = 8). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`) |
-| large build, 1:2:4 rates within 10% of proportional | met at k = 12 (`target_share124_k12_large`): the groups get 0.158, 0.281 and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%, every input backlogged. Not met at k = 10: 0.182, 0.287 and 0.531, worst 22.8% (see Known issues). With no head ageing (`share124_k12_age_max_large`) the worst input error is 7.2% | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
-| large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,284,589 input slots, 279,321 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
-| small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.4 slots for class 7 (8,130 cells, mean 8.1) | `make test-top` (`target_mcast_latency_small`) |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,015) and 100.0% of branches (717) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.8% and 74.3% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests only | `make coverage` |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +383.8 ps worst (register to register +383.8 ps, inputs to registers +483.8 ps, registers to outputs +705.4 ps, inputs to outputs +404.9 ps), no failing endpoint, 491,859 cells, 57,573 um2, of which the 64 key arbiters take 59%. Input tile met: +289.1 ps worst, no failing endpoint, 454,863 cells, 365,333 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +49.3 ps worst, from `slot_count` (default 417 ps input delay) through the extension arbiters to `commit_bitmap`, no failing endpoint. Egress unit met: +521.7 ps worst (from the class tiers at 417 ps input delay to the deficit counters), no failing endpoint, 40,590 cells, 9,090 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
+| large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged, no drops (Bernoulli arrivals at 0.04). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`, `share31_periodic_large`) |
+| large build, 1:2:4 rates within 10% of proportional | met at the reset k = 12 (`target_share124_k12_large`): the groups get 0.161, 0.280 and 0.559 against 0.155, 0.282 and 0.563, worst input error 7.2%, every input backlogged. Not met at k = 10 (`target_share124_large`): 0.182, 0.287 and 0.531, worst 22.8% (see Known issues) | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,286,270 input slots, 279,318 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none (7,972 and 14,379 lossless cells) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
+| small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,037) and 100.0% of branches (732) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.9% and 74.7% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests, from the run of `make test` | `make coverage` (inside `.ci/run`) |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst (register to register +323.0 ps, inputs to registers +410.1 ps, inputs to outputs +451.9 ps), no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +289.1 ps worst, no failing endpoint, 454,863 cells, 365,333 um2 with its memories on ASAP7 macros (tile before the served-first visit of the weight lane, see Known issues). Scheduler to tile crossing met in all three steps: +253.6 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, no failing endpoint. Egress unit met: +202.9 ps worst (from the class tiers through the picker to the buffer read address), no failing endpoint, 40,342 cells, 9,079 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
+| formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list (depth 2), the reference counts with merged service and flush decrements (depth 2) and scheduler booking (depth 8), beside the proof of ingress record readiness. The queue order of the queue manager is bounded to depth 20 (see Known issues) | `make formal` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
-into one output at equal rates the worst share error is 3.0% with Bernoulli
-arrivals (`share7_small`), 1.5% with periodic arrivals
+into one output at equal rates the worst share error is 3.4% with Bernoulli
+arrivals (`share7_small`), 2.1% with periodic arrivals
 (`share7_periodic_small`) and 0.0% when no input drops
-(`share7_nodrop_small`). The 1:2:4 twin meets its target at k = 10 (worst
-input error 6.8%, `share124_small`) and k = 12 (3.4%, `share124_k12_small`).
-The large-build figures come from one run of `make test-top-large` on the
-current design, in which every large case passed apart from the listed
-`target_share124_large`.
+(`share7_nodrop_small`). The 1:2:4 twin gives a worst input error of 3.4%
+at k = 12 (`share124_k12_small`) and 6.8% at k = 10 (`share124_small`).
 
-`dv/mutants/table.tsv` holds 43 deliberate one-line test faults: the 30
-drawn first, less four whose lines are gone, two later draws of eight rows
-each and one of one row from the lines changed since. Two are waived with a
-reason in `dv/mutants/waivers.tsv`. A whole-table run of `make mutants`
-inside `.ci/run` on the current design gave 31 killed, 10 proved equivalent
-(9 by eqy on the formal build of their unit, with the memories and
-arithmetic blocks they do not touch as black boxes, and M42 by the ingress
-proof of `make formal` run on its mutated copy) and the 2 waived survivors.
+The figures above come from runs on the current design. The small-build
+cases, `test-sched` and the coverage figures are from one `.ci/run` on a
+clean clone, in which `test-top` gave 54 passed and 0 failed. The large
+cases `share31_periodic_large`, `target_share124_k12_large`,
+`target_lossless_large`, `flow_reaction_max_large`,
+`flow_lossy_lossless_large`, `uniform_unicast_large`,
+`tier_apply_ready_large` and `tier_arrival_ready_large` passed on the
+current design, one run each through `dv/run_tests.py` with the model of
+`make test-top-large`. `target_share31_large` passed on the design before
+the last egress change (the egress choice in the cycle the offer moves).
+The rest of `make test-top-large` was not run on the current design, and
+`target_share124_large` (k = 10) stopped at the runner's limit of 5,400 s
+wall on the loaded machine, so its figure is from the design before the
+claim and accept rules.
+
+`dv/mutants/table.tsv` holds 51 deliberate one-line test faults: the 30
+drawn first, less four whose lines are gone, and later draws from the lines
+changed since (the last eight from the claim, accept and extension rules,
+the egress choice and the weight lane). Two are waived with a reason in
+`dv/mutants/waivers.tsv`. Of the eight new rows, M48, M50, M51, M52 and
+M53 were killed by their tests, and M55 survives `test-weight` and is
+listed in `dv/known_issues.txt` (see Known issues). No whole-table run
+on the current design had finished when these figures were written.
 
 ## Known issues
 
-- `make test` took 20 minutes wall and 47.7 CPU minutes in one
-  `make -j2 test` from an empty build folder on the shared eight-core
-  machine (load average 8 to 11 from other jobs), against an aim of ten
-  minutes on two cores. The same run took 69 minutes wall and 52.5 CPU
-  minutes before the builds were reworked (Test time in
-  `doc/verification.rst`). The 49 small-build top-level cases alone need
-  about 17 CPU minutes, so the aim cannot be met without shortening cases
-  whose figures are reported. The large model build for the short
-  large-build case (`test-top-large-short`) takes 8.5 of the CPU minutes.
-- The 1:2:4 share target is met only at k = 12. At k = 10
-  (`target_share124_large`) the worst input error is 22.8%. A slot model of
-  the specified weight with the large build's grant lag of 5 slots misses at
-  k = 10 by 18% to 23%, so the rate time constant is too short there. Two
-  earlier causes are fixed: an aged key now counts for one grant of its
-  head cell instead of one in every engine in flight (40.6% at k = 10 and
-  37.0% at k = 12 before), and the rate state keeps 24 fraction bits, so
-  the rate of a queue offered one cell every slot no longer stops at 0.984.
-- The scheduler-to-tile crossing meets timing by only +49.3 ps before
-  placement (`make synth-crossing`), on the path from `slot_count`, which
-  keeps the default 417 ps input delay although it comes from a register,
-  through the rotating start of the fanout extension to `commit_bitmap`.
-  Wires will use part of that margin. Taking the rotating start from a
-  register loaded in `PhBind`, as the free outputs now are, would remove
-  the path and has not been done.
-- The review of the later changes (`doc/design_review.rst`, rows L1 to L5)
-  found five faults from the documents. The three in the scheduler's age
-  hold and fanout extension (L1 to L3) are fixed and covered by
-  `make test-sched` and the `age_claim_l1_*` and `age_accept_l2_*` cases.
-  A VOQ that two engines hold matched in consecutive slots is still bound
-  from the class keys of the first commit, so the second commit can take
-  the cell behind an aged head on that head's age (`age_bind_voq_small`
-  and `age_bind_voq_large` fail and are listed). In the egress a
-  higher-tier cell that passes a chosen cell can leave a one-cycle gap on a
-  ready port, against the back-to-back rule (L4), and the three-cycle tier
-  rule has no clause for tiers applied while a cell is about to be
-  presented (L5).
+- CI time on two cores is not shown to fit 75 minutes. One `.ci/run` under
+  `taskset -c 0,1` on the shared eight-core machine (load average 17 to 34
+  from other jobs) was stopped after 123 minutes and 6,218 CPU seconds,
+  with `lint`, `elab`, `formal` and the 50 small-build cases passed and
+  neither `coverage` nor `mutants` reached. The coverage counters slow the
+  top-level cases about 2 to 2.6 times (`test-top` 1,967 CPU seconds
+  against 996 without them), and the equivalence proofs of the 10 mutants
+  listed as equivalent take 11 to 26 minutes wall each. A `.ci/run` with every
+  core (`make -j8`) on a clean clone, beside other jobs at a load average
+  of 15 to 25, passed `lint`, `test`, `elab`, `formal` and `coverage` in
+  81 minutes. The requirement's aim of half an hour is not met.
+- The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
+  worst input error of 22.8%, so `RATE_CFG` now resets to k = 12, where the
+  target is met. A slot model of the specified weight with the large
+  build's grant lag of 5 slots misses at k = 10 by 18% to 23%.
+- A VOQ committed in two consecutive slots is bound from the class keys of
+  the first commit's cycle, so the second commit can send the cell behind an
+  aged head on that head's age (`age_bind_voq_small` and
+  `age_bind_voq_large`, listed). The specification states this exception.
+  Reading the keys of the bind's own cycle would put the class order, the
+  head compare and the extension candidates in one cycle across the tile
+  link.
+- The served-first visit of the weight lane came after the last
+  `make synth-tile` (+289.1 ps on the tile before it), so the tile and the
+  crossing (+253.6 ps, `make synth-crossing` with the earlier tile netlist)
+  are not timed with it. The change adds a second 64-way find-first and a
+  2:1 choice on the visited entry.
+- The weight lane's served-first visit (`doc/weights.rst`) lengthens the
+  event lag bound to 37 slots in the large build. It has not had a design
+  review.
+- The mutant M55 (the dirty scan of the weight lane restarting one entry
+  before the visited queue) survives `test-weight`. No bench case measures
+  the rotating order of that scan, and no equivalence proof was tried.
+- `make formal` proves the free list, the reference counts, scheduler
+  booking and ingress record readiness in full, but the queue order of the
+  queue manager only to depth 20 (36 in `make formal-deep`, which was not
+  run to its end). k-induction was undecided after 23 minutes and abc pdr
+  after 15. The bounded check covers service pops only, and the order of
+  the flush walk is checked only by a concurrent assertion in simulation.
+  The admission unit's own properties are bounded (depth 48, outside CI).
+  `make formal` took 1,273 s wall in its one whole run on the shared
+  machine, over the aim of ten minutes.
+- `make pnr` has laid out no block to its end. The whole switch at the
+  layout build's size (4 ports, 256 bits, 64 buffer cells) gives 535,078
+  gates to the mapper, far past 40,000 cells, so the scheduler (27,886
+  cells) and the crossbar (46,056) are laid out at small-build size and
+  the egress unit (40,590) at full size, and the input tile is not laid
+  out. In the only runs so far the egress reached global routing with
+  +88 ps setup slack and 41% utilization, the scheduler global routing
+  with +280 ps, and the crossbar clock tree synthesis with +1,097 ps. A
+  detailed router needs 9 to 10 GB, and the runs were stopped or killed for
+  memory before detailed routing finished, so routing, DRC and hold at the
+  fast corner are not known. The gate-level case passes on the scheduler
+  and crossbar netlists (`on_off_mixed_small`) and on the egress netlist
+  (`unicast_short_large`), and the scheduler and crossbar netlists leave
+  reset from unknown state with every control output known. The egress netlist of the gate-level
+  case came from the RTL before `tx_tlast` was gated by `tx_tvalid`, and a
+  netlist of the current RTL passes the reset check.
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
   shows only as a lost cell.
+- Seven rows of Where requests meet in `doc/interface.rst` have no test of
+  their own: two writes to one shadow register before an apply,
+  `CTRL.APPLY` while an apply is pending, a shadow write while an apply is
+  pending, an `INT_STATUS` write in the cycle an event sets the bit, a
+  double-bit and a single-bit error on one input in one cycle, `xoff`
+  conditions rising and falling in one cycle, and events during a
+  `STAT_CLEAR`.
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
-- `make pnr` is not set up and fails when run.
 - `make coverage` reaches its figures with 263 lines and 251 decision arms
   excluded. Nearly all are case arms of the weight generator's constant
   tables and two `if` arms that end in `return`, which Verilator 5.052
   never counts although they run, so those entries are not measured.
-  Without exclusions the run gives 88.8% of lines and 74.3% of branches.
+  Without exclusions the run gives 88.9% of lines and 74.7% of branches.
   Verilator measures procedural code and conditional operators only, so the
   rest of the continuous assignments is not measured, and the large-build
-  top-level cases are not in the run. It took 50 minutes with
-  `COVERAGE_JOBS=2` on the shared machine. The exclusions name lines by
-  number, so an edit above an excluded line fails the report until the row
-  is moved.
-- Apart from the ingress proof of record readiness, `make formal` runs
-  bounded checks only (admission to depth 48, free list to depth 23,
-  scheduler to depth 96, ingress to depth 24). Full proofs of the other
-  units with abc pdr were undecided after 10 to 20 minutes. The admission
-  bounded check takes about 20 minutes since the flush decrements were
-  added. The formal target is not part of CI yet.
-- `make elab` reads the small and formal builds only, because Yosys takes
-  over 20 minutes to flatten and check the large build. The large build is
-  linted by Verilator and slang, and Verilator's lint of it needs about
-  6.5 GB.
+  top-level cases are not in the run.
+- `make elab` reads the small and formal builds only. Without `flatten`,
+  Yosys was still in its SystemVerilog frontend for the large build after
+  ten minutes and 4.8 GB, and flattening takes over 20 minutes. The large
+  build is linted by Verilator and slang, and Verilator's lint of it needs
+  about 6.5 GB.
 - Between visits a key holds the rate of the queue's last visit, so the
   time-averaged rate behind the key of a queue with sparse arrivals is above
   the per-slot model, by a factor of up to 2.10 at k = 4 for one arrival in
@@ -226,5 +263,3 @@ proof of `make formal` run on its mutated copy) and the 2 waived survivors.
 - Engines already in flight keep granting an output that has just left
   service until they commit, and the pair is then dropped, so a disable can
   waste one match per engine.
-- The spec leaves open whether a cell found malformed after its first beat
-  also counts as dropped. The testbench accepts either.
