@@ -1457,7 +1457,9 @@ cases (Coverage).
 CI run
 ~~~~~~
 
-``.ci/run`` runs ``make -j2 lint test elab formal coverage mutants``. CI
+``.ci/run`` runs ``make -j$(nproc) lint test elab formal coverage
+mutants``, and the top-level case runners and the mutant copies take half
+the cores each, at least two (``TOPDV_JOBS`` and ``MUTANT_JOBS``). CI
 fails a run past 120 minutes, and the run must finish within 75 minutes on
 two cores. Make starts ``lint`` and ``test`` first and then ``elab`` and
 ``formal`` as jobs free up. ``coverage`` reports once ``test`` has passed,
@@ -1565,6 +1567,12 @@ whether it fits 75 minutes on two idle cores is not shown.
        of the 260 and 167 CPU seconds they need
      - 55 minutes
      - 1,181 s
+
+A third run, of the test command with every core (``make -j8``) on a
+clean clone of the integrated design with an empty ``HOME``, beside other
+jobs at load averages of 15 to 25, passed ``lint``, ``test`` (54 small-build
+cases, no failure), ``elab``, ``formal`` and ``coverage`` 81 minutes after
+its start. Its mutants had not finished when these notes were written.
 
 ``test-top`` has since given each case an hour. Neither run reached
 ``mutants``, which the parts measured show to be the largest share. Besides
