@@ -165,8 +165,10 @@ drawn first, less four whose lines are gone, and later draws from the lines
 changed since (the last eight from the claim, accept and extension rules,
 the egress choice and the weight lane). Two are waived with a reason in
 `dv/mutants/waivers.tsv`. Of the eight new rows, M48, M50, M51, M52 and
-M53 were killed by their tests, and M55 survives `test-weight` and is
-listed in `dv/known_issues.txt` (see Known issues). No whole-table run
+M53 were killed by their tests, M55 survives `test-weight` and M54
+survives `test-sched`, and both are listed in `dv/known_issues.txt` (see
+Known issues). M22, on a changed scheduler file, was proved equivalent by
+eqy again. No whole-table run
 on the current design had finished when these figures were written.
 
 ## Known issues
@@ -204,6 +206,9 @@ on the current design had finished when these figures were written.
 - The mutant M55 (the dirty scan of the weight lane restarting one entry
   before the visited queue) survives `test-weight`. No bench case measures
   the rotating order of that scan, and no equivalence proof was tried.
+  M54 (one loop pass past the last input in the scheduler's held-pair
+  merge) survives `test-sched`. It only reads and writes out of range, so
+  it is likely equivalent, but no proof was run.
 - `make formal` proves the free list, the reference counts, scheduler
   booking and ingress record readiness in full, but the queue order of the
   queue manager only to depth 20 (36 in `make formal-deep`, which was not
