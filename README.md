@@ -164,7 +164,7 @@ claim and accept rules.
 drawn first, less four whose lines are gone, and later draws from the lines
 changed since (the last eight from the claim, accept and extension rules,
 the egress choice and the weight lane). Two are waived with a reason in
-`dv/mutants/waivers.tsv`. Of the eight new rows, M48, M50, M51, M52 and
+`dv/mutants/waivers.tsv`. Of the eight new rows, M48 to
 M53 were killed by their tests, M55 survives `test-weight` and M54
 survives `test-sched`, and both are listed in `dv/known_issues.txt` (see
 Known issues). M22, on a changed scheduler file, was proved equivalent by
