@@ -168,7 +168,9 @@ the egress choice and the weight lane). Two are waived with a reason in
 M53 were killed by their tests, M55 survives `test-weight` and M54
 survives `test-sched`, and both are listed in `dv/known_issues.txt` (see
 Known issues). M22, on a changed scheduler file, was proved equivalent by
-eqy again. No whole-table run
+eqy again. The eqy proofs of M21, M36 and M44 in the changed weight lane
+were not run again before landing, and the three rows are listed until
+they are. No whole-table run
 on the current design had finished when these figures were written.
 
 ## Known issues
