@@ -155,7 +155,10 @@ cases `share31_periodic_large`, `target_share124_k12_large`,
 current design, one run each through `dv/run_tests.py` with the model of
 `make test-top-large`. `target_share31_large` passed on the design before
 the last egress change (the egress choice in the cycle the offer moves).
-The rest of `make test-top-large` was not run on the current design, and
+`malformed_large` and `registers_shadow_large` were stopped at the
+runner's limit of 1,200 s wall on the loaded machine, and the large age
+cases did not finish before these figures were written. The rest of
+`make test-top-large` was not run on the current design, and
 `target_share124_large` (k = 10) stopped at the runner's limit of 5,400 s
 wall on the loaded machine, so its figure is from the design before the
 claim and accept rules.
