@@ -150,18 +150,23 @@ cases, `test-sched` and the coverage figures are from one `.ci/run` on a
 clean clone, in which `test-top` gave 54 passed and 0 failed. The large
 cases `share31_periodic_large`, `target_share124_k12_large`,
 `target_lossless_large`, `flow_reaction_max_large`,
-`flow_lossy_lossless_large`, `uniform_unicast_large`,
-`tier_apply_ready_large` and `tier_arrival_ready_large` passed on the
-current design, one run each through `dv/run_tests.py` with the model of
-`make test-top-large`. `target_share31_large` passed on the design before
+`flow_lossy_lossless_large`, `flow_xoff_lone_large`,
+`uniform_unicast_large`, `unicast_short_large`, `multicast_large`,
+`reset_mid_traffic_large`, `counters_full_load_large`, `malformed_large`,
+`registers_large`, `group_rewrite_large`, `disable_mid_rx_large`,
+`multicast_same_slot_large`, `tier_apply_ready_large`,
+`tier_arrival_ready_large` and `age_accept_l2_large` passed on the current
+RTL, through `dv/run_tests.py` with the model of `make test-top-large`
+built without the bound checkers added for the proofs, and
+`age_bind_voq_large` failed as listed. `age_claim_l1_large` failed there
+because it expected input 1 to win a tie that the rotating pointer decides,
+and its corrected check was not run on the large build before these
+figures were written. `target_share31_large` passed on the design before
 the last egress change (the egress choice in the cycle the offer moves).
-`malformed_large` and `registers_shadow_large` were stopped at the
-runner's limit of 1,200 s wall on the loaded machine, and the large age
-cases did not finish before these figures were written. The rest of
-`make test-top-large` was not run on the current design, and
-`target_share124_large` (k = 10) stopped at the runner's limit of 5,400 s
-wall on the loaded machine, so its figure is from the design before the
-claim and accept rules.
+The other large cases of `make test-top-large` were not run on the current
+design, and `target_share124_large` (k = 10) stopped at the runner's limit
+of 5,400 s wall on the loaded machine, so its figure is from the design
+before the claim and accept rules.
 
 `dv/mutants/table.tsv` holds 51 deliberate one-line test faults: the 30
 drawn first, less four whose lines are gone, and later draws from the lines
