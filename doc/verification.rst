@@ -1175,14 +1175,16 @@ removed. The runner ends with the count of known failures and then
 Register map check
 ------------------
 
-``make test-regmap`` compares the register table of the interface
-specification with ``sw/mv_regs.h``, ``dv/tb/regs.h`` and the constants of
-``mv_pkg`` in the large, small and formal builds. Both headers are compiled
+``make test-regmap`` compares the port and register tables of the interface
+specification with the port list of ``mv_switch``, ``sw/mv_regs.h``,
+``dv/tb/regs.h`` and the constants of ``mv_pkg`` in the large, small and
+formal builds. Both headers are compiled
 with the build's define, and every value is read back from a small program,
 so the comparison sees what a compiler sees. The check fails on any of these:
 
-* an address, field mask, shift or reset value that differs
-* a register, field or header constant found on one side only
+* a port direction or width, address, field mask, shift or reset value
+  that differs
+* a port, register, field or header constant found on one side only
 * a table row, field range or reset value of the document that cannot be
   parsed
 * a build parameter, counter set, memory number or interrupt bit that

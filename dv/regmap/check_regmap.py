@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Compare the register map of doc/interface.rst with sw/mv_regs.h, dv/tb/regs.h and mv_pkg."""
+"""Compare the port and register tables of doc/interface.rst with mv_switch, the headers and mv_pkg."""
 
 import argparse
 import os
@@ -445,6 +445,53 @@ def matching_field(register, name):
     return hits[0] if len(hits) == 1 else None
 
 
+def top_ports(path, package, report):
+    text = open(path).read()
+    header = re.search(r"module\s+mv_switch\b.*?\(\s*\n(.*?)\n\);", text, re.S)
+    if not header:
+        report.fail(f"{path}: no port list of mv_switch")
+        return {}
+    ports = {}
+    for line in header.group(1).splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        match = re.fullmatch(r"(input|output)\s+logic\s*((?:\[[^\]]+\]\s*)*)(\w+),?", line)
+        if not match:
+            report.fail(f"{path}: port line not parsed: {line}")
+            continue
+        width = 1
+        for high, low in re.findall(r"\[([^:\]]+):([^\]]+)\]", match.group(2)):
+            try:
+                width *= evaluate(high, package) - evaluate(low, package) + 1
+            except (ValueError, SyntaxError, NameError, TypeError):
+                report.fail(f"{path}: port width not evaluated: {line}")
+        ports[match.group(3)] = (match.group(1) == "input" and "in" or "out", width)
+    return ports
+
+
+def check_ports(build, rows, package, symbols, arguments, report):
+    ports = top_ports(arguments.top, package, report)
+    documented = set()
+    for row in rows:
+        names = re.findall(r"``(\w+)``", row[0])
+        width_text = row[2].replace(" each", "").replace(" x ", "*")
+        if not names or row[1] not in ("in", "out"):
+            report.fail(f"doc ports: row not parsed: {row[:3]}")
+            continue
+        try:
+            width = evaluate(width_text, symbols)
+        except (ValueError, SyntaxError, NameError):
+            report.fail(f"doc ports: width not parsed: {row[2]}")
+            continue
+        for name in names:
+            documented.add(name)
+            report.check(ports.get(name) == (row[1], width),
+                         f"{build}: port {name} is {ports.get(name)} in mv_switch, doc {(row[1], width)}")
+    for name in sorted(set(ports) - documented):
+        report.fail(f"{build}: port {name} of mv_switch is not in the document")
+
+
 # comparisons
 
 def check_build(build, doc, package, arguments, report):
@@ -705,6 +752,7 @@ def main():
     parser.add_argument("--header", default=os.path.join(ROOT, "sw", "mv_regs.h"))
     parser.add_argument("--tb-header", default=os.path.join(ROOT, "dv", "tb", "regs.h"))
     parser.add_argument("--package", default=os.path.join(ROOT, "rtl", "pkg", "mv_pkg.sv"))
+    parser.add_argument("--top", default=os.path.join(ROOT, "rtl", "top", "mv_switch.sv"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "regmap"))
     parser.add_argument("--cc", default="gcc")
@@ -728,11 +776,14 @@ def main():
         "memories": parse_memories(text, report),
         "counter_bits": int(bits.group(1)) if bits else None,
     }
+    port_rows = find_table(tables, ["port", "direction", "width", "description"], report)
     for build in BUILDS:
         if not doc["registers"][build] or set(builds[build]) != set(BUILD_SYMBOLS):
             report.fail(f"{build}: the document tables are incomplete")
             continue
-        check_build(build, doc, package_constants(arguments.package, BUILDS[build]), arguments, report)
+        package = package_constants(arguments.package, BUILDS[build])
+        check_ports(build, port_rows, package, builds[build], arguments, report)
+        check_build(build, doc, package, arguments, report)
 
     for key in sorted(key for key in report.known if key.startswith("regmap_") and key not in report.seen_keys):
         if report.failures:
