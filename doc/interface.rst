@@ -549,7 +549,8 @@ the datapath uses. Reset sets both copies to the reset values.
      - ``XON_HYST``
      - shadow
      - 8
-     - [11:0] hysteresis of the XON point in cells
+     - [11:0] hysteresis of the XON point in cells, a value above 2C - 1
+       takes effect as 2C - 1
    * - 0x038
      - ``ALPHA``
      - shadow
@@ -560,7 +561,8 @@ the datapath uses. Reset sets both copies to the reset values.
      - ``RESERVED_MIN[c]``
      - shadow
      - C/64
-     - [11:0] reserved cells of class c, per input
+     - [11:0] reserved cells of class c, per input, a value above 2C - 1
+       takes effect as 2C - 1
    * - 0x060 + 4c
      - ``DRR_QUANTUM[c]``
      - shadow
@@ -604,7 +606,7 @@ the datapath uses. Reset sets both copies to the reset values.
      - shadow
      - C/64
      - [11:0] headroom cells of class c, per input, used while the class is
-       lossless
+       lossless, a value above 2C - 1 takes effect as 2C - 1
    * - 0x0C0
      - ``OUT_ACTIVE``
      - RO

@@ -208,6 +208,14 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   event.latest = event.earliest + kSlot;
   event.config = shadow;
   event.config.out_enable &= kPortMask;
+
+  // cell counts above 2C - 1 take effect as 2C - 1
+  const int max_cells = 2 * kBufferCells - 1;
+  for (int cls = 0; cls < kClasses; ++cls) {
+    event.config.reserved_min[cls] = std::min(event.config.reserved_min[cls], max_cells);
+    event.config.headroom[cls] = std::min(event.config.headroom[cls], max_cells);
+  }
+  event.config.xon_hyst = std::min(event.config.xon_hyst, max_cells);
   applies_.push_back(event);
 
   uint64_t enable = event.config.out_enable;
