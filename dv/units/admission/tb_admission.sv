@@ -300,13 +300,8 @@ module tb_admission;
   // reserved minimum only, every class lossy with the reset alpha
   function automatic void set_reserved(int values[NumClasses]);
     limits_t next;
-    for (int c = 0; c < NumClasses; c++) begin
-      next.reserved[c] = values[c];
-      next.headroom[c] = 0;
-      next.alpha[c] = AlphaBias;
-      next.lossless[c] = 1'b0;
-    end
-    next.hysteresis = 0;
+    next = quiet_limits();
+    for (int c = 0; c < NumClasses; c++) next.reserved[c] = values[c];
     drive_limits(next);
   endfunction
 
@@ -866,6 +861,69 @@ module tb_admission;
     set_reserved(values);
   endfunction
 
+  // a directed case starts from reset with the fill limits or with no
+  // reserved minimum at all
+  task automatic start_case(string title, bit fill);
+    int zero[NumClasses];
+    $display("%s", title);
+    apply_reset(4);
+    if (fill) begin
+      set_fill_limits();
+    end else begin
+      for (int c = 0; c < NumClasses; c++) zero[c] = 0;
+      set_reserved(zero);
+    end
+    quiet(4);
+  endtask
+
+  // a flush case starts with cells of classes 0 up, out of the waiting list
+  task automatic start_with_cells(string title, int count, output int ptrs[$]);
+    bit ok;
+    int ptr;
+    start_case(title, 1'b1);
+    ptrs.delete();
+    for (int index = 0; index < count; index++) begin
+      allocate(index, ok, ptr);
+      if (!ok) fail($sformatf("%s: allocation refused", title));
+      ptrs.push_back(ptr);
+    end
+    waiting.delete();
+  endtask
+
+  // an error case starts with two cells of neighbouring classes and no
+  // reserved minimum
+  task automatic start_with_two(string title, int cls, output int first, output int second);
+    bit ok;
+    start_case(title, 1'b0);
+    allocate(cls, ok, first);
+    allocate(cls + 1, ok, second);
+  endtask
+
+  // one corrected next-pointer word reported by the link in each cycle
+  task automatic link_corrections(int cycles);
+    repeat (cycles) begin
+      tick();
+      ecc_link.sbe_count = 1;
+    end
+  endtask
+
+  // a service decrement and a flush decrement in one cycle
+  task automatic serve_and_flush(int served, int count, int flushed);
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(served, count);
+    flush_copy(flushed);
+    quiet(Settle);
+  endtask
+
+  // a freed pointer passes a free-list word injected for one input
+  task automatic release_injected(int input_index, bit double_flip, int ptr);
+    tick();
+    inject(input_index, MemFreeList, double_flip);
+    tick();
+    release_cell(ptr);
+    quiet(SlotCycles + ReturnWindow);
+  endtask
+
   // Reserved minimums by mode, and random alpha, headroom, hysteresis and
   // lossless marks. A lossless class always has a reserved minimum, as the
   // register block refuses any other apply.
@@ -1125,6 +1183,32 @@ module tb_admission;
     if (stats.buf_used[Index] != '0) fail("BUF_USED not zero after the flood");
   endtask
 
+  // cells of one class held out of the waiting list, for a number of
+  // requests or, with none given, until one is refused
+  task automatic hold_cells(int cls, int attempts, ref int held[$]);
+    bit ok;
+    int ptr;
+    for (int attempt = 0; attempts == 0 || attempt < attempts; attempt++) begin
+      allocate(cls, ok, ptr);
+      if (ok) begin
+        held.push_back(ptr);
+        void'(waiting.pop_back());
+      end else if (attempts == 0) begin
+        break;
+      end
+    end
+  endtask
+
+  // class 4 changes its mode at a slot start and four requests follow
+  task automatic change_mode(ref limits_t next, input bit lossless, input int alpha,
+                             ref int held[$]);
+    while (slot.phase != '0) tick();
+    next.lossless[4] = lossless;
+    next.alpha[4] = alpha;
+    drive_limits(next);
+    hold_cells(4, 4, held);
+  endtask
+
   // A lossless class holding headroom cells turns lossy and back at slot
   // starts. No cell changes its charge, xoff falls within a slot, and every
   // decision follows the rule of the configuration of its cycle.
@@ -1143,30 +1227,13 @@ module tb_admission;
     next.hysteresis = 1;
     drive_limits(next);
     quiet(Settle);
-    ok = 1'b1;
-    while (ok) begin
-      allocate(4, ok, ptr);
-      if (ok) begin
-        held.push_back(ptr);
-        void'(waiting.pop_back());
-      end
-    end
+    hold_cells(4, 0, held);
     quiet(Settle);
     if (head_count[4] != Cells / 16) fail("mode change: headroom not filled");
     if (!xoff[4]) fail("mode change: xoff low with the headroom full");
 
     // lossy, with a larger alpha, under requests
-    while (slot.phase != '0) tick();
-    next.lossless[4] = 1'b0;
-    next.alpha[4] = AlphaBias + 3;
-    drive_limits(next);
-    for (int attempt = 0; attempt < 4; attempt++) begin
-      allocate(4, ok, ptr);
-      if (ok) begin
-        held.push_back(ptr);
-        void'(waiting.pop_back());
-      end
-    end
+    change_mode(next, 1'b0, AlphaBias + 3, held);
     quiet(XoffLag + 2);
     if (xoff[4]) fail("mode change: xoff high for a lossy class");
     if (head_count[4] != Cells / 16) fail("mode change: headroom charge moved");
@@ -1177,17 +1244,7 @@ module tb_admission;
       release_cell(held.pop_back());
     end
     quiet(FreeWindow + Settle);
-    while (slot.phase != '0) tick();
-    next.lossless[4] = 1'b1;
-    next.alpha[4] = AlphaBias;
-    drive_limits(next);
-    for (int attempt = 0; attempt < 4; attempt++) begin
-      allocate(4, ok, ptr);
-      if (ok) begin
-        held.push_back(ptr);
-        void'(waiting.pop_back());
-      end
-    end
+    change_mode(next, 1'b1, AlphaBias, held);
     quiet(Settle);
     while (held.size() != 0) begin
       tick();
@@ -1205,19 +1262,10 @@ module tb_admission;
 
   // flush decrements beside service decrements
   task automatic flush_cases();
-    int ptrs[6];
+    int ptrs[$];
     int zeros_before;
-    bit ok;
 
-    $display("flush decrements");
-    apply_reset(4);
-    set_fill_limits();
-    quiet(4);
-    for (int index = 0; index < 6; index++) begin
-      allocate(index, ok, ptrs[index]);
-      if (!ok) fail("flush: allocation refused");
-    end
-    waiting.delete();
+    start_with_cells("flush decrements", 6, ptrs);
     zeros_before = zero_frees;
 
     // counts of 3, 2, 1, 2 and 4
@@ -1230,10 +1278,7 @@ module tb_admission;
     quiet(Settle);
 
     // a service and a flush decrement of one cell in one cycle free it once
-    while (slot.phase != phase_t'(PhDequeue)) tick();
-    decrement(ptrs[0], 2);
-    flush_copy(ptrs[0]);
-    quiet(Settle);
+    serve_and_flush(ptrs[0], 2, ptrs[0]);
 
     // the same in one slot, the flush first
     while (slot.phase != '0) tick();
@@ -1243,10 +1288,7 @@ module tb_admission;
     quiet(Settle);
 
     // a service decrement and a flush decrement of another cell in one cycle
-    while (slot.phase != phase_t'(PhDequeue)) tick();
-    decrement(ptrs[3], 2);
-    flush_copy(ptrs[2]);
-    quiet(Settle);
+    serve_and_flush(ptrs[3], 2, ptrs[2]);
 
     // a multicast cell of fanout 4 served on one output, then on two, and
     // its last copy flushed, the flush meeting an init in its cycle
@@ -1273,19 +1315,10 @@ module tb_admission;
   // corrected count words read by a service and a flush decrement in one
   // cycle are both reported, and a word read twice is reported once
   task automatic flush_count_errors();
-    int ptrs[3];
+    int ptrs[$];
     int sbe_before;
-    bit ok;
 
-    $display("flush decrements of corrected count words");
-    apply_reset(4);
-    set_fill_limits();
-    quiet(4);
-    for (int index = 0; index < 3; index++) begin
-      allocate(index, ok, ptrs[index]);
-      if (!ok) fail("flush errors: allocation refused");
-    end
-    waiting.delete();
+    start_with_cells("flush decrements of corrected count words", 3, ptrs);
 
     for (int index = 0; index < 3; index++) begin
       while (slot.phase != phase_t'(PhEnqueue)) tick();
@@ -1298,19 +1331,13 @@ module tb_admission;
 
     // two corrupted words, one decrement each in one cycle
     sbe_before = sbe_seen;
-    while (slot.phase != phase_t'(PhDequeue)) tick();
-    decrement(ptrs[0], 1);
-    flush_copy(ptrs[1]);
-    quiet(Settle);
+    serve_and_flush(ptrs[0], 1, ptrs[1]);
     if (sbe_seen != sbe_before + 2)
       fail($sformatf("%0d corrections for two corrupted words", sbe_seen - sbe_before));
 
     // one corrupted word hit by both, corrected once
     sbe_before = sbe_seen;
-    while (slot.phase != phase_t'(PhDequeue)) tick();
-    decrement(ptrs[2], 1);
-    flush_copy(ptrs[2]);
-    quiet(Settle);
+    serve_and_flush(ptrs[2], 1, ptrs[2]);
     if (sbe_seen != sbe_before + 1)
       fail($sformatf("%0d corrections for one corrupted word", sbe_seen - sbe_before));
 
@@ -1353,10 +1380,7 @@ module tb_admission;
     int sbe_before;
     int used_before;
 
-    $display("free list errors");
-    apply_reset(4);
-    set_fill_limits();
-    quiet(4);
+    start_case("free list errors", 1'b1);
     for (int index = 0; index < Cells; index++) begin
       allocate(index % NumClasses, ok, ptr);
       if (!ok) fail("fill refused");
@@ -1367,16 +1391,8 @@ module tb_admission;
     set_reserved(reserved_all);
 
     // an injection for another input leaves this one alone
-    tick();
-    inject((Index + 1) % NumPorts, MemFreeList, 1'b1);
-    tick();
-    release_cell(held[3]);
-    quiet(SlotCycles + ReturnWindow);
-    tick();
-    inject(Index, MemFreeList, 1'b0);
-    tick();
-    release_cell(held[5]);
-    quiet(SlotCycles + ReturnWindow);
+    release_injected((Index + 1) % NumPorts, 1'b1, held[3]);
+    release_injected(Index, 1'b0, held[5]);
     tick();
     release_cell(held[9]);
     quiet(SlotCycles + ReturnWindow);
@@ -1395,11 +1411,7 @@ module tb_admission;
     if (!ok || ptr != held[9]) fail("pointer after a corrected one");
     if (dbe_seen != 0 || fence_seen) fail("uncorrectable error without cause");
 
-    tick();
-    inject(Index, MemFreeList, 1'b1);
-    tick();
-    release_cell(held[11]);
-    quiet(SlotCycles + ReturnWindow);
+    release_injected(Index, 1'b1, held[11]);
     allocate(4, ok, ptr);
     quiet(2);
     if (ok) fail("allocation granted from a word with a double-bit error");
@@ -1439,20 +1451,12 @@ module tb_admission;
 
   // single and double errors in the reference counts
   task automatic count_errors();
-    int zero[NumClasses];
-    bit ok;
     int first;
     int second;
     int sbe_before;
     int used_before;
 
-    $display("reference count errors");
-    apply_reset(4);
-    for (int c = 0; c < NumClasses; c++) zero[c] = 0;
-    set_reserved(zero);
-    quiet(4);
-    allocate(5, ok, first);
-    allocate(6, ok, second);
+    start_with_two("reference count errors", 5, first, second);
     void'(waiting.pop_front());
     void'(waiting.pop_front());
 
@@ -1469,10 +1473,7 @@ module tb_admission;
     tick();
     decrement(first, 1);
     ecc_link.sbe_count = 1;
-    for (int index = 0; index < 7; index++) begin
-      tick();
-      ecc_link.sbe_count = 1;
-    end
+    link_corrections(7);
     quiet(16);
     if (sbe_seen != sbe_before + 9) fail("count single-bit error not reported once");
     used_before = int'(stats.buf_used[Index]);
@@ -1499,18 +1500,11 @@ module tb_admission;
 
   // next-pointer reports arrive through the link
   task automatic next_pointer_errors();
-    int zero[NumClasses];
-    bit ok;
-    int ptr;
+    int first;
+    int second;
     int sbe_before;
 
-    $display("next pointer errors");
-    apply_reset(4);
-    for (int c = 0; c < NumClasses; c++) zero[c] = 0;
-    set_reserved(zero);
-    quiet(4);
-    allocate(1, ok, ptr);
-    allocate(2, ok, ptr);
+    start_with_two("next pointer errors", 1, first, second);
 
     tick();
     inject(Index, MemNextPtr, 1'b1);
@@ -1525,10 +1519,7 @@ module tb_admission;
     if (next_inject_seen != 2 || next_inject_double_seen) fail("single next-pointer injection");
 
     sbe_before = sbe_seen;
-    for (int index = 0; index < 3; index++) begin
-      tick();
-      ecc_link.sbe_count = 1;
-    end
+    link_corrections(3);
     quiet(8);
     if (sbe_seen != sbe_before + 3) fail("back-to-back corrected errors lost");
     if (fence_seen) fail("fence after corrected errors");
