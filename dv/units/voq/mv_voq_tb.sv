@@ -295,6 +295,27 @@ module mv_voq_tb;
     refs[ptr] = ones(bitmap);
   endfunction
 
+  // removing the head of a list of four or more refills from the bank, which
+  // finds a corrupted word as a single (1) or double (2) bit error
+  function automatic int refill_error(int out, int cls);
+    int key;
+    int kind;
+    if (model_q[out][cls].size() < 4) return 0;
+    key = out * CellsPerInput + int'(model_q[out][cls][1]);
+    if (!corrupt.exists(key)) return 0;
+    stat_refill_errors++;
+    kind = corrupt[key];
+    corrupt.delete(key);
+    return kind;
+  endfunction
+
+  function automatic void release_copies(ptr_t ptr, int copies, string when);
+    refs[ptr] -= copies;
+    if (refs[ptr] < 0) fail($sformatf("reference count of %0d below zero%s", ptr, when));
+    if (refs[ptr] == 0) pool.push_back(ptr);
+    model_frozen_report();
+  endfunction
+
   function automatic void model_dequeue(ptr_t ptr, int cls, port_mask_t bitmap);
     for (int j = 0; j < NumPorts; j++) begin
       if (bitmap[j]) begin
@@ -303,37 +324,27 @@ module mv_voq_tb;
         if (size == 0 || model_q[j][cls][0] != ptr) begin
           fail($sformatf("model: cell %0d is not the head of (%0d,%0d)", ptr, j, cls));
         end else begin
-          // removing the head of a list of four or more refills from the bank
-          if (size >= 4) begin
-            int key;
-            key = j * CellsPerInput + int'(model_q[j][cls][1]);
-            if (corrupt.exists(key)) begin
-              stat_refill_errors++;
-              if (corrupt[key] == 2) begin
-                expect_dbe++;
-                expect_dbe_addr = model_q[j][cls][1];
-              end else begin
-                expect_sbe++;
-              end
-              corrupt.delete(key);
-            end
+          int error;
+          error = refill_error(j, cls);
+          if (error == 2) begin
+            expect_dbe++;
+            expect_dbe_addr = model_q[j][cls][1];
+          end else if (error == 1) begin
+            expect_sbe++;
           end
           void'(model_q[j][cls].pop_front());
           expect_head_change[j][cls]++;
         end
       end
     end
-    refs[ptr] -= ones(bitmap);
-    if (refs[ptr] < 0) fail($sformatf("reference count of %0d below zero", ptr));
-    if (refs[ptr] == 0) pool.push_back(ptr);
-    model_frozen_report();
+    release_copies(ptr, ones(bitmap), "");
   endfunction
 
   // one walk step: the head of a flushing list leaves, its error check runs like a refill
   function automatic void model_walk(ptr_t ptr);
     int out;
     int cls;
-    int size;
+    int error;
     out = -1;
     cls = -1;
     for (int j = 0; j < NumPorts; j++) begin
@@ -348,31 +359,20 @@ module mv_voq_tb;
       fail($sformatf("walk removed cell %0d, which heads no flushing list", ptr));
       return;
     end
-    size = model_q[out][cls].size();
-    if (size >= 4) begin
-      int key;
-      key = out * CellsPerInput + int'(model_q[out][cls][1]);
-      if (corrupt.exists(key)) begin
-        stat_refill_errors++;
-        if (corrupt[key] == 2) begin
-          walk_dbe_pending++;
-          walk_dbe_addr = model_q[out][cls][1];
-          stat_walk_dbe++;
-        end else begin
-          walk_sbe_pending++;
-          stat_walk_sbe++;
-        end
-        corrupt.delete(key);
-      end
+    error = refill_error(out, cls);
+    if (error == 2) begin
+      walk_dbe_pending++;
+      walk_dbe_addr = model_q[out][cls][1];
+      stat_walk_dbe++;
+    end else if (error == 1) begin
+      walk_sbe_pending++;
+      stat_walk_sbe++;
     end
     void'(model_q[out][cls].pop_front());
     expect_head_change[out][cls]++;
     expect_flushed[cls]++;
-    refs[ptr]--;
-    if (refs[ptr] < 0) fail($sformatf("reference count of %0d below zero after a walk", ptr));
-    if (refs[ptr] == 0) pool.push_back(ptr);
     stat_walks++;
-    model_frozen_report();
+    release_copies(ptr, 1, " after a walk");
   endfunction
 
   // per-cycle monitors
@@ -744,11 +744,37 @@ module mv_voq_tb;
     add_plan(plan);
   endfunction
 
-  function automatic void add_match(int out);
+  // an enqueue that corrupts the next-pointer word it writes
+  function automatic void add_inject(int cls, port_mask_t bitmap, logic double_bit);
+    plan_t plan;
+    plan = idle_plan();
+    plan.inject = 1'b1;
+    plan.inject_double = double_bit;
+    plan.enq = 1'b1;
+    plan.cls = class_t'(cls);
+    plan.bitmap = bitmap;
+    add_plan(plan);
+  endfunction
+
+  // a list whose third cell corrupts the next pointer of the second
+  function automatic void add_corrupted_list(int cls, int out, logic double_bit, int behind);
+    add_enqueue(cls, bit_of(out));
+    add_enqueue(cls, bit_of(out));
+    add_inject(cls, bit_of(out), double_bit);
+    for (int k = 0; k < behind; k++) add_enqueue(cls, bit_of(out));
+  endfunction
+
+  function automatic plan_t match_plan(int out);
     plan_t plan;
     plan = idle_plan();
     plan.match = 1'b1;
     plan.out = port_t'(out);
+    return plan;
+  endfunction
+
+  function automatic void add_match(int out);
+    plan_t plan;
+    plan = match_plan(out);
     plan.ext_all = 1'b1;
     add_plan(plan);
   endfunction
@@ -776,14 +802,25 @@ module mv_voq_tb;
     add_step(StepCall, call, 0);
   endfunction
 
+  function automatic void add_clear();
+    add_call(CallClearKeys);
+    add_idle(1);
+  endfunction
+
+  function automatic void add_flush(port_mask_t outputs);
+    plan_t plan;
+    plan = idle_plan();
+    plan.flush_start = outputs;
+    add_plan(plan);
+    add_step(StepWaitFlush, CallClearKeys, 0);
+  endfunction
+
   function automatic port_mask_t bit_of(int out);
     return port_mask_t'(1) << (out % NumPorts);
   endfunction
 
   // review finding R1: top class holds one cell, lower class behind it, two commits back to back
-  function automatic void script_r1();
-    int out;
-    out = 5 % NumPorts;
+  function automatic void script_r1(int out);
     add_call(CallKeysR1);
     add_idle(1);
     add_enqueue(7, bit_of(out));
@@ -796,13 +833,8 @@ module mv_voq_tb;
   endfunction
 
   // lists of 0 to 3 cells with an enqueue and a dequeue in the same slot
-  function automatic void script_short_queues();
-    int out;
-    int other;
-    out   = 3 % NumPorts;
-    other = 4 % NumPorts;
-    add_call(CallClearKeys);
-    add_idle(1);
+  function automatic void script_short_queues(int out, int other);
+    add_clear();
     for (int length = 0; length < 4; length++) begin
       for (int mode = 0; mode < 2; mode++) begin
         port_mask_t bitmap;
@@ -826,23 +858,11 @@ module mv_voq_tb;
   endfunction
 
   // corrected and uncorrectable next-pointer errors, then the fence and a reset
-  function automatic void script_ecc();
-    int out;
+  function automatic void script_ecc(int out);
     plan_t plan;
-    out = 2 % NumPorts;
-    add_call(CallClearKeys);
-    add_idle(1);
+    add_clear();
     for (int double_bit = 0; double_bit < 2; double_bit++) begin
-      add_enqueue(3, bit_of(out));
-      add_enqueue(3, bit_of(out));
-      plan = idle_plan();
-      plan.inject = 1'b1;
-      plan.inject_double = double_bit[0];
-      plan.enq = 1'b1;
-      plan.cls = class_t'(3);
-      plan.bitmap = bit_of(out);
-      add_plan(plan);
-      for (int k = 0; k < 3; k++) add_enqueue(3, bit_of(out));
+      add_corrupted_list(3, out, double_bit[0], 3);
       if (double_bit == 0) begin
         add_drain();
         add_idle(1);
@@ -852,12 +872,10 @@ module mv_voq_tb;
         add_idle(1);
         add_call(CallFence);
         for (int k = 0; k < 4; k++) begin
-          plan = idle_plan();
+          plan = match_plan(out);
           plan.enq = 1'b1;
           plan.cls = class_t'(k);
           plan.bitmap = bit_of(out) | bit_of(out + 1);
-          plan.match = 1'b1;
-          plan.out = port_t'(out);
           add_plan(plan);
         end
         add_call(CallCheckFenced);
@@ -868,22 +886,9 @@ module mv_voq_tb;
     end
   endfunction
 
-  function automatic void add_flush(port_mask_t outputs);
-    plan_t plan;
-    plan = idle_plan();
-    plan.flush_start = outputs;
-    add_plan(plan);
-    add_step(StepWaitFlush, CallClearKeys, 0);
-  endfunction
-
   // unicast lists of every length class, one output flushed while another keeps its cells
-  function automatic void script_flush_unicast();
-    int out;
-    int other;
-    out   = 2 % NumPorts;
-    other = 3 % NumPorts;
-    add_call(CallClearKeys);
-    add_idle(1);
+  function automatic void script_flush_unicast(int out, int other);
+    add_clear();
     for (int k = 0; k < 1; k++) add_enqueue(0, bit_of(out));
     for (int k = 0; k < 2; k++) add_enqueue(3, bit_of(out));
     for (int k = 0; k < 3; k++) add_enqueue(4, bit_of(out));
@@ -895,69 +900,40 @@ module mv_voq_tb;
   endfunction
 
   // multicast cells served on one output and flushed from the other, also in the same slot
-  function automatic void script_flush_multicast();
-    int out;
-    int other;
-    plan_t plan;
-    out   = 4 % NumPorts;
-    other = 6 % NumPorts;
-    add_call(CallClearKeys);
-    add_idle(1);
+  function automatic void script_flush_multicast(int out, int other);
+    plan_t served;
+    plan_t flushed;
+    served = match_plan(other);
+    served.ext_none = 1'b1;
+    flushed = match_plan(other);
+    flushed.flush_start = bit_of(out);
+    add_clear();
     for (int k = 0; k < 6; k++) add_enqueue(2, bit_of(out) | bit_of(other));
-    for (int k = 0; k < 2; k++) begin
-      plan = idle_plan();
-      plan.match = 1'b1;
-      plan.out = port_t'(other);
-      plan.ext_none = 1'b1;
-      add_plan(plan);
-    end
+    add_plan(served);
+    add_plan(served);
     // the walk takes the cell that heads both lists while the same cell is served
-    plan = idle_plan();
-    plan.match = 1'b1;
-    plan.out = port_t'(other);
-    plan.ext_none = 1'b1;
-    add_plan(plan);
+    add_plan(served);
     for (int k = 0; k < 4; k++) add_enqueue(2, bit_of(out) | bit_of(other));
-    plan = idle_plan();
-    plan.flush_start = bit_of(out);
-    plan.match = 1'b1;
-    plan.out = port_t'(other);
-    add_plan(plan);
+    add_plan(flushed);
     for (int k = 0; k < 3; k++) add_match(other);
     add_step(StepWaitFlush, CallClearKeys, 0);
     add_drain();
 
     // both lists start at the same cell when the flush starts
     for (int k = 0; k < 5; k++) add_enqueue(1, bit_of(out) | bit_of(other));
-    plan = idle_plan();
-    plan.flush_start = bit_of(out);
-    plan.match = 1'b1;
-    plan.out = port_t'(other);
-    add_plan(plan);
+    add_plan(flushed);
     for (int k = 0; k < 4; k++) add_match(other);
     add_step(StepWaitFlush, CallClearKeys, 0);
     add_drain();
   endfunction
 
   // two banks correct a word in the same cycle
-  function automatic void script_sbe_banks();
-    int out;
-    int other;
-    plan_t plan;
-    out   = 1 % NumPorts;
-    other = 2 % NumPorts;
-    add_call(CallClearKeys);
-    add_idle(1);
+  function automatic void script_sbe_banks(int out, int other);
+    add_clear();
     add_enqueue(6, bit_of(out) | bit_of(other));
     add_enqueue(6, bit_of(out) | bit_of(other));
-    plan = idle_plan();
-    plan.inject = 1'b1;
-    plan.enq = 1'b1;
-    plan.cls = class_t'(6);
-    plan.bitmap = bit_of(other);
-    add_plan(plan);
-    plan.bitmap = bit_of(out);
-    add_plan(plan);
+    add_inject(6, bit_of(other), 1'b0);
+    add_inject(6, bit_of(out), 1'b0);
     add_enqueue(6, bit_of(out) | bit_of(other));
     add_match(out);
     add_idle(1);
@@ -966,25 +942,11 @@ module mv_voq_tb;
   endfunction
 
   // corrected and uncorrectable errors read by the walk, then a flush of a fenced tile
-  function automatic void script_flush_ecc();
-    int out;
-    int other;
+  function automatic void script_flush_ecc(int out, int other);
     plan_t plan;
-    out   = 6 % NumPorts;
-    other = 7 % NumPorts;
-    add_call(CallClearKeys);
-    add_idle(1);
+    add_clear();
     for (int double_bit = 0; double_bit < 2; double_bit++) begin
-      add_enqueue(4, bit_of(out));
-      add_enqueue(4, bit_of(out));
-      plan = idle_plan();
-      plan.inject = 1'b1;
-      plan.inject_double = double_bit[0];
-      plan.enq = 1'b1;
-      plan.cls = class_t'(4);
-      plan.bitmap = bit_of(out);
-      add_plan(plan);
-      for (int k = 0; k < 4; k++) add_enqueue(4, bit_of(out));
+      add_corrupted_list(4, out, double_bit[0], 4);
       add_enqueue(3, bit_of(out) | bit_of(other));
       add_flush(bit_of(out));
     end
@@ -1128,23 +1090,14 @@ module mv_voq_tb;
           if (plan.match_if_busy) plan.match = (voq_total(int'(plan.out)) != 0);
           return 1'b1;
         end
-        StepDrain: begin
+        StepDrain, StepWaitFlush: begin
           for (int j = 0; j < NumPorts; j++) begin
-            if (voq_total(j) != 0 && active_now[j] && !fenced) begin
-              plan = idle_plan();
-              plan.match = 1'b1;
-              plan.out = port_t'(j);
+            if (step.kind == StepDrain && voq_total(j) != 0 && active_now[j] && !fenced) begin
+              plan = match_plan(j);
               plan.ext_all = 1'b1;
               return 1'b1;
             end
           end
-          if (flushing_now != '0) begin
-            plan = idle_plan();
-            return 1'b1;
-          end
-          void'(script.pop_front());
-        end
-        StepWaitFlush: begin
           if (flushing_now != '0) begin
             plan = idle_plan();
             return 1'b1;
@@ -1189,13 +1142,13 @@ module mv_voq_tb;
     weight.class_key = next_key;
     model_clear();
 
-    script_r1();
-    script_short_queues();
-    script_flush_unicast();
-    script_flush_multicast();
-    script_sbe_banks();
-    script_flush_ecc();
-    script_ecc();
+    script_r1(5 % NumPorts);
+    script_short_queues(3 % NumPorts, 4 % NumPorts);
+    script_flush_unicast(2 % NumPorts, 3 % NumPorts);
+    script_flush_multicast(4 % NumPorts, 6 % NumPorts);
+    script_sbe_banks(1 % NumPorts, 2 % NumPorts);
+    script_flush_ecc(6 % NumPorts, 7 % NumPorts);
+    script_ecc(2 % NumPorts);
     add_step(StepRandom, CallClearKeys, slots);
     add_drain();
 
