@@ -12,8 +12,17 @@ module mv_ram_sp #(
 
   // the flow refuses a flop array above this size
   localparam int FlopBits = 4096;
+  // the layout build keeps 64 cells per input, and its flow sets
+  // MV_RAM_SP_64X256 to put them on the 64-word macro
+`ifdef MV_RAM_SP_64X256
+  `define MV_RAM_SP_MACRO fakeram7_64x256
+  localparam int MacroDepth = 64;
+  localparam int MacroWidth = 256;
+`else
+  `define MV_RAM_SP_MACRO fakeram7_2048x39
   localparam int MacroDepth = 2048;
   localparam int MacroWidth = 39;
+`endif
   localparam int Columns = (Width + MacroWidth - 1) / MacroWidth;
 
   if (Depth * Width <= FlopBits) begin : g_flops
@@ -36,7 +45,7 @@ module mv_ram_sp #(
     assign rdata = read_word[Width-1:0];
 
     for (genvar column = 0; column < Columns; column++) begin : g_column
-      fakeram7_2048x39 u_macro (
+      `MV_RAM_SP_MACRO u_macro (
           .clk    (clk),
           .ce_in  (en),
           .we_in  (we),
@@ -50,3 +59,5 @@ module mv_ram_sp #(
   end
 
 endmodule
+
+`undef MV_RAM_SP_MACRO
