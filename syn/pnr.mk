@@ -9,6 +9,7 @@ ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
 	asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
 GATE_MACROS = $(wildcard syn/ram/sim/*.sv)
+GATE_RESET_CHECK = dv/gate/mv_gate_reset_check.sv
 GATE_VERILATOR_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/DFFHQx4_ASAP7_75t_R.v
 # the cell models warn on their timing checks, so warnings do not stop the build
 GATE_VFLAGS = $(TOPDV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
@@ -68,10 +69,10 @@ $(GATE_DIR)/$(1)/$(2)/Vmv_switch: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(TOPDV
 pnr-gate-test-$(1): $(GATE_DIR)/$(1)/$(2)/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(GATE_DIR)/$(1) --jobs 1 --builds $(2) --only $(4) --timeout 3600
 
-$(GATE_DIR)/$(1)/reset.vvp: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) dv/gate/$(1)/mv_$(1)_reset_tb.sv
+$(GATE_DIR)/$(1)/reset.vvp: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(GATE_RESET_CHECK) dv/gate/$(1)/mv_$(1)_reset_tb.sv
 	@mkdir -p $$(@D)
 	$$(IVERILOG) -g2012 -o $$@ -s mv_$(1)_reset_tb $$(GATE_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) \
-	  dv/gate/$(1)/mv_$(1)_reset_tb.sv
+	  $$(GATE_RESET_CHECK) dv/gate/$(1)/mv_$(1)_reset_tb.sv
 
 pnr-gate-reset-$(1): $(GATE_DIR)/$(1)/reset.vvp
 	$$(VVP) -n $$< | tee $(GATE_DIR)/$(1)/reset.log

@@ -10,14 +10,12 @@ module mv_sched_reset_tb #(
 
   localparam int PortWidth = $clog2(NumPorts);
   localparam int PhaseWidth = $clog2(SlotCycles);
-  localparam int ResetCycles = 8;
-  localparam int WatchCycles = 64 * SlotCycles;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
   logic slot_start;
-  logic [PhaseWidth-1:0] phase = '0;
-  logic [15:0] slot_count = '0;
+  logic [PhaseWidth-1:0] phase;
+  logic [15:0] slot_count;
   logic [NumPorts-1:0] match_valid;
   logic [NumPorts*PortWidth-1:0] match_out;
   logic [NumPorts-1:0] commit_valid;
@@ -25,9 +23,19 @@ module mv_sched_reset_tb #(
   logic [NumPorts-1:0] src_valid;
   logic [NumPorts*PortWidth-1:0] src;
 
-  int errors = 0;
-
-  assign slot_start = phase == '0;
+  mv_gate_reset_check #(
+      .SlotCycles  (SlotCycles),
+      .ControlWidth(3 * NumPorts),
+      .Unit        ("scheduler"),
+      .Outputs     ("match_valid commit_valid src_valid")
+  ) u_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_start(slot_start),
+      .phase     (phase),
+      .slot_count(slot_count),
+      .control   ({match_valid, commit_valid, src_valid})
+  );
 
   mv_sched_synth_top u_netlist (
       .clk          (clk),
@@ -48,46 +56,5 @@ module mv_sched_reset_tb #(
       .src_valid    (src_valid),
       .src          (src)
   );
-
-  always #1 clk = ~clk;
-
-  // slot timer as the switch runs it, from the first cycle after reset
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phase <= '0;
-      slot_count <= '0;
-    end else begin
-      phase <= phase + 1'b1;
-      if (phase == PhaseWidth'(SlotCycles - 1)) slot_count <= slot_count + 1'b1;
-    end
-  end
-
-  task automatic check_known(input string when, input int cycle);
-    if ((^{match_valid, commit_valid, src_valid}) === 1'bx) begin
-      errors++;
-      if (errors <= 20)
-        $display("ERROR %s cycle %0d: match_valid %b commit_valid %b src_valid %b", when, cycle,
-                 match_valid, commit_valid, src_valid);
-    end
-  endtask
-
-  // sampled just before each rising edge, from the first edge in reset on
-  initial begin
-    @(posedge clk);
-    for (int cycle = 1; cycle < ResetCycles; cycle++) begin
-      #1.5;
-      check_known("in reset", cycle);
-      @(posedge clk);
-    end
-    rst_n <= 1'b1;
-    for (int cycle = 0; cycle < WatchCycles; cycle++) begin
-      @(posedge clk);
-      #1.5;
-      check_known("after reset", cycle);
-    end
-    if (errors == 0) $display("PASS scheduler netlist: control outputs known for %0d cycles after reset", WatchCycles);
-    else $display("FAIL scheduler netlist: %0d cycles with an unknown control output", errors);
-    $finish;
-  end
 
 endmodule
