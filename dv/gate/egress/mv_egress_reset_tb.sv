@@ -9,14 +9,12 @@ module mv_egress_reset_tb #(
   localparam int BeatBytes = DataWidth / 8;
   localparam int SlotCycles = 256 / BeatBytes;
   localparam int PhaseWidth = $clog2(SlotCycles);
-  localparam int ResetCycles = 8;
-  localparam int WatchCycles = 64 * SlotCycles;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
   logic slot_start;
-  logic [PhaseWidth-1:0] phase = '0;
-  logic [15:0] slot_count = '0;
+  logic [PhaseWidth-1:0] phase;
+  logic [15:0] slot_count;
   logic credit_return;
   logic served;
   logic [2:0] served_class;
@@ -28,9 +26,19 @@ module mv_egress_reset_tb #(
   logic [BeatBytes-1:0] tx_tkeep;
   logic tx_tlast;
 
-  int errors = 0;
-
-  assign slot_start = phase == '0;
+  mv_gate_reset_check #(
+      .SlotCycles  (SlotCycles),
+      .ControlWidth(6),
+      .Unit        ("egress"),
+      .Outputs     ("tx_tvalid tx_tlast credit_return served discarded egress_busy")
+  ) u_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_start(slot_start),
+      .phase     (phase),
+      .slot_count(slot_count),
+      .control   ({tx_tvalid, tx_tlast, credit_return, served, discarded, egress_busy})
+  );
 
   mv_egress_synth_top u_netlist (
       .clk          (clk),
@@ -56,46 +64,5 @@ module mv_egress_reset_tb #(
       .tx_tkeep     (tx_tkeep),
       .tx_tlast     (tx_tlast)
   );
-
-  always #1 clk = ~clk;
-
-  // slot timer as the switch runs it, from the first cycle after reset
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phase <= '0;
-      slot_count <= '0;
-    end else begin
-      phase <= phase + 1'b1;
-      if (phase == PhaseWidth'(SlotCycles - 1)) slot_count <= slot_count + 1'b1;
-    end
-  end
-
-  task automatic check_known(input string when, input int cycle);
-    if ((^{tx_tvalid, tx_tlast, credit_return, served, discarded, egress_busy}) === 1'bx) begin
-      errors++;
-      if (errors <= 20)
-        $display("ERROR %s cycle %0d: tx_tvalid %b tx_tlast %b credit_return %b served %b discarded %b egress_busy %b",
-                 when, cycle, tx_tvalid, tx_tlast, credit_return, served, discarded, egress_busy);
-    end
-  endtask
-
-  // sampled just before each rising edge, from the first edge in reset on
-  initial begin
-    @(posedge clk);
-    for (int cycle = 1; cycle < ResetCycles; cycle++) begin
-      #1.5;
-      check_known("in reset", cycle);
-      @(posedge clk);
-    end
-    rst_n <= 1'b1;
-    for (int cycle = 0; cycle < WatchCycles; cycle++) begin
-      @(posedge clk);
-      #1.5;
-      check_known("after reset", cycle);
-    end
-    if (errors == 0) $display("PASS egress netlist: control outputs known for %0d cycles after reset", WatchCycles);
-    else $display("FAIL egress netlist: %0d cycles with an unknown control output", errors);
-    $finish;
-  end
 
 endmodule
