@@ -1172,31 +1172,6 @@ the target. A listed test that passes is reported so that the line can be
 removed. The runner ends with the count of known failures and then
 ``N passed, M failed``, and exits non-zero when an unlisted test fails.
 
-Register map check
-------------------
-
-``make test-regmap`` compares the port and register tables of the interface
-specification with the port list of ``mv_switch``, ``sw/mv_regs.h``,
-``dv/tb/regs.h`` and the constants of ``mv_pkg`` in the large, small and
-formal builds. Both headers are compiled
-with the build's define, and every value is read back from a small program,
-so the comparison sees what a compiler sees. The check fails on any of these:
-
-* a port direction or width, address, field mask, shift or reset value
-  that differs
-* a port, register, field or header constant found on one side only
-* a table row, field range or reset value of the document that cannot be
-  parsed
-* a build parameter, counter set, memory number or interrupt bit that
-  differs from the package
-* a configuration field that is not exactly as wide as its field of the
-  active configuration, or a status field narrower than the value it shows
-
-Header fields are matched to table fields by the words of their names. The
-access types and side effects of the table are not compared, because neither
-header encodes them. A width failure of register ``X`` is reported as known
-while ``regmap_width_X`` is listed in ``dv/known_issues.txt``.
-
 Model build
 -----------
 
