@@ -98,7 +98,8 @@ of a beat is ``tdata[8k+7:8k]``.
    * - ``rx_tlast``
      - in
      - N
-     - last beat of a cell, low while ``tx_tvalid`` is low
+     - last beat of a cell, sampled only in a cycle in which a beat is
+       accepted
    * - ``rx_tuser``
      - in
      - N
@@ -365,7 +366,14 @@ classes, outputs or inputs.
 In each slot the scheduler matches inputs to outputs by weight. The weight of
 a class queue grows with its length plus a decaying count of the cells
 admission dropped for it, divided by the queue's offered arrival rate, so
-inputs sharing an output are served in proportion to their offered load. A
+inputs sharing an output are served in proportion to their offered load.
+Every output and every input keeps a rotating pointer, which is 0 after
+reset. Among equal weights an output grants the first input at or after its
+pointer, wrapping to input 0, and an input accepts the first output at or
+after its own pointer in the same way. In the first iteration of a matching,
+an output whose grant is accepted moves its pointer to one past the input
+that accepted, and an input that accepts moves its pointer to one past the
+output it accepted. A grant that is not accepted moves no pointer. A
 queue whose head cell has waited longer than ``AGE_LIMIT`` slots wins over
 every queue without such a cell. Within a matched input and output the class
 served is chosen by the same order: age first, then tier, then normalised
@@ -395,7 +403,10 @@ class choice above.
 A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its
 head, when that output's egress buffer has room. These outputs are given out
-in a rotating input priority that advances by one input each slot. An output
+in a rotating input priority that advances by one input each slot. The
+commit of slot t gives the first turn to input t mod N, then to the inputs
+above it and round to input 0, with t counted from 0 in the first slot after
+reset. An output
 is not added for an input that another matching in flight holds matched to
 that output. The cell then stays at the head of that queue and is sent to
 that output by the commit of the other matching, in a later slot.
@@ -412,8 +423,19 @@ is empty in that slot, and otherwise in the slot in which the cell ahead of
 it leaves.
 
 A queued cell leaves its input no earlier than L slots after it was queued.
-While its output transmits with ``tx_tready`` held high and carries less than
-one cell per slot on average, every cell leaves within a bounded time.
+No fixed bound is given for a cell behind the head of its queue. It waits
+for every cell ahead of it, and the bound above holds for each of them only
+while no other queue of the same output or input has an aged head cell, which
+depends on the traffic of the other inputs.
+
+``RATE_CFG`` sets the three terms of the weight. The offered arrival rate of
+a class queue is an exponential average with a time constant of 2^k slots
+(k in [3:0]). The normalised length is capped at the number of cells that
+arrive at the queue's rate in 2^w slots (w in [8:4]). The rate floor
+([31:16], in units of 2^-16 cells per slot) is the smallest rate that the
+length is divided by, so a queue with no measured arrivals gets a finite
+weight. The recurrences and the key format are given in the class-queue
+weights document (``doc/weights.rst``).
 
 Transmit
 --------
@@ -431,7 +453,11 @@ served first. Classes of equal tier share the output by deficit round robin:
 each class in turn adds its quantum ``DRR_QUANTUM[c]`` to its deficit and
 sends head cells while their payload length fits in the deficit, subtracting
 each one. A class whose queue empties loses its deficit. Classes are visited
-in increasing class number, starting after the class served last.
+in increasing class number, starting after the class served last. After
+reset, and after a flush of the output, the turns of every tier start at
+class 0. An apply of ``DRR_QUANTUM`` leaves every deficit as it stands. The
+new quantum is added from the first turn that starts in the slot of the copy
+or later, and the deficit left by a cell charged before the copy is kept.
 
 The next cell is chosen from the cells that the egress buffer holds when it
 is needed, and a cell is charged to its class when its first beat is
@@ -459,12 +485,13 @@ Registers
 ---------
 
 All registers are 32 bits. Unlisted addresses return ``pslverr`` and read as
-zero. A write to a read-only register returns ``pslverr`` and changes
-nothing, and so does a refused write (a zero ``DRR_QUANTUM``, or an apply or
-a ``LOSSLESS`` or ``RESERVED_MIN`` write refused under Flow control). Every
-access completes with ``pready`` in the cycle after ``penable`` rises, except
-the group-table accesses and ``STAT_LOW`` reads noted below. Bits outside the
-listed fields read as zero and are ignored on writes.
+zero. An address that is not a multiple of 4 is unlisted. A write to a
+read-only register returns ``pslverr`` and changes nothing, and so does a
+refused write (a zero ``DRR_QUANTUM``, or an apply or a ``LOSSLESS`` or
+``RESERVED_MIN`` write refused under Flow control). Every access completes
+with ``pready`` in the cycle after ``penable`` rises, except the group-table
+accesses and ``STAT_LOW`` reads noted below. Bits outside the listed fields
+read as zero and are ignored on writes.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
@@ -594,13 +621,14 @@ the datapath uses. Reset sets both copies to the reset values.
      - ``ECC_CORRECTED``
      - RO
      - 0
-     - corrected single-bit errors, saturating at 0xFFFF_FFFF, counted at
-       most 4 cycles after the error is found
+     - corrected single-bit errors, saturating at 0xFFFF_FFFF, kept by
+       ``STAT_CLEAR``
    * - 0x09C
      - ``ERR_INJECT``
      - WO
      - 0
-     - [0] flip two bits instead of one, [9:8] memory, [20:16] input
+     - [0] flip two bits instead of one, [9:8] memory, [20:16] input, reads
+       as zero
    * - 0x0A0 + 4c
      - ``HEADROOM[c]``
      - shadow
@@ -636,7 +664,9 @@ the datapath uses. Reset sets both copies to the reset values.
      - ``BUF_USED[i]``
      - RO
      - 0
-     - [15:0] buffer cells in use at input i
+     - [15:0] buffer cells in use at input i in the cycle in which
+       ``penable`` rises, counting an admitted cell from the third cycle
+       after its first beat
 
 A write to ``GROUP_DATA`` stores the bitmap in every copy of the group table
 in one cycle. A read of ``GROUP_DATA`` returns the stored bitmap. Both hold
@@ -648,11 +678,57 @@ Memory numbers in ``ECC_FIRST`` and ``ERR_INJECT`` are 0 for the free list,
 1 for the reference counts and 2 for the next pointers. A write to
 ``ERR_INJECT`` flips bit 0 (and bit 1 when [0] is set) of the next word
 written to that memory of that input, after its check bits are computed.
+Each memory of each input holds one pending flip. A second write to the same
+memory and input before the flip is used leaves one flip, with [0] of the
+later write. A write naming memory 3 or an input of N or more completes
+without ``pslverr`` and flips nothing. When a multicast cell is queued on
+several outputs at once, the next-pointer flip goes to the word of the
+lowest-numbered output. A flipped word that is written again before it is
+read is never found.
 
-``irq`` is high while any bit of ``INT_STATUS`` and the same bit of
-``INT_ENABLE`` are both set. ``INT_STATUS[2]`` is set by every malformed
-cell, ``INT_STATUS[3]`` by every dropped lossless cell and ``INT_STATUS[4]``
-by every completed flush.
+A free-list word is written when a cell is freed and read when its pointer
+is handed out again, which happens only after every one of the C pointers has
+been handed out once since reset. A reference count is written when its cell
+is queued and at every decrement, and read at the next decrement, which
+writes it back corrected. A next pointer is written when a cell is queued
+behind another and read when the head of that queue passes it.
+
+``irq`` is high in exactly the cycles in which some bit is set in both
+``INT_STATUS`` and ``INT_ENABLE``. It has no lag behind either register, so
+after a write to ``INT_STATUS`` or ``INT_ENABLE`` it takes its new level in
+the cycle in which ``pready`` is high. Each bit of ``INT_STATUS`` is set in
+the cycle given below and stays set until a write of 1 clears it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - set by
+     - first cycle in which the bit reads 1
+   * - 0
+     - a double-bit error
+     - one cycle after bit 1 would be set by a single-bit error in the same
+       word (Memory errors)
+   * - 1
+     - a single-bit error
+     - the fourth cycle after the first beat of the cell that takes a
+       free-list word, and for a reference count or next pointer read at
+       service no later than the cycle in which the first beat of the served
+       copy is presented on ``tx_tvalid``
+   * - 2
+     - a malformed cell
+     - the ninth cycle after its last beat, or after the cycle S-1 cycles
+       after its first beat when that is later
+   * - 3
+     - a lossless cell refused at admission, also at a fenced input
+     - the fifth cycle after the cell's first beat
+   * - 4
+     - a completed flush
+     - the cycle after ``FLUSH_BUSY[j]`` falls, which is the third cycle of
+       the slot at whose start the flush is done
+
+A lossless cell dropped because its destination set is empty does not set
+``INT_STATUS[3]``.
 
 Memory errors
 -------------
@@ -660,7 +736,9 @@ Memory errors
 The free list, reference counts and next pointers of every input carry
 SECDED check bits. A single-bit error is corrected, counted in
 ``ECC_CORRECTED`` and in its statistics counter, and sets ``INT_STATUS[1]``.
-Every corrected word counts once, also when several are read in one cycle. A double-bit error sets
+Every corrected word counts once, also when several are read in one cycle,
+and a word is never read twice without being written in between, so each
+corrupted word counts once. A double-bit error sets
 ``INT_STATUS[0]``, records the first such error in ``ECC_FIRST`` and fences
 its input until reset. A fenced input accepts and drops every cell, its
 queues are no longer scheduled, and no buffer of it is freed again. It holds
@@ -668,6 +746,38 @@ queues are no longer scheduled, and no buffer of it is freed again. It holds
 other input and every output go on as before. Cells of the fenced input that
 were queued are never transmitted, except those already committed in the
 slot the error was found. Recovery is by reset.
+
+When double-bit errors are found in the same cycle at several inputs,
+``ECC_FIRST`` records the one at the lowest-numbered input, and ``FENCED``
+shows every one of them. The address field of ``ECC_FIRST`` depends on the
+memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - address field
+   * - 0, free list
+     - position of the word in the input's free list, which is the number of
+       cells freed at the input before the cell whose pointer the word holds,
+       modulo C
+   * - 1, reference counts
+     - pointer of the cell whose count was read
+   * - 2, next pointers
+     - pointer of the cell whose link to the next cell was read, which is the
+       cell that became the head of its queue
+
+A cell pointer is the cell's place in the buffer. After reset admission hands
+out pointers 0 to C - 1 in order and then reuses them in the order in which
+cells were freed.
+
+``ECC_CORRECTED`` counts a corrected word from the second cycle after the
+cycle in which the word sets ``INT_STATUS[1]`` (Registers), so a read whose
+``penable`` rises in that cycle or later includes it. For a free-list word
+taken by a cell whose first beat was accepted in cycle t, that is cycle t + 6.
+``INT_STATUS[0]``, ``FENCED`` and ``ECC_FIRST`` show a double-bit error in the
+cycle after the one in which ``INT_STATUS[1]`` would show a single-bit error
+in the same word, which is cycle t + 5 for that free-list word.
 
 Flow control
 ------------
@@ -697,6 +807,12 @@ cycles, so a pause can start while a cell freed in those cycles keeps the
 class just below its limit. Such a pause ends by the XON rule above. In the
 slot of an apply the limit may be judged on the previous configuration, as
 the decision may. ``xoff`` follows a free within two slots.
+
+On an input that is not fenced, an apply that clears ``LOSSLESS[c]`` lowers
+``xoff[i][c]`` in the fourth cycle (phase 3) of the slot that starts with the
+copy. An apply that sets ``LOSSLESS[c]`` while class c is at its limit under
+the new configuration raises ``xoff[i][c]`` in the same cycle, without
+waiting for an admission.
 
 A line card must stop starting cells of a paused class within the reaction
 time that its headroom covers. Let R be the number of cycles from the first
@@ -760,19 +876,23 @@ and class. A cell whose first beat has been presented on ``tx_tvalid`` is
 sent whole and counted as served, and the flush does not wait for it, so a
 port that holds ``tx_tready`` low does not hold up the flush.
 
-The flush is done at the first slot start, at least 4 slots after it began,
-at which every input that is not fenced holds no copy for the output and the
+The flush is done at the first slot start, at least 4 slots after it began, at
+which every input that is not fenced holds no copy for the output and the
 egress buffer holds no cell other than the one being sent. ``FLUSH_BUSY[j]``
-then falls and ``INT_STATUS[4]`` is set. A fenced input does not hold up the
-flush. Its copies for the output are counted as flushed when the flush
-starts, or when the fence rises if that is later in the flush, its buffers
-are not freed, and its queues stay out of service.
+then falls, and ``OUT_ACTIVE[j]`` rises for an output that returns to service,
+in the second cycle of that slot, and ``INT_STATUS[4]`` is set in the third. A
+fenced input does not hold up the flush. Its copies for the output are counted
+as flushed when the flush starts, or when the fence rises if that is later in
+the flush, its buffers are not freed, and its queues stay out of service.
 
 An apply that sets ``OUT_ENABLE[j]`` while the flush of output j runs is held
 pending, and the output returns to service at the slot start at which the
-flush is done. Otherwise it returns at the slot start of the apply. The
-first cell sent after the return starts on a new cell boundary, after any
-cell that was being sent.
+flush is done. Otherwise it returns at the slot start of the apply. An apply
+that clears ``OUT_ENABLE[j]`` again before that flush is done cancels the held
+enable. The running flush then ends once, with one ``INT_STATUS[4]``, no
+second flush starts, and output j stays out of service. The first cell sent
+after the return starts on a new cell boundary, after any cell that was being
+sent.
 
 Statistics
 ----------
@@ -784,9 +904,15 @@ reads form one value. A read of ``STAT_LOW`` holds ``pready`` low for at most
 64 cycles and returns every event that happened at least 16 slots before it.
 Writing 1 to ``CTRL.STAT_CLEAR`` sets every counter to zero. It reads 1 until
 the clear is done, at most 72 cycles after the write, and events during the
-clear may or may not be counted. Counters are not cleared by a read. Reset
-sets every counter to zero without showing a clear in ``CTRL`` or
-``STATUS``.
+clear may or may not be counted. The clear covers every set, 6 and 7 included,
+but not ``ECC_CORRECTED``, ``ECC_FIRST``, ``FENCED`` or the upper half held in
+``STAT_HIGH``. A write of 1 while a clear runs is accepted and either joins
+that clear or starts another one after it, and ``STAT_CLEAR`` reads 1 until
+every counter has been cleared after the later write, at most 72 cycles after
+it. A ``STAT_LOW`` read while a clear runs returns either the count before the
+clear or a count that the clear restarted from zero, and ``STAT_HIGH`` latches
+the upper half of the same value. Counters are not cleared by a read. Reset
+sets every counter to zero without showing a clear in ``CTRL`` or ``STATUS``.
 
 .. list-table::
    :header-rows: 1
@@ -875,6 +1001,9 @@ Where requests meet
        copy, otherwise left for the next apply, and a ``LOSSLESS`` or
        ``RESERVED_MIN`` write that would leave a lossless class without a
        reserved minimum is refused
+   * - a shadow write whose ``pready`` is in the slot-start cycle of the copy
+     - left for the next apply, and refused as above, because the apply is
+       still pending while ``penable`` is high
    * - a group write completing fewer than S + 4 cycles after a cell's first
        beat
      - either bitmap may be used for that cell
@@ -889,6 +1018,12 @@ Where requests meet
    * - a double-bit error on an input with a single-bit error in the same
        cycle
      - both are recorded
+   * - double-bit errors at several inputs in one cycle
+     - ``ECC_FIRST`` records the lowest-numbered input, and every one is
+       fenced
+   * - a second ``ERR_INJECT`` write to one memory and input before its flip
+       is used
+     - one flip is made, with [0] of the later write
    * - a service and a flush removal of copies of one cell in the same slot
      - both count, and the cell is freed exactly once
    * - an apply that enables an output whose flush runs
@@ -908,6 +1043,11 @@ Where requests meet
      - every event at least 16 slots old is included
    * - events during a ``STAT_CLEAR``
      - they may or may not be counted
+   * - ``STAT_CLEAR`` written while a clear runs
+     - the counters are cleared after the later write, within 72 cycles of
+       it
+   * - an apply that disables an output whose enable is held by a flush
+     - the held enable is cancelled and the flush ends once
    * - a higher-tier cell reaching the egress buffer while a lower-tier cell
        is about to be presented
      - the higher-tier cell leaves first if it has waited for the arrival
