@@ -965,6 +965,13 @@ uint64_t Model::served_since(int output, int cls, int64_t cycle) const {
   return count;
 }
 
+// the ninth cycle after the last beat, or after the cycle S - 1 cycles after the first beat when that is later
+int64_t Model::malformed_flag_cycle(uint64_t tag) const {
+  const CellRecord& cell = records_[tag];
+  if (cell.first_cycle < 0 || cell.last_cycle < 0) return kNever;
+  return std::max(cell.last_cycle, cell.first_cycle + kSlot - 1) + 9;
+}
+
 CounterExpectation Model::counters() const {
   CounterExpectation result;
   result.accepted.resize(kPorts);

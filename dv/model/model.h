@@ -159,6 +159,11 @@ class Model {
   CounterExpectation counters() const;
   uint64_t served_since(int output, int cls, int64_t cycle) const;
 
+  // first cycle in which INT_STATUS[2] shows a malformed cell
+  int64_t malformed_flag_cycle(uint64_t tag) const;
+  // cycles from a STAT_CLEAR write to the end of its clear, at most
+  static constexpr int64_t kStatClearCycles = 72;
+
   // egress buffers as seen on the crossbar cell stream, and the back-to-back rule on a ready port
   void egress_beat(int output, int64_t cycle, bool last_beat);
   void egress_sent(int output);

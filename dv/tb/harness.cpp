@@ -277,6 +277,8 @@ void Env::sample_apb() {
   apb_result_.data = top_->prdata;
   apb_result_.error = top_->pslverr;
   apb_result_.done_cycle = cycle_;
+  // irq follows an INT_ENABLE write from its pready cycle
+  if (apb_write_ && apb_address_ == reg::kIntEnable && !top_->pslverr) int_enable_ = apb_data_ & reg::kIntAll;
   bool quantum = apb_address_ >= reg::kDrrQuantum && apb_address_ < reg::kDrrQuantum + 4 * kClasses;
   if (apb_write_ && quantum && !top_->pslverr) model_.quantum_written((apb_address_ - reg::kDrrQuantum) / 4, apb_data_);
 
@@ -413,7 +415,6 @@ void Env::run_until(const std::function<bool()>& done, int64_t limit, const char
 
 void Env::start_access(bool write, uint32_t address, uint32_t data) {
   while (apb_poll_) step();
-  if (write && address == reg::kIntEnable) int_enable_ = data & reg::kIntAll;
   apb_queued_ = true;
   apb_write_ = write;
   apb_address_ = address;
@@ -422,7 +423,6 @@ void Env::start_access(bool write, uint32_t address, uint32_t data) {
 
 ApbResult Env::access(bool write, uint32_t address, uint32_t data) {
   while (access_busy()) step();
-  if (write && address == reg::kIntEnable) int_enable_ = data & reg::kIntAll;
   start_access(write, address, data);
   int64_t start = cycle_;
   while (access_busy()) {

@@ -1,8 +1,10 @@
 #pragma once
 
 #include <cstdint>
+#include <utility>
 #include <vector>
 
+#include "Vmv_switch.h"
 #include "harness.h"
 #include "regs.h"
 
@@ -60,5 +62,43 @@ inline void change_outputs(Env& env, uint64_t clear, uint64_t set) {
 }
 
 inline uint32_t buf_used(Env& env, int input) { return env.read(reg::kBufUsed + 4 * input) & 0xFFFF; }
+
+// an access started so that pready is high in the given cycle
+inline ApbResult access_done_at(Env& env, bool write, uint32_t address, uint32_t data, int64_t done) {
+  while (env.access_busy()) env.step();
+  if (env.cycle() > done - 2)
+    env.model().error("an access to 0x%03x can no longer complete in cycle %lld", address, static_cast<long long>(done));
+  while (env.cycle() < done - 2) env.step();
+  env.start_access(write, address, data);
+  while (env.access_busy()) env.step();
+  if (env.last_access().done_cycle != done)
+    env.model().error("the access to 0x%03x completed in cycle %lld instead of %lld", address,
+                      static_cast<long long>(env.last_access().done_cycle), static_cast<long long>(done));
+  return env.last_access();
+}
+
+// irq in the cycle in which penable is high and in the pready cycle of one access
+struct IrqAround {
+  bool access = false;
+  bool ready = false;
+  ApbResult result;
+};
+
+inline IrqAround access_irq(Env& env, bool write, uint32_t address, uint32_t data) {
+  while (env.access_busy()) env.step();
+  env.start_access(write, address, data);
+  std::vector<std::pair<int64_t, bool>> levels;
+  while (env.access_busy()) {
+    levels.emplace_back(env.cycle(), env.top().irq != 0);
+    env.step();
+  }
+  IrqAround around;
+  around.result = env.last_access();
+  for (const auto& level : levels) {
+    if (level.first == around.result.done_cycle - 1) around.access = level.second;
+    if (level.first == around.result.done_cycle) around.ready = level.second;
+  }
+  return around;
+}
 
 }  // namespace mv

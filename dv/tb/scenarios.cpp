@@ -72,6 +72,28 @@ int scenario_malformed(Env& env, Options& options) {
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
+
+  // one malformed cell raises INT_STATUS[2], and irq follows INT_ENABLE and INT_STATUS in the pready cycle
+  env.write(reg::kIntEnable, reg::kIntMalformed);
+  uint64_t flagged = env.send(0, unicast(1, 0), CellKind::User);
+  env.run_until([&] { return env.top().irq != 0; }, 100 * kSlot, "irq from one malformed cell");
+  int64_t flag_cycle = env.model().malformed_flag_cycle(flagged);
+  std::printf("RESULT %s irq rose at cycle %lld, last beat at %lld\n", env.test_name.c_str(),
+              static_cast<long long>(env.cycle()), static_cast<long long>(env.model().record(flagged).last_cycle));
+  if (env.cycle() != flag_cycle)
+    env.model().error("irq rose at cycle %lld with INT_ENABLE[2] set, expected %lld from the malformed cell's beats",
+                      static_cast<long long>(env.cycle()), static_cast<long long>(flag_cycle));
+  auto expect_irq = [&](const IrqAround& around, bool access, bool ready, const char* what) {
+    if (around.access != access || around.ready != ready)
+      env.model().error("irq %d with penable and %d with pready of the %s, expected %d and %d", around.access,
+                        around.ready, what, access, ready);
+  };
+  expect_irq(access_irq(env, true, reg::kIntEnable, 0), true, false, "INT_ENABLE write that masks INT_STATUS[2]");
+  expect_irq(access_irq(env, true, reg::kIntEnable, reg::kIntMalformed), false, true,
+             "INT_ENABLE write that unmasks INT_STATUS[2]");
+  expect_irq(access_irq(env, true, reg::kIntStatus, reg::kIntMalformed), true, false, "INT_STATUS write that clears bit 2");
+  env.expect_read(reg::kIntStatus, 0, "INT_STATUS after the clear");
+
   std::vector<uint64_t> bitmaps;
   for (int group = 0; group < 4; ++group) {
     bitmaps.push_back(random_bitmap(env.random(), 2 + group));

@@ -322,6 +322,24 @@ int scenario_flush_reenable(Env& env, Options& options) {
   if (!(active & bit(victim))) env.model().error("OUT_ACTIVE[%d] low after the flush ended with the enable held", victim);
   std::printf("RESULT %s reads with the enable held: %d\n", env.test_name.c_str(), held_reads);
   if (held_reads == 0) env.model().error("the enable was never seen held, so the case was not exercised");
+
+  // disabled, enabled while the flush runs and disabled again before it is done: the held enable is cancelled
+  env.tx(victim).ready_probability = 0;
+  env.run(40 * kSlot);
+  change_outputs(env, bit(victim), 0);
+  change_outputs(env, 0, bit(victim));
+  change_outputs(env, bit(victim), 0);
+  if (!(env.read(reg::kFlushBusy) & bit(victim)))
+    env.model().error("the flush of output %d was done before the second disable, so the case was not exercised", victim);
+  env.tx(victim).ready_probability = 1;
+  env.wait_flush_done(flush_limit());
+  env.run(4 * kSlot);
+  if (env.read(reg::kOutActive) & bit(victim))
+    env.model().error("OUT_ACTIVE[%d] high after a disable that followed the held enable", victim);
+  if (env.read(reg::kFlushBusy) & bit(victim))
+    env.model().error("FLUSH_BUSY[%d] high again after the flush with the cancelled enable", victim);
+  change_outputs(env, 0, bit(victim));
+  env.run(10 * kSlot);
   env.per_slot = nullptr;
   return finish_checked(env, false);
 }

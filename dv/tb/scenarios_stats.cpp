@@ -223,8 +223,29 @@ int scenario_stat_read(Env& env, Options& options) {
   env.drain(drain_limit());
   env.check_counters();
 
-  // clear with the block idle
-  env.stat_clear();
+  // clear with the block idle, written again while it runs, with a STAT_LOW read during the clear
+  int busy_output = 0;
+  for (int output = 0; output < kPorts; ++output)
+    if (env.model().served_since(output, 1, env.cycle()) > env.model().served_since(busy_output, 1, env.cycle()))
+      busy_output = output;
+  uint64_t before = env.model().served_since(busy_output, 1, env.cycle());
+  env.write(reg::kStatSelect, reg::stat_select(reg::kSetServed, busy_output, 1));
+  env.write(reg::kCtrl, reg::kCtrlStatClear);
+  ApbResult again = env.access(true, reg::kCtrl, reg::kCtrlStatClear);
+  if (again.error) env.model().error("CTRL.STAT_CLEAR written during a clear returned pslverr");
+  uint32_t during = env.read(reg::kStatLow);
+  uint32_t during_high = env.read(reg::kStatHigh);
+  if ((during != 0 && during != before) || during_high != 0)
+    env.model().error("STAT_LOW read during a clear returned %u with STAT_HIGH %u, expected %llu or zero", during,
+                      during_high, static_cast<unsigned long long>(before));
+  while (env.read(reg::kCtrl) & reg::kCtrlStatClear) {
+    if (env.last_access().done_cycle - 1 > again.done_cycle + Model::kStatClearCycles) {
+      env.model().error("CTRL.STAT_CLEAR reads 1 %lld cycles after the second write",
+                        static_cast<long long>(env.last_access().done_cycle - 1 - again.done_cycle));
+      break;
+    }
+  }
+  env.model().stat_clear(env.cycle());
   env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
   for (int set = 0; set < reg::kStatSets; ++set)
     for (int port = 0; port < kPorts; port += std::max(1, kPorts / 4)) {
@@ -382,6 +403,16 @@ int scenario_ecc_single(Env& env, Options& options) {
   env.check_counters();
   env.check_int_status(reg::kIntCorrected, 0);
   if (!env.top().irq) env.model().error("irq low with INT_STATUS[1] enabled");
+
+  // STAT_CLEAR clears the corrected counters and keeps ECC_CORRECTED
+  env.stat_clear();
+  env.expect_read(reg::kEccCorrected, corrected, "ECC_CORRECTED after STAT_CLEAR");
+  for (int memory = 0; memory < reg::kMemories; ++memory) {
+    uint64_t value = env.read_counter(reg::kSetCorrected, victim, memory);
+    if (value != 0)
+      env.model().error("corrected counter of input %d memory %d reads %llu after STAT_CLEAR", victim, memory,
+                        static_cast<unsigned long long>(value));
+  }
   return env.finish(true);
 }
 
@@ -407,6 +438,23 @@ int scenario_registers_shadow(Env& env, Options& options) {
     env.expect_error(false, address, 0, "read of an unlisted address");
     env.expect_error(true, address, 0x1, "write of an unlisted address");
   }
+
+  // addresses that are not a multiple of 4 are unlisted, and ERR_INJECT reads as zero
+  const uint32_t unaligned[] = {0x001, 0x022, 0x036, 0x0D5, 0x102};
+  for (uint32_t address : unaligned) {
+    env.expect_error(false, address, 0, "read of an unaligned address");
+    env.expect_error(true, address, 0x1, "write of an unaligned address");
+  }
+  env.expect_read(reg::kOutEnable, static_cast<uint32_t>(kPortMask), "OUT_ENABLE after unaligned writes");
+  env.expect_read(reg::kXonHyst, 8, "XON_HYST after unaligned writes");
+  ApbResult inject_read = env.access(false, reg::kErrInject, 0);
+  if (inject_read.error || inject_read.data != 0)
+    env.model().error("ERR_INJECT read returned 0x%08x with pslverr %d, expected zero without pslverr", inject_read.data,
+                      inject_read.error);
+
+  // injections that name memory 3 or an input of N or more flip nothing, which the traffic below would find
+  env.write(reg::kErrInject, reg::err_inject(3, 1, true));
+  if (kPorts < 32) env.write(reg::kErrInject, reg::err_inject(reg::kMemRefCount, kPorts + 1, true));
 
   // a refused quantum keeps the old value
   env.write(reg::kDrrQuantum + 4 * 2, 300);
@@ -444,6 +492,30 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.wait_flush_done(flush_limit());
   env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask & ~bit(2)), "OUT_ACTIVE after the apply");
   change_outputs(env, 0, bit(2));
+
+  // with an apply pending, a shadow write whose pready is in the slot-start cycle of the copy waits for the next
+  // apply, and one a cycle earlier is copied
+  const int late = 5;
+  int64_t target = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+  ApbResult pending = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, target - kSlot);
+  env.model().apply(env.shadow(), pending.done_cycle);
+  access_done_at(env, true, reg::kOutEnable, static_cast<uint32_t>(kPortMask & ~bit(late)), target);
+  env.run(2 * kSlot);
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask),
+                  "OUT_ACTIVE after an OUT_ENABLE write with pready in the slot-start cycle of the copy");
+  env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY after an OUT_ENABLE write with pready in the slot-start cycle");
+  env.set_out_enable(kPortMask);
+  target = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+  pending = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, target - kSlot);
+  access_done_at(env, true, reg::kOutEnable, static_cast<uint32_t>(kPortMask & ~bit(late)), target - 1);
+  env.shadow().out_enable = kPortMask & ~bit(late);
+  env.model().apply(env.shadow(), pending.done_cycle);
+  env.run(2 * kSlot);
+  if (env.read(reg::kOutActive) & bit(late))
+    env.model().error("OUT_ACTIVE[%d] still high after an OUT_ENABLE write with pready before the slot start of the copy",
+                      late);
+  env.wait_flush_done(flush_limit());
+  change_outputs(env, 0, bit(late));
 
   // tiers: class 7 goes first, and swapped tiers take effect only with the apply
   const int output = 3;
@@ -497,6 +569,8 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.write(reg::kXonHyst, 8);
   env.drain(drain_limit());
   env.check_buffers_free();
+  env.expect_read(reg::kFenced, 0, "FENCED after injections naming memory 3 or an input of N or more");
+  env.expect_read(reg::kEccCorrected, 0, "ECC_CORRECTED after injections naming memory 3 or an input of N or more");
   return env.finish(true);
 }
 
