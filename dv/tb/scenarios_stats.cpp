@@ -422,6 +422,51 @@ int scenario_registers_shadow(Env& env, Options& options) {
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
+
+  // BUF_USED counts an admitted cell from the third cycle after its first beat
+  const int counted_input = 2;
+  for (int lead = 2; lead <= 3; ++lead) {
+    uint64_t tag = env.send(counted_input, unicast(0, 1));
+    env.run_until([&] { return env.model().record(tag).first_cycle >= 0; }, 100 * kSlot, "the first beat of the cell");
+    int64_t first = env.model().record(tag).first_cycle;
+    env.run(first + lead - 1 - env.cycle());
+    env.start_access(false, reg::kBufUsed + 4 * counted_input, 0);
+    while (env.access_busy()) env.step();
+    uint32_t expected = lead >= 3 ? 1 : 0;
+    if ((env.last_access().data & 0xFFFF) != expected)
+      env.model().error("BUF_USED[%d] read with penable %d cycles after the first beat returned %u, expected %u",
+                        counted_input, lead, env.last_access().data & 0xFFFF, expected);
+    env.drain(drain_limit());
+  }
+
+  // the deficit round robin of a tier starts at class 0 after reset
+  const int drr_output = 4;
+  uint32_t shared_tier = 7u << (3 * 7);
+  env.write(reg::kClassTier, shared_tier);
+  env.apply_config();
+  env.tx(drr_output).ready_probability = 0;
+  uint64_t presented = env.send(0, unicast(drr_output, 7));
+  wait_inputs_empty(env, {presented});
+  std::vector<uint64_t> drr_tags;
+  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(1 + cls, unicast(drr_output, cls)));
+  wait_inputs_empty(env, drr_tags);
+  env.tx(drr_output).ready_probability = 1;
+  env.drain(drain_limit());
+  std::vector<std::pair<int64_t, int>> drr_order;
+  for (uint64_t tag : drr_tags)
+    for (const Departure& departure : env.model().record(tag).departures)
+      drr_order.emplace_back(departure.cycle, env.model().record(tag).header.cls);
+  std::sort(drr_order.begin(), drr_order.end());
+  std::string drr_classes;
+  for (const auto& entry : drr_order) drr_classes += static_cast<char>('0' + entry.second);
+  std::printf("RESULT %s tier 0 classes in departure order after reset: %s\n", env.test_name.c_str(),
+              drr_classes.c_str());
+  if (drr_classes != "0123")
+    env.model().error("one cell each of classes 3, 2, 1 and 0 on one tier left in class order %s, expected 0123",
+                      drr_classes.c_str());
+  env.write(reg::kClassTier, reset_tiers());
+  env.apply_config();
+
   // reset values of the flow-control and flush registers
   env.expect_read(reg::kXonHyst, 8, "XON_HYST");
   env.expect_read(reg::kAlpha, 0x66666666u, "ALPHA");
