@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <sstream>
+#include <utility>
 #include <vector>
 
 #include "Vmv_switch.h"
@@ -90,6 +91,19 @@ LosslessTally tally(Env& env, const std::vector<uint64_t>& lossless, const std::
     result.lossy_dropped += cell.departed == 0;
   }
   return result;
+}
+
+// xoff of one class in phases 2 and 3 of the slot that starts with the copy of an apply
+std::pair<bool, bool> apply_xoff(Env& env, int input, int cls) {
+  ApbResult result = env.access(true, reg::kCtrl, reg::kCtrlApply);
+  if (result.error) env.model().error("CTRL.APPLY write returned pslverr");
+  env.model().apply(env.shadow(), result.done_cycle);
+  int64_t copy = env.model().next_slot_start(result.done_cycle + 1);
+  env.run(copy + 2 - env.cycle());
+  bool before = (env.xoff_bits(input) >> cls) & 1;
+  env.step();
+  bool after = (env.xoff_bits(input) >> cls) & 1;
+  return {before, after};
 }
 
 int finish_flow(Env& env, bool no_drops) {
@@ -249,6 +263,24 @@ int scenario_flow_drain_xon(Env& env, Options& options) {
   env.run(static_cast<int64_t>(kBufferCells) * 2 * kSlot);
   uint32_t used = buf_used(env, input);
   std::printf("RESULT %s BUF_USED=%u with the lossless class paused under the flood\n", env.test_name.c_str(), used);
+
+  // With the line card held, clearing LOSSLESS lowers xoff in phase 3 of the slot of the copy, and setting it again
+  // raises xoff in the same phase, because nothing has been freed and the class is still at its limit.
+  env.set_rx_gap(1.0);
+  uint32_t marks = env.shadow().lossless;
+  env.set_lossless(marks & ~static_cast<uint32_t>(bit(kLossless)));
+  std::pair<bool, bool> cleared = apply_xoff(env, input, kLossless);
+  env.set_lossless(marks);
+  std::pair<bool, bool> restored = apply_xoff(env, input, kLossless);
+  env.set_rx_gap(0.0);
+  if (!cleared.first || cleared.second)
+    env.model().error("xoff[%d][%d] is %d in phase 2 and %d in phase 3 of the slot of an apply that clears LOSSLESS, "
+                      "expected 1 and 0",
+                      input, kLossless, cleared.first, cleared.second);
+  if (restored.first || !restored.second)
+    env.model().error("xoff[%d][%d] is %d in phase 2 and %d in phase 3 of the slot of an apply that sets LOSSLESS on "
+                      "the class at its limit, expected 0 and 1",
+                      input, kLossless, restored.first, restored.second);
 
   env.tx(lossless_out).ready_probability = 1;
   env.run_until(
