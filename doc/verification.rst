@@ -267,11 +267,14 @@ Tests
      - ON-OFF sources (P 1, A 0.05, B 0.15) with 25% multicast
      - admission bound
    * - ``malformed_{small,large}``
-     - every malformed kind between good cells, then one-beat frames back to
-       back followed at once by good cells, late ends, ``tkeep`` and
-       ``tuser`` errors
-     - malformed cells never leave, good neighbours are not lost, the
-       ``rx_tready`` spacing rule, ``BUF_USED`` zero
+     - one cell with a line error alone, ``INT_ENABLE`` and ``INT_STATUS``
+       written with ``irq`` watched, then every malformed kind between good
+       cells, then one-beat frames back to back followed at once by good
+       cells, late ends, ``tkeep`` and ``tuser`` errors
+     - ``irq`` rises in the exact cycle of ``INT_STATUS[2]`` and follows
+       both writes in their ``pready`` cycle, malformed cells never leave,
+       good neighbours are not lost, the ``rx_tready`` spacing rule,
+       ``BUF_USED`` zero
    * - ``registers_{small,large}``
      - every register after reset from random state, an access in the first
        cycle after reset, read-write and shadow read-back, ``CTRL.APPLY``,
@@ -330,9 +333,11 @@ Tests
        after it on the new one
    * - ``flush_reenable_small``
      - a backlogged output with multicast arrivals disabled and enabled
-       again two slots later
+       again two slots later, then disabled, enabled and disabled again
+       during one flush
      - ``OUT_ACTIVE`` stays low while ``FLUSH_BUSY`` is high and rises once
-       the flush ends, every cell freed once
+       the flush ends, the second flush ends once with the output left out
+       of service, every cell freed once
    * - ``flush_fenced_small``
      - cells of every input for a stalled output, a double-bit error in
        the reference counts of one input, then the output flushed and
@@ -374,9 +379,11 @@ Tests
      - every lossless cell leaves, ``xoff`` rose, lossy cells dropped
    * - ``flow_drain_xon_{small,large}``
      - lossless class 3 paused under a lossy flood with ALPHA 15 and
-       ``XON_HYST`` 100, then its output released
-     - ``xoff`` falls once the class drains, while the flood holds the free
-       pool near zero
+       ``XON_HYST`` 100, ``LOSSLESS[3]`` cleared and set again with the
+       line card held, then its output released
+     - ``xoff`` falls and rises again in phase 3 of the slot of each copy,
+       and falls once the class drains, while the flood holds the free pool
+       near zero
    * - ``flow_fanout8_{small,large}``
      - a lossless fanout-8 class filled to its limit on stalled outputs,
        then one more fanout-8 cell from a line card that misses the pause
@@ -428,9 +435,12 @@ Tests
      - every counter exact or within the model's bounds
    * - ``stat_read_small``
      - reads of served counters under traffic, ``STAT_SELECT`` changed
-       between ``STAT_LOW`` and ``STAT_HIGH``, ``STAT_CLEAR``
+       between ``STAT_LOW`` and ``STAT_HIGH``, ``STAT_CLEAR`` written twice
+       in a row with a ``STAT_LOW`` read during the clear
      - each read between the events 16 slots before it and the events up
-       to it, every counter zero after the clear
+       to it, the read during the clear either the old count or zero, the
+       clear done within 72 cycles of the second write, every counter zero
+       after it
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
      - a double-bit error in one memory of one input, with the word brought
        to a read, under traffic on every other input
@@ -440,15 +450,24 @@ Tests
    * - ``ecc_single_small``
      - three single-bit errors in each memory, each brought to a read
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
-       no fence, no cell lost
+       no fence, no cell lost, then after ``STAT_CLEAR`` the corrected
+       counters zero and ``ECC_CORRECTED`` unchanged
    * - ``registers_shadow_{small,large}``
-     - reset values of the new registers, refused ``DRR_QUANTUM`` write
-       and refused apply, ``OUT_ENABLE`` with and without apply, tiers
-       swapped in the shadow and then applied, quanta, rate and age changed
-       under traffic, back-to-back accesses
-     - strict priority follows the active tiers only (see Tier order), a
-       refused apply changes nothing, ``OUT_ACTIVE`` does not change before
-       the slot start
+     - ``BUF_USED`` read two and three cycles after a first beat, one cell
+       of each of classes 3 to 0 on one tier behind a presented class 7
+       cell, reset values of the new registers, unaligned addresses, an
+       ``ERR_INJECT`` read and injections naming memory 3 or an input of N
+       or more, refused ``DRR_QUANTUM`` write and refused apply,
+       ``OUT_ENABLE`` with and without apply, an ``OUT_ENABLE`` write with
+       ``pready`` in the slot-start cycle of a pending copy and one a cycle
+       earlier, tiers swapped in the shadow and then applied, quanta, rate
+       and age changed under traffic, back-to-back accesses
+     - ``BUF_USED`` 0 then 1, the classes leave in the order 0 to 3,
+       unaligned accesses refused, no fence and no corrected error from
+       those injections, strict priority follows the active tiers only (see
+       Tier order), a refused apply changes nothing, ``OUT_ACTIVE`` does not
+       change before the slot start, and the write in the slot-start cycle
+       waits for the next apply while the earlier one is copied
    * - ``egress_tier_stall_{small,large}``
      - output 3 stalled, a class 0 cell presented, a second class 0 cell
        and then three class 7 cells brought into the egress buffer, the
@@ -1871,6 +1890,15 @@ slot.
 ``flush_reenable_small`` also finds a flush that does not end after an
 enable written during it, and ``reset_flush_xoff_small`` finds ``xoff``
 high during reset.
+
+The cycle checks of the interrupt bits, ``irq``, ``BUF_USED``, the shadow
+write in the slot-start cycle of a copy, the double ``STAT_CLEAR``, the
+cancelled held enable and ``xoff`` after a ``LOSSLESS`` apply pass in
+``malformed_small``, ``registers_shadow_small``, ``stat_read_small``,
+``ecc_single_small``, ``flush_reenable_small`` and ``flow_drain_xon_small``.
+In ``malformed_small`` ``irq`` rose 9 cycles after the last beat of the
+malformed cell. The large cases of these scenarios were not run with the
+checks.
 
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
