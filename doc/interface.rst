@@ -681,17 +681,18 @@ written to that memory of that input, after its check bits are computed.
 Each memory of each input holds one pending flip. A second write to the same
 memory and input before the flip is used leaves one flip, with [0] of the
 later write. A write naming memory 3 or an input of N or more completes
-without ``pslverr`` and flips nothing. When a multicast cell is queued on
-several outputs at once, the next-pointer flip goes to the word of the
-lowest-numbered output. A flipped word that is written again before it is
-read is never found.
+without ``pslverr`` and flips nothing. When one enqueue writes next pointers
+for several outputs, the flip goes to the word of the lowest-numbered of
+them. A flipped word that is not read before it is written again is never
+found.
 
 A free-list word is written when a cell is freed and read when its pointer
 is handed out again, which happens only after every one of the C pointers has
 been handed out once since reset. A reference count is written when its cell
 is queued and at every decrement, and read at the next decrement, which
 writes it back corrected. A next pointer is written when a cell is queued
-behind another and read when the head of that queue passes it.
+on an output whose queue of its class already holds two or more cells, and
+read when a copy leaves that queue while it holds four or more cells.
 
 ``irq`` is high in exactly the cycles in which some bit is set in both
 ``INT_STATUS`` and ``INT_ENABLE``. It has no lag behind either register, so
