@@ -450,8 +450,10 @@ Tests
    * - ``ecc_single_small``
      - three single-bit errors in each memory, each brought to a read
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
-       no fence, no cell lost, then after ``STAT_CLEAR`` the corrected
-       counters zero and ``ECC_CORRECTED`` unchanged
+       no fence, no cell lost, ``ECC_CORRECTED`` read one cycle after
+       ``irq`` rises for a free-list word without it and two cycles after
+       with it, then after ``STAT_CLEAR`` the corrected counters zero and
+       ``ECC_CORRECTED`` unchanged
    * - ``registers_shadow_{small,large}``
      - ``BUF_USED`` read two and three cycles after a first beat, one cell
        of each of classes 3 to 0 on one tier behind a presented class 7

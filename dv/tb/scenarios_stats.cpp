@@ -382,8 +382,22 @@ int scenario_ecc_single(Env& env, Options& options) {
     env.drain(drain_limit());
 
     // free list: a recycled pointer is read when it is handed out again
+    env.write(reg::kIntStatus, reg::kIntCorrected);
     env.inject_error(victim, reg::kMemFreeList, false);
     for (int index = 0; index < kBufferCells + 32; ++index) tags.push_back(env.send(victim, unicast(output, 3)));
+
+    // ECC_CORRECTED counts the word from the second cycle after INT_STATUS[1] shows it, so a read with penable one
+    // cycle after irq rises must not see it yet, and one two cycles after must
+    env.run_until([&] { return env.top().irq != 0; }, static_cast<int64_t>(kBufferCells) * 3 * kSlot,
+                  "irq from the corrected free-list word");
+    int lead = repeat % 2 == 0 ? 2 : 1;
+    env.run(lead - 1);
+    env.start_access(false, reg::kEccCorrected, 0);
+    while (env.access_busy()) env.step();
+    uint64_t counted = injected + 2 + (lead >= 2 ? 1 : 0);
+    if (env.last_access().data != counted)
+      env.model().error("ECC_CORRECTED read with penable %d cycles after irq rose returned %u, expected %llu", lead,
+                        env.last_access().data, static_cast<unsigned long long>(counted));
     wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
     env.drain(drain_limit());
     injected += 3;
