@@ -336,8 +336,9 @@ Tests
        again two slots later, then disabled, enabled and disabled again
        during one flush
      - ``OUT_ACTIVE`` stays low while ``FLUSH_BUSY`` is high and rises once
-       the flush ends, the second flush ends once with the output left out
-       of service, every cell freed once
+       the flush ends, the second flush raises ``irq`` from ``INT_STATUS[4]``
+       in phase 2 of a slot and ends once with the output left out of
+       service, every cell freed once
    * - ``flush_fenced_small``
      - cells of every input for a stalled output, a double-bit error in
        the reference counts of one input, then the output flushed and

@@ -324,6 +324,8 @@ int scenario_flush_reenable(Env& env, Options& options) {
   if (held_reads == 0) env.model().error("the enable was never seen held, so the case was not exercised");
 
   // disabled, enabled while the flush runs and disabled again before it is done: the held enable is cancelled
+  env.write(reg::kIntStatus, reg::kIntAll);
+  env.write(reg::kIntEnable, reg::kIntFlushDone);
   env.tx(victim).ready_probability = 0;
   env.run(40 * kSlot);
   change_outputs(env, bit(victim), 0);
@@ -332,6 +334,13 @@ int scenario_flush_reenable(Env& env, Options& options) {
   if (!(env.read(reg::kFlushBusy) & bit(victim)))
     env.model().error("the flush of output %d was done before the second disable, so the case was not exercised", victim);
   env.tx(victim).ready_probability = 1;
+
+  // INT_STATUS[4] is set in the third cycle of the slot at whose start the flush is done
+  env.run_until([&] { return env.top().irq != 0; }, flush_limit(), "irq from the end of the flush");
+  int64_t flush_phase = (env.cycle() - env.slot_origin()) % kSlot;
+  if (flush_phase != 2)
+    env.model().error("irq from INT_STATUS[4] rose in phase %lld of a slot, expected phase 2",
+                      static_cast<long long>(flush_phase));
   env.wait_flush_done(flush_limit());
   env.run(4 * kSlot);
   if (env.read(reg::kOutActive) & bit(victim))
