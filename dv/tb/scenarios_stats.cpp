@@ -223,8 +223,29 @@ int scenario_stat_read(Env& env, Options& options) {
   env.drain(drain_limit());
   env.check_counters();
 
-  // clear with the block idle
-  env.stat_clear();
+  // clear with the block idle, written again while it runs, with a STAT_LOW read during the clear
+  int busy_output = 0;
+  for (int output = 0; output < kPorts; ++output)
+    if (env.model().served_since(output, 1, env.cycle()) > env.model().served_since(busy_output, 1, env.cycle()))
+      busy_output = output;
+  uint64_t before = env.model().served_since(busy_output, 1, env.cycle());
+  env.write(reg::kStatSelect, reg::stat_select(reg::kSetServed, busy_output, 1));
+  env.write(reg::kCtrl, reg::kCtrlStatClear);
+  ApbResult again = env.access(true, reg::kCtrl, reg::kCtrlStatClear);
+  if (again.error) env.model().error("CTRL.STAT_CLEAR written during a clear returned pslverr");
+  uint32_t during = env.read(reg::kStatLow);
+  uint32_t during_high = env.read(reg::kStatHigh);
+  if ((during != 0 && during != before) || during_high != 0)
+    env.model().error("STAT_LOW read during a clear returned %u with STAT_HIGH %u, expected %llu or zero", during,
+                      during_high, static_cast<unsigned long long>(before));
+  while (env.read(reg::kCtrl) & reg::kCtrlStatClear) {
+    if (env.last_access().done_cycle - 1 > again.done_cycle + Model::kStatClearCycles) {
+      env.model().error("CTRL.STAT_CLEAR reads 1 %lld cycles after the second write",
+                        static_cast<long long>(env.last_access().done_cycle - 1 - again.done_cycle));
+      break;
+    }
+  }
+  env.model().stat_clear(env.cycle());
   env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
   for (int set = 0; set < reg::kStatSets; ++set)
     for (int port = 0; port < kPorts; port += std::max(1, kPorts / 4)) {
@@ -361,8 +382,22 @@ int scenario_ecc_single(Env& env, Options& options) {
     env.drain(drain_limit());
 
     // free list: a recycled pointer is read when it is handed out again
+    env.write(reg::kIntStatus, reg::kIntCorrected);
     env.inject_error(victim, reg::kMemFreeList, false);
     for (int index = 0; index < kBufferCells + 32; ++index) tags.push_back(env.send(victim, unicast(output, 3)));
+
+    // ECC_CORRECTED counts the word from the second cycle after INT_STATUS[1] shows it, so a read with penable one
+    // cycle after irq rises must not see it yet, and one two cycles after must
+    env.run_until([&] { return env.top().irq != 0; }, static_cast<int64_t>(kBufferCells) * 3 * kSlot,
+                  "irq from the corrected free-list word");
+    int lead = repeat % 2 == 0 ? 2 : 1;
+    env.run(lead - 1);
+    env.start_access(false, reg::kEccCorrected, 0);
+    while (env.access_busy()) env.step();
+    uint64_t counted = injected + 2 + (lead >= 2 ? 1 : 0);
+    if (env.last_access().data != counted)
+      env.model().error("ECC_CORRECTED read with penable %d cycles after irq rose returned %u, expected %llu", lead,
+                        env.last_access().data, static_cast<unsigned long long>(counted));
     wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
     env.drain(drain_limit());
     injected += 3;
@@ -382,6 +417,16 @@ int scenario_ecc_single(Env& env, Options& options) {
   env.check_counters();
   env.check_int_status(reg::kIntCorrected, 0);
   if (!env.top().irq) env.model().error("irq low with INT_STATUS[1] enabled");
+
+  // STAT_CLEAR clears the corrected counters and keeps ECC_CORRECTED
+  env.stat_clear();
+  env.expect_read(reg::kEccCorrected, corrected, "ECC_CORRECTED after STAT_CLEAR");
+  for (int memory = 0; memory < reg::kMemories; ++memory) {
+    uint64_t value = env.read_counter(reg::kSetCorrected, victim, memory);
+    if (value != 0)
+      env.model().error("corrected counter of input %d memory %d reads %llu after STAT_CLEAR", victim, memory,
+                        static_cast<unsigned long long>(value));
+  }
   return env.finish(true);
 }
 
@@ -391,6 +436,51 @@ int scenario_registers_shadow(Env& env, Options& options) {
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
+
+  // BUF_USED counts an admitted cell from the third cycle after its first beat
+  const int counted_input = 2;
+  for (int lead = 2; lead <= 3; ++lead) {
+    uint64_t tag = env.send(counted_input, unicast(0, 1));
+    env.run_until([&] { return env.model().record(tag).first_cycle >= 0; }, 100 * kSlot, "the first beat of the cell");
+    int64_t first = env.model().record(tag).first_cycle;
+    env.run(first + lead - 1 - env.cycle());
+    env.start_access(false, reg::kBufUsed + 4 * counted_input, 0);
+    while (env.access_busy()) env.step();
+    uint32_t expected = lead >= 3 ? 1 : 0;
+    if ((env.last_access().data & 0xFFFF) != expected)
+      env.model().error("BUF_USED[%d] read with penable %d cycles after the first beat returned %u, expected %u",
+                        counted_input, lead, env.last_access().data & 0xFFFF, expected);
+    env.drain(drain_limit());
+  }
+
+  // the deficit round robin of a tier starts at class 0 after reset
+  const int drr_output = 4;
+  uint32_t shared_tier = 7u << (3 * 7);
+  env.write(reg::kClassTier, shared_tier);
+  env.apply_config();
+  env.tx(drr_output).ready_probability = 0;
+  uint64_t presented = env.send(0, unicast(drr_output, 7));
+  wait_inputs_empty(env, {presented});
+  std::vector<uint64_t> drr_tags;
+  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(1 + cls, unicast(drr_output, cls)));
+  wait_inputs_empty(env, drr_tags);
+  env.tx(drr_output).ready_probability = 1;
+  env.drain(drain_limit());
+  std::vector<std::pair<int64_t, int>> drr_order;
+  for (uint64_t tag : drr_tags)
+    for (const Departure& departure : env.model().record(tag).departures)
+      drr_order.emplace_back(departure.cycle, env.model().record(tag).header.cls);
+  std::sort(drr_order.begin(), drr_order.end());
+  std::string drr_classes;
+  for (const auto& entry : drr_order) drr_classes += static_cast<char>('0' + entry.second);
+  std::printf("RESULT %s tier 0 classes in departure order after reset: %s\n", env.test_name.c_str(),
+              drr_classes.c_str());
+  if (drr_classes != "0123")
+    env.model().error("one cell each of classes 3, 2, 1 and 0 on one tier left in class order %s, expected 0123",
+                      drr_classes.c_str());
+  env.write(reg::kClassTier, reset_tiers());
+  env.apply_config();
+
   // reset values of the flow-control and flush registers
   env.expect_read(reg::kXonHyst, 8, "XON_HYST");
   env.expect_read(reg::kAlpha, 0x66666666u, "ALPHA");
@@ -407,6 +497,23 @@ int scenario_registers_shadow(Env& env, Options& options) {
     env.expect_error(false, address, 0, "read of an unlisted address");
     env.expect_error(true, address, 0x1, "write of an unlisted address");
   }
+
+  // addresses that are not a multiple of 4 are unlisted, and ERR_INJECT reads as zero
+  const uint32_t unaligned[] = {0x001, 0x022, 0x036, 0x0D5, 0x102};
+  for (uint32_t address : unaligned) {
+    env.expect_error(false, address, 0, "read of an unaligned address");
+    env.expect_error(true, address, 0x1, "write of an unaligned address");
+  }
+  env.expect_read(reg::kOutEnable, static_cast<uint32_t>(kPortMask), "OUT_ENABLE after unaligned writes");
+  env.expect_read(reg::kXonHyst, 8, "XON_HYST after unaligned writes");
+  ApbResult inject_read = env.access(false, reg::kErrInject, 0);
+  if (inject_read.error || inject_read.data != 0)
+    env.model().error("ERR_INJECT read returned 0x%08x with pslverr %d, expected zero without pslverr", inject_read.data,
+                      inject_read.error);
+
+  // injections that name memory 3 or an input of N or more flip nothing, which the traffic below would find
+  env.write(reg::kErrInject, reg::err_inject(3, 1, true));
+  if (kPorts < 32) env.write(reg::kErrInject, reg::err_inject(reg::kMemRefCount, kPorts + 1, true));
 
   // a refused quantum keeps the old value
   env.write(reg::kDrrQuantum + 4 * 2, 300);
@@ -444,6 +551,30 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.wait_flush_done(flush_limit());
   env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask & ~bit(2)), "OUT_ACTIVE after the apply");
   change_outputs(env, 0, bit(2));
+
+  // with an apply pending, a shadow write whose pready is in the slot-start cycle of the copy waits for the next
+  // apply, and one a cycle earlier is copied
+  const int late = 5;
+  int64_t target = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+  ApbResult pending = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, target - kSlot);
+  env.model().apply(env.shadow(), pending.done_cycle);
+  access_done_at(env, true, reg::kOutEnable, static_cast<uint32_t>(kPortMask & ~bit(late)), target);
+  env.run(2 * kSlot);
+  env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask),
+                  "OUT_ACTIVE after an OUT_ENABLE write with pready in the slot-start cycle of the copy");
+  env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY after an OUT_ENABLE write with pready in the slot-start cycle");
+  env.set_out_enable(kPortMask);
+  target = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+  pending = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, target - kSlot);
+  access_done_at(env, true, reg::kOutEnable, static_cast<uint32_t>(kPortMask & ~bit(late)), target - 1);
+  env.shadow().out_enable = kPortMask & ~bit(late);
+  env.model().apply(env.shadow(), pending.done_cycle);
+  env.run(2 * kSlot);
+  if (env.read(reg::kOutActive) & bit(late))
+    env.model().error("OUT_ACTIVE[%d] still high after an OUT_ENABLE write with pready before the slot start of the copy",
+                      late);
+  env.wait_flush_done(flush_limit());
+  change_outputs(env, 0, bit(late));
 
   // tiers: class 7 goes first, and swapped tiers take effect only with the apply
   const int output = 3;
@@ -497,6 +628,8 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.write(reg::kXonHyst, 8);
   env.drain(drain_limit());
   env.check_buffers_free();
+  env.expect_read(reg::kFenced, 0, "FENCED after injections naming memory 3 or an input of N or more");
+  env.expect_read(reg::kEccCorrected, 0, "ECC_CORRECTED after injections naming memory 3 or an input of N or more");
   return env.finish(true);
 }
 
