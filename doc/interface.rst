@@ -729,7 +729,9 @@ the cycle given below and stays set until a write of 1 clears it.
        the slot at whose start the flush is done
 
 A lossless cell dropped because its destination set is empty does not set
-``INT_STATUS[3]``.
+``INT_STATUS[3]``. The bit is set by the refusal at admission, so a refused
+lossless cell that is later found malformed, and counts only as malformed,
+sets it too.
 
 Memory errors
 -------------
@@ -750,8 +752,11 @@ slot the error was found. Recovery is by reset.
 
 When double-bit errors are found in the same cycle at several inputs,
 ``ECC_FIRST`` records the one at the lowest-numbered input, and ``FENCED``
-shows every one of them. The address field of ``ECC_FIRST`` depends on the
-memory:
+shows every one of them. When several memories of one input find
+double-bit errors in the same cycle, ``ECC_FIRST`` records the free list
+ahead of the reference count ahead of the next pointer, and the
+uncorrectable counter of each of those memories counts one. The address
+field of ``ECC_FIRST`` depends on the memory:
 
 .. list-table::
    :header-rows: 1
