@@ -1205,3 +1205,103 @@ task automatic test_served_first();
   $display("served first: %0d dequeues, latest key %0d cycles after the head change, %0d late", Trials,
            worst, late);
 endtask
+
+// visit order of the dirty scan: a block of queues around a centre queue has
+// a head change in every slot, and every other queue of the first lane gets
+// one dropped arrival, whose backlog must show in its key within the event lag
+task automatic test_scan_order();
+  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int HotSide = 8;
+  localparam int Centre = Queues / 2 - 4;
+  localparam int SettleSlots = 2 * AgeLagSlots;
+  // a drop on an empty queue gives a backlog of 2^k times its rate, so the
+  // key jumps to about k; half of it marks the visit, whatever the visit's lag
+  localparam int ShownLog = 2048;
+  localparam int QuietLog = 1024;
+  logic hot[Queues];
+  int order[Queues];
+  slot_count_t event_slot[Queues];
+  int seen[Queues];
+  int cold;
+  int next_event;
+  int worst;
+  int late;
+
+  cfg.active.rate_shift = 4'd4;
+  cfg.active.length_ceiling = 5'd8;
+  cfg.active.age_limit = 16'hFFFF;
+  for (int q = 0; q < Queues; q++) begin
+    weight.class_len[q/NumClasses][q%NumClasses] = '0;
+    hot[q] = (q != Centre) && (q >= Centre - HotSide) && (q <= Centre + HotSide);
+  end
+
+  // cold queues from just above the block, wrapping, the centre queue among them
+  cold = 0;
+  for (int step = 1; step <= Queues; step++) begin
+    int q;
+    q = (Centre + HotSide + step) % Queues;
+    if (!hot[q]) begin
+      order[cold] = q;
+      seen[q] = -1;
+      cold++;
+    end
+  end
+
+  // head changes in the block only, until every cold key is quiet
+  next_event = -SettleSlots;
+  while (next_event < cold + LagSlots + 2) begin
+    for (int phase = 0; phase < SlotCycles; phase++) begin
+      if (int'(slot.phase) == PhEnqueue && next_event >= 0 && next_event < cold) begin
+        arrival.valid = 1'b1;
+        arrival.dropped = 1'b1;
+        arrival.cls = class_t'(order[next_event] % NumClasses);
+        arrival.bitmap = port_mask_t'(1) << (order[next_event] / NumClasses);
+        event_slot[order[next_event]] = slot.slot_count;
+      end
+      if (int'(slot.phase) == PhDequeue) begin
+        for (int q = 0; q < Queues; q++) weight.head_change[q/NumClasses][q%NumClasses] = hot[q];
+      end
+      @(posedge clk);
+      #1;
+      arrival.valid = 1'b0;
+      arrival.dropped = 1'b0;
+      weight.head_change = '0;
+
+      // first key with the backlog, counted in slots from the arrival
+      for (int index = 0; index < cold && index < next_event; index++) begin
+        int q;
+        q = order[index];
+        if (seen[q] < 0 && int'(weight.class_key[q/NumClasses][q%NumClasses][LogWidth-1:0]) >= ShownLog) begin
+          seen[q] = int'(slot_count_t'(slot.slot_count - event_slot[q]));
+        end
+      end
+    end
+
+    if (next_event == -1) begin
+      int loud;
+      loud = 0;
+      for (int index = 0; index < cold; index++) begin
+        int q;
+        q = order[index];
+        if (int'(weight.class_key[q/NumClasses][q%NumClasses][LogWidth-1:0]) >= QuietLog) loud++;
+      end
+      check(loud == 0, $sformatf("scan order: %0d cold keys not quiet before their arrival", loud));
+    end
+    next_event++;
+  end
+
+  worst = 0;
+  late = 0;
+  for (int index = 0; index < cold; index++) begin
+    int q;
+    q = order[index];
+    if (seen[q] < 0 || seen[q] > LagSlots) late++;
+    if (seen[q] > worst) worst = seen[q];
+    check(seen[q] >= 0 && seen[q] <= LagSlots, $sformatf(
+          "scan order: queue %0d showed its drop %0d slots after the arrival, bound %0d", q, seen[q],
+          LagSlots));
+  end
+  check(cold > 0, "scan order: no cold queue");
+  $display("scan order: %0d queues with one drop beside %0d with a head change in every slot, latest key %0d slots after the arrival (bound %0d), %0d late",
+           cold, 2 * HotSide, worst, LagSlots, late);
+endtask
