@@ -1206,9 +1206,8 @@ task automatic test_served_first();
            worst, late);
 endtask
 
-// visit order of the dirty scan: a block of queues around a centre queue has
-// a head change in every slot, and every other queue of the first lane gets
-// one dropped arrival, whose backlog must show in its key within the event lag
+// every other queue of the first lane shows one drop within the event lag,
+// while a block of queues around a centre queue has a head change in every slot
 task automatic test_scan_order();
   localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
   localparam int HotSide = 8;
