@@ -816,6 +816,23 @@ marks (Reference model). ``LOSSLESS`` is then applied as 0x48, 0, 0x80 and
 0x28 while cells of every class keep arriving at the fenced input, and after
 reset the input must carry cells again with ``xoff`` low.
 
+Weight bench
+------------
+
+The weight bench (``make test-weight``) drives the weight generator,
+replicator and group table of one input in the large and formal builds. Its
+expected keys come from the rate and backlog recurrences and the lag bounds
+of Class-queue weights (section Lag and tolerance), never from the design.
+
+In the scan-order case (``test_scan_order``) 16 queues of the first lane,
+eight on each side of one queue in index order, get a head change in every
+slot, and each other queue of the lane gets one dropped arrival, one queue
+per slot. The case fails when the drop shows in a queue's key later than the
+event lag of the build (37 slots in the large build, 9 in the formal build).
+On the current design the latest of the 48 queues showed its drop 8 slots
+after the arrival in the large build, and the latest of the 16 queues 4
+slots after it in the formal build.
+
 Cover points
 ------------
 
