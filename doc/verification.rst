@@ -831,7 +831,11 @@ per slot. The case fails when the drop shows in a queue's key later than the
 event lag of the build (37 slots in the large build, 9 in the formal build).
 On the current design the latest of the 48 queues showed its drop 8 slots
 after the arrival in the large build, and the latest of the 16 queues 4
-slots after it in the formal build.
+slots after it in the formal build. The mutant M55, whose dirty scan
+restarts one entry before the visited queue, survives the case
+(``dv/mutants/run.py --jobs 1 --ids M55``), and ``make test-weight`` on a
+copy with the mutant gave the same two figures. The case does not check the
+visit order itself.
 
 Cover points
 ------------
