@@ -171,6 +171,7 @@ module tb_weight;
     test_age_clear();
     test_served_first();
     test_scan_order();
+    test_visit_order();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");

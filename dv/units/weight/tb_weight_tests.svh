@@ -1304,3 +1304,173 @@ task automatic test_scan_order();
   $display("scan order: %0d queues with one drop beside %0d with a head change in every slot, latest key %0d slots after the arrival (bound %0d), %0d late",
            cold, 2 * HotSide, worst, LagSlots, late);
 endtask
+
+// after one queue of the first lane is visited alone, two queues that get a
+// drop in the same cycle are visited in rotating order from it, the queue
+// sixteen entries after the visited one before the queue just behind it
+function automatic int queue_log(input int q);
+  return int'(weight.class_key[q/NumClasses][q%NumClasses][LogWidth-1:0]);
+endfunction
+
+task automatic test_visit_order();
+  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int Cases = 4;
+  localparam int Ahead = 2 * NumClasses;
+  localparam int RefreshGap = 8;
+  localparam int StateWriteCycles = 8;
+  localparam int WriteSlots = StateWriteCycles / SlotCycles;
+  localparam int SettleSlots = 2 * AgeLagSlots;
+  localparam int ShownLog = 2048;
+  localparam int QuietLog = 1024;
+  int behind_list[Cases];
+  int refresh_offset;
+  int refresh_writes;
+  int stray;
+  int wrong;
+
+  cfg.active.rate_shift = 4'd4;
+  cfg.active.length_ceiling = 5'd8;
+  cfg.active.age_limit = 16'hFFFF;
+  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+
+  // the last case has the visited queue at entry 0, the two before it wrap the queue ahead
+  behind_list[0] = 10;
+  behind_list[1] = Queues - 5;
+  behind_list[2] = Queues / 2 + 5;
+  behind_list[3] = Queues - 1;
+
+  // refresh position against the slot count, from the state writes of a quiet lane
+  repeat (SettleSlots) next_slot();
+  refresh_offset = -1;
+  refresh_writes = 0;
+  stray = 0;
+  for (int cycle = 0; cycle < (Queues + 2) * SlotCycles; cycle++) begin
+    @(posedge clk);
+    #1;
+    if (u_weight.g_lane[0].u_lane.write_enable && !u_weight.g_lane[0].u_lane.clearing_q) begin
+      int offset;
+      offset = int'(u_weight.g_lane[0].u_lane.write_entry) - int'(slot.slot_count);
+      offset = ((offset % Queues) + Queues) % Queues;
+      if (refresh_offset < 0) refresh_offset = offset;
+      else if (offset != refresh_offset) stray++;
+      refresh_writes++;
+    end
+  end
+  check(refresh_writes >= Queues + 1 && stray == 0, $sformatf(
+        "visit order: %0d refresh writes in %0d slots of a quiet lane, %0d out of order",
+        refresh_writes,
+        Queues + 2,
+        stray
+        ));
+
+  wrong = 0;
+  for (int index = 0; index < Cases; index++) begin
+    int behind;
+    int visited;
+    int ahead;
+    int wait_slots;
+    slot_count_t event_slot;
+    int visited_write;
+    int behind_write;
+    int ahead_write;
+    int behind_seen;
+    int ahead_seen;
+    int behind_slots;
+    int ahead_slots;
+    logic visited_first;
+    logic shown;
+    logic in_order;
+
+    behind  = behind_list[index];
+    visited = (behind + 1) % Queues;
+    ahead   = (behind + Ahead) % Queues;
+
+    // the drops go in the slot whose refresh is midway between the two queues
+    to_phase(PhEnqueue);
+    wait_slots = behind + RefreshGap - refresh_offset - WriteSlots - int'(slot.slot_count) - 4;
+    wait_slots = 4 + ((wait_slots % Queues) + Queues) % Queues;
+    event_slot = slot_count_t'(int'(slot.slot_count) + wait_slots);
+    while (slot.slot_count != slot_count_t'(event_slot - 2)) to_phase(PhEnqueue);
+    check(queue_log(behind) < QuietLog && queue_log(ahead) < QuietLog, $sformatf(
+          "visit order: queues %0d and %0d not quiet before their drops", behind, ahead));
+
+    // the visited queue alone, then both drops in one arrival two slots later
+    visited_write = -1;
+    behind_write = -1;
+    ahead_write = -1;
+    behind_seen = -1;
+    ahead_seen = -1;
+    behind_slots = -1;
+    ahead_slots = -1;
+    for (int cycle = 0; cycle < (LagSlots + 3) * SlotCycles; cycle++) begin
+      if (int'(slot.phase) == PhEnqueue && slot.slot_count == slot_count_t'(event_slot - 2)) begin
+        arrival.valid = 1'b1;
+        arrival.dropped = 1'b0;
+        arrival.cls = class_t'(visited % NumClasses);
+        arrival.bitmap = port_mask_t'(1) << (visited / NumClasses);
+      end
+      if (int'(slot.phase) == PhEnqueue && slot.slot_count == event_slot) begin
+        arrival.valid = 1'b1;
+        arrival.dropped = 1'b1;
+        arrival.cls = class_t'(behind % NumClasses);
+        arrival.bitmap = port_mask_t'(1) << (behind / NumClasses);
+        arrival.bitmap[ahead/NumClasses] = 1'b1;
+      end
+      @(posedge clk);
+      #1;
+      arrival.valid   = 1'b0;
+      arrival.dropped = 1'b0;
+
+      if (u_weight.g_lane[0].u_lane.write_enable && !u_weight.g_lane[0].u_lane.clearing_q) begin
+        int entry;
+        entry = int'(u_weight.g_lane[0].u_lane.write_entry);
+        if (entry == visited && visited_write < 0) visited_write = cycle;
+        if (entry == behind && behind_write < 0) behind_write = cycle;
+        if (entry == ahead && ahead_write < 0) ahead_write = cycle;
+      end
+      if (behind_seen < 0 && queue_log(behind) >= ShownLog) begin
+        behind_seen  = cycle;
+        behind_slots = int'(slot_count_t'(slot.slot_count - event_slot));
+      end
+      if (ahead_seen < 0 && queue_log(ahead) >= ShownLog) begin
+        ahead_seen  = cycle;
+        ahead_slots = int'(slot_count_t'(slot.slot_count - event_slot));
+      end
+    end
+
+    visited_first = visited_write >= 0 && (behind_write < 0 || visited_write < behind_write);
+    if (ahead_write >= 0 && visited_write >= ahead_write) visited_first = 1'b0;
+    check(visited_first, $sformatf(
+          "visit order: queue %0d written at cycle %0d, queues %0d and %0d at %0d and %0d",
+          visited,
+          visited_write,
+          ahead,
+          behind,
+          ahead_write,
+          behind_write
+          ));
+    shown = ahead_seen >= 0 && ahead_slots <= LagSlots;
+    if (behind_seen < 0 || behind_slots > LagSlots) shown = 1'b0;
+    check(shown, $sformatf(
+          "visit order: drops on queues %0d and %0d shown after %0d and %0d slots, bound %0d",
+          ahead,
+          behind,
+          ahead_slots,
+          behind_slots,
+          LagSlots
+          ));
+    in_order = ahead_seen >= 0 && behind_seen >= 0 && ahead_seen < behind_seen;
+    if (!in_order) wrong++;
+    check(in_order, $sformatf(
+          "visit order: after queue %0d, queue %0d shown at cycle %0d and queue %0d at cycle %0d",
+          visited,
+          ahead,
+          ahead_seen,
+          behind,
+          behind_seen
+          ));
+    $display("visit order: after queue %0d, queue %0d shown %0d cycles ahead of queue %0d",
+             visited, ahead, behind_seen - ahead_seen, behind);
+  end
+  $display("visit order: %0d cases, %0d out of rotating order", Cases, wrong);
+endtask
