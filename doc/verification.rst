@@ -853,11 +853,21 @@ per slot. The case fails when the drop shows in a queue's key later than the
 event lag of the build (37 slots in the large build, 9 in the formal build).
 On the current design the latest of the 48 queues showed its drop 8 slots
 after the arrival in the large build, and the latest of the 16 queues 4
-slots after it in the formal build. The mutant M55, whose dirty scan
-restarts one entry before the visited queue, survives the case
-(``dv/mutants/run.py --jobs 1 --ids M55``), and ``make test-weight`` on a
-copy with the mutant gave the same two figures. The case does not check the
-visit order itself.
+slots after it in the formal build. The case does not check the visit
+order itself, and a copy with the mutant M55, whose dirty scan restarts one
+entry before the visited queue, gave the same two figures.
+
+In the visit-order case (``test_visit_order``) one queue of the first lane
+gets an arrival alone, and two slots later one dropped arrival reaches the
+queue just behind it and the queue 16 entries after it, in a slot whose
+refresh is 8 entries from both. The case fails unless the queue after it
+shows its drop first and both show it within the event lag. It is run at
+four positions, two of them with the queue ahead wrapped past the last
+entry and one with the visited queue at entry 0. On the current design the
+queue ahead showed its drop one cycle before the queue behind at every
+position, 4 slots after the arrival in the large build and 2 in the formal
+build. M55 fails all four positions in both builds and is killed by
+``dv/mutants/run.py --jobs 1 --ids M55``.
 
 Cover points
 ------------
