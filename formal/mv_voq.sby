@@ -17,10 +17,11 @@ cover: mode cover
 cover: depth 40
 
 [engines]
+# the harness holds no assumptions, so the check that they can be met is left out
 prove: smtbmc bitwuzla
 pdr: abc pdr
-bmc: smtbmc bitwuzla
-deep: smtbmc bitwuzla
+bmc: smtbmc --nopresat bitwuzla
+deep: smtbmc --nopresat bitwuzla
 cover: smtbmc yices
 
 [script]
