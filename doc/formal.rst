@@ -383,8 +383,8 @@ for a full proof: the head, second entry, tail and length of every list,
 each link word of the next-pointer banks, the class and uniqueness of every
 listed pointer, and the bind, extension and dequeue registers of the slot.
 They hold at every step of the bounded checks, but neither k-induction
-(``prove``, depth 3) nor ``abc pdr`` (``pdr``) decided the proof (see
-Results), so the order is a bounded check.
+(``prove``, depth 3, with bitwuzla or yices) nor ``abc pdr`` (``pdr``, 29
+minutes) decided the proof (see Results), so the order is a bounded check.
 
 Ingress
 -------
@@ -498,16 +498,18 @@ Targets and engines
 -------------------
 
 ``make formal`` runs ``make formal-proofs``, the runs of ``FORMAL_RUNS``
-from ``formal/*.sby`` into ``build/formal``, one after the other. It holds
-the full proofs, the bounded order check at depth 20 and every ``cover``
-task, and is meant to finish within ten minutes on two cores. ``make
-formal-deep`` runs ``FORMAL_DEEP_RUNS`` outside CI: the admission check at
-depth 48, the order check at depth 36 and the bounded checks of the units
-that also have a full proof. Both targets fail when any run does not report
-PASS, including a run that cannot start, is undecided or times out. A
-``cover`` task fails when one of its cover statements is not reached within
-its depth, so a bound too short to reach the cases it is meant to check
-does not pass.
+from ``formal/*.sby`` into ``build/formal``. A make of its own runs them
+``FORMAL_JOBS`` (2) at a time, longest first, so the bounded order check
+takes one job and every other run shares the second. It holds the full
+proofs, the bounded order check at depth 20 and every ``cover`` task, and is
+meant to finish within ten minutes on two cores. A run removes its old
+results before it starts. ``make formal-deep`` runs ``FORMAL_DEEP_RUNS``
+outside CI in the same way: the admission check at depth 48, the order
+check at depth 36 and the bounded checks of the units that also have a full
+proof. Both targets fail when any run does not report PASS, including a run
+that cannot start, is undecided or times out. A ``cover`` task fails when
+one of its cover statements is not reached within its depth, so a bound too
+short to reach the cases it is meant to check does not pass.
 
 .. list-table::
    :header-rows: 1
@@ -533,7 +535,7 @@ does not pass.
      - full proof, k-induction to depth 8
      - every reachable state
    * - ``mv_voq.sby bmc``, ``deep``
-     - smtbmc bitwuzla
+     - smtbmc bitwuzla, no presat check
      - bounded, depth 20 and 36
      - pops from lists of up to three and up to five cells
    * - ``mv_admission.sby bmc``
@@ -569,9 +571,19 @@ does not pass.
      - see Admission and Ingress
 
 A depth of D covers the reset cycle and the D-1 cycles after it. The
-admission ``prove`` task (``abc pdr``) was still undecided after 20 minutes
-with an earlier harness and is in neither target. Its free list and count
-properties are proved on the units alone.
+harnesses hold no assumptions, so the check that the assumptions can be met
+at every step (``--presat``) cannot fail there. The order check leaves it
+out to save time (see Results), and the other runs keep it.
+
+Bitwuzla stays the engine of the order check because every other engine
+tried was slower on the same model at depth 20 (see Results). Its time is
+spread evenly over the steps, about 16 s of processor time each, half in the
+solver and half in ``yosys-smtbmc``, so it follows the size of the harness
+model more than the depth.
+
+The admission ``prove`` task (``abc pdr``) was still undecided after 20
+minutes with an earlier harness and is in neither target. Its free list and
+count properties are proved on the units alone.
 
 Each full proof was also run on copies of the repository with one line of
 the design changed, and none of them passed: the free list reporting
@@ -585,78 +597,127 @@ already hold.
 Results
 -------
 
-Measured by one run of ``make formal`` on the shared eight-core machine at
-a load average of 23 to 31 from other jobs, which took 1,273 s wall, so the
-target did not meet its ten minutes there. The order check ran at depth 24
-in that run and took 795 s. It now runs at depth 20, measured alone by
-``make formal-proofs FORMAL_RUNS=voq:bmc`` at the same load (497 s). With
-it the tasks of ``make formal`` add up to about 980 s at that load. Earlier
-runs of the same proofs at a lighter load took 36 s (free list), 18 s
-(counts), 21 s (scheduler) and 12 s (ingress).
+``make formal`` took 441 s wall and 581 s of processor time in one run of
+``taskset -c 2-3 make formal`` on two cores of the shared eight-core
+machine, at a load average of 13 to 15 from other jobs, so it met its ten
+minutes there. Every run passed. The order check took 441 s on one job,
+and the ten other runs took 390 s together on the second. It has not been
+timed on an idle machine.
+
+Each task was also run alone with ``sby`` on cores 2 to 7 of the same
+machine, at a load average of 9 to 20, one after the other. Processor time
+is the user and system time of the run and of every process it started.
 
 .. list-table::
    :header-rows: 1
 
    * - task
-     - target
      - result
-     - run time
-   * - ``mv_free_list.sby prove``
-     - ``make formal``
-     - pass, k-induction to depth 2
-     - 152 s
-   * - ``mv_refcount.sby prove``
-     - ``make formal``
-     - pass, k-induction to depth 2
-     - 51 s
-   * - ``mv_sched.sby prove``
-     - ``make formal``
-     - pass, k-induction to depth 8
-     - 44 s
-   * - ``mv_ingress.sby prove``
-     - ``make formal``
-     - pass, k-induction to depth 8
-     - 37 s
+     - wall
+     - processor
    * - ``mv_voq.sby bmc``
-     - ``make formal``
-     - pass, depth 24
-     - 795 s
-   * - ``mv_voq.sby bmc``
-     - ``make formal-proofs FORMAL_RUNS=voq:bmc``
      - pass, depth 20
-     - 497 s
-   * - ``mv_admission.sby cover``
-     - ``make formal``
-     - all 8 cover statements reached
-     - 27 s
-   * - ``mv_free_list.sby cover``
-     - ``make formal``
-     - both cover statements reached
-     - 5 s
-   * - ``mv_refcount.sby cover``
-     - ``make formal``
-     - all 6 cover statements reached
-     - 8 s
+     - 563 s
+     - 363 s
    * - ``mv_sched.sby cover``
-     - ``make formal``
      - all 5 cover statements reached
-     - 66 s
+     - 150 s
+     - 76 s
+   * - ``mv_voq.sby cover``
+     - all 3 cover statements reached (step 29 for the long list)
+     - 73 s
+     - 50 s
+   * - ``mv_free_list.sby prove``
+     - pass, k-induction to depth 2
+     - 69 s
+     - 38 s
+   * - ``mv_admission.sby cover``
+     - all 8 cover statements reached
+     - 33 s
+     - 21 s
+   * - ``mv_sched.sby prove``
+     - pass, k-induction to depth 8
+     - 28 s
+     - 20 s
+   * - ``mv_refcount.sby prove``
+     - pass, k-induction to depth 2
+     - 27 s
+     - 18 s
+   * - ``mv_ingress.sby prove``
+     - pass, k-induction to depth 8
+     - 23 s
+     - 16 s
    * - ``mv_ingress.sby cover``
-     - ``make formal``
      - all 3 cover statements reached
      - 17 s
-   * - ``mv_voq.sby cover``
-     - ``make formal``
-     - all 3 cover statements reached (step 29 for the long list)
-     - 71 s
-   * - ``mv_voq.sby prove``
-     - run alone
-     - undecided, stopped after 23 minutes in the induction step
-     - not a pass
-   * - ``mv_voq.sby pdr``
-     - run alone
-     - undecided, stopped after 15 minutes
-     - not a pass
+     - 11 s
+   * - ``mv_refcount.sby cover``
+     - all 6 cover statements reached
+     - 8 s
+     - 5 s
+   * - ``mv_free_list.sby cover``
+     - both cover statements reached
+     - 6 s
+     - 4 s
+
+The order check used its earlier engine line, with the presat check. Every
+run reads and prepares the design in about 50 s before its engine starts.
+
+Other engines were tried on the order check at depth 20, at most two runs
+at a time on cores 2 to 7 of the same machine, at a load average of 9 to 20.
+A run that was stopped is not a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - outcome
+   * - ``smtbmc bitwuzla``
+     - pass in 563 s wall (above)
+   * - ``smtbmc bitwuzla`` without ``--unroll``
+     - pass in 550 s wall and 338 s processor for the engine alone, run on
+       the model of the run above, whose engine took 520 s of its 563 s
+   * - ``smtbmc --nopresat bitwuzla``
+     - step 10 reached after 138 s against 209 s with the presat check,
+       then stopped
+   * - ``smtbmc --nomem bitwuzla``
+     - 14 s to 23 s per step, slower than the default, stopped at step 5
+   * - ``smtbmc --stbv bitwuzla``
+     - step 1 not reached after two minutes, stopped
+   * - ``smtbmc --syn bitwuzla``
+     - model not written after five minutes, stopped
+   * - ``smtbmc yices`` without ``--unroll``
+     - steps 0 to 11 within 59 s of its start, then 173 s for step 12,
+       and step 14 not decided after more than five minutes, stopped
+   * - ``smtbmc boolector``
+     - 297 s for steps 0 to 5, each step slower than the last, stopped
+   * - ``btor btormc``
+     - about 40 s per step after the model, stopped at step 5
+   * - ``abc bmc3``
+     - three minutes to write the AIGER model, steps 0 to 13 in 37 s, and
+       step 14 not decided after more than six minutes, stopped
+   * - ``abc dc2; scorr; dc2; bmc3``
+     - no step reported four minutes after the model, stopped
+
+The queue-order proof was tried again with no change to its harness, each
+attempt beside one other run on the same machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - outcome
+   * - ``mv_voq.sby prove``, k-induction to depth 3 with bitwuzla
+     - undecided, stopped after 23 minutes in the induction step (earlier
+       run)
+   * - ``mv_voq.sby prove`` with yices
+     - undecided, stopped by a 1,500 s time-out after 23 minutes in the
+       induction step
+   * - ``mv_voq.sby pdr`` (``abc pdr``)
+     - undecided, stopped by a 2,000 s time-out after 29 minutes in
+       ``abc pdr`` (frame 22), with ``a_read_with_commit``, ``a_dec_count``
+       and ``a_no_flush`` proved and the order, list and slot assertions
+       not
 
 ``make formal-deep`` was not run on the current design. Its admission check
 passed to depth 48 in 1,171 s in an earlier run on an admission unit and
