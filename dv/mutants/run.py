@@ -37,18 +37,43 @@ depth 5
 """
 
 
+# the whole unit in one yosys process, the mutant read like the design, and
+# an undefined bit of the design a don't-care while one of the mutant is free
+EQUIV_SIDE = """read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {source}/rtl/sources.f --top {top}{boxes}
+prep -flatten -top {top}
+memory_map
+opt_clean
+setundef -undriven {undefined}
+rename {top} {side}
+"""
+
+# Identical logic of the two sides is merged before the solver runs, so only
+# the cones that the mutant changed are left. Registers are never merged,
+# because a register of the mutant must be proved equal from its inputs.
+EQUIV_PROOF = """design -stash gold
+{gate}design -copy-from gold -as gold gold
+equiv_make gold gate equiv
+hierarchy -top equiv
+opt_merge -keepdc t:* t:$*ff* %d
+opt_clean
+equiv_simple -undef -short -seq {depth}
+equiv_status -assert
+"""
+EQUIV_DEPTH = 2
+
+
 def load_equivalent():
-    # an optional third column names modules the mutant leaves alone, which
-    # both sides then keep as the same black boxes, or the task when the
-    # second column names a SymbiYosys file
-    tops = {}
+    # method, then the unit or the SymbiYosys file, then the modules the
+    # mutant leaves alone, which both sides keep as the same black boxes, or
+    # the tasks of the SymbiYosys file
+    rows = {}
     if EQUIVALENT.exists():
         for line in EQUIVALENT.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 fields = line.split("\t")
-                boxes = fields[2].split() if len(fields) > 2 else []
-                tops[fields[0]] = (fields[1], boxes)
-    return tops
+                extra = fields[3].split() if len(fields) > 3 else []
+                rows[fields[0]] = (fields[1], fields[2], extra)
+    return rows
 
 
 def prove_by_sby(copy, script, tasks, timeout):
@@ -63,22 +88,44 @@ def prove_by_sby(copy, script, tasks, timeout):
     return result.returncode == 0 and status.exists() and status.read_text().split()[:1] == ["PASS"]
 
 
-def prove_equivalent(copy, row, top, boxes, timeout):
-    if top.endswith(".sby"):
-        return prove_by_sby(copy, top, boxes, timeout)
-    # the formal build of the unit alone, original against mutant
-    mutated = (copy / row["file"]).read_text()
-    if any(f"module {box}" in mutated for box in boxes):
-        return False
-    work = copy.parent / "eqy"
-    work.mkdir()
-    options = "".join(f" --blackboxed-module {box}" for box in boxes)
+def prove_by_eqy(copy, top, options, work, timeout):
     (work / "check.eqy").write_text(EQY_SCRIPT.format(gold=ROOT, gate=copy, top=top, boxes=options))
     try:
         result = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return False
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
+def prove_by_equiv(copy, top, options, work, timeout):
+    # every pair of signals of the same name gets an $equiv cell, and each is
+    # proved from the logic back to the other pairs over EQUIV_DEPTH cycles
+    gold = EQUIV_SIDE.format(source=ROOT, top=top, boxes=options, side="gold", undefined="-undef")
+    gate = EQUIV_SIDE.format(source=copy, top=top, boxes=options, side="gate", undefined="-anyseq")
+    (work / "check.ys").write_text(gold + EQUIV_PROOF.format(gate=gate, depth=EQUIV_DEPTH))
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", "check.log", "check.ys"], cwd=work, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    log = (work / "check.log").read_text() if (work / "check.log").exists() else ""
+    return result.returncode == 0 and "Equivalence successfully proven!" in log
+
+
+def prove_equivalent(copy, row, method, target, extra, timeout):
+    if method == "sby":
+        return prove_by_sby(copy, target, extra, timeout)
+    if method not in ("eqy", "equiv"):
+        return False
+    # the formal build of the unit alone, original against mutant
+    mutated = (copy / row["file"]).read_text()
+    if any(f"module {box}" in mutated for box in extra):
+        return False
+    work = copy.parent / method
+    work.mkdir()
+    options = "".join(f" --blackboxed-module {box}" for box in extra)
+    prove = prove_by_eqy if method == "eqy" else prove_by_equiv
+    return prove(copy, target, options, work, timeout)
 
 
 # Each test is split into stages, one build and one seed or test at a time,
@@ -220,11 +267,17 @@ def run_one(row, timeout):
             return "timeout"
         killed_by = settings if status == "fail" else None
         if status == "pass":
-            top, boxes = load_equivalent().get(row["id"], (None, []))
-            if top and prove_equivalent(copy, row, top, boxes, timeout):
-                method = f"SymbiYosys ({top} {' '.join(boxes)})" if top.endswith(".sby") else f"eqy on {top}"
-                print(f"{row['id']} survived {row['test']}, proved equivalent by {method}", flush=True)
+            method, target, extra = load_equivalent().get(row["id"], (None, None, []))
+            start = time.time()
+            if method and prove_equivalent(copy, row, method, target, extra, timeout):
+                names = {"sby": "SymbiYosys", "eqy": "eqy", "equiv": "yosys equiv_simple"}
+                how = f"{target} {' '.join(extra)}" if method == "sby" else f"on {target}"
+                print(f"{row['id']} survived {row['test']}, proved equivalent by {names[method]} {how} "
+                      f"in {time.time() - start:.0f} s", flush=True)
                 return "equivalent"
+            if method:
+                print(f"{row['id']} equivalence by {method} on {target} not proved after {time.time() - start:.0f} s",
+                      flush=True)
             print(f"{row['id']} survived {row['test']}", flush=True)
             return "survived"
         print(f"{row['id']} killed by {row['test']}" + (f" ({killed_by})" if killed_by else ""), flush=True)
