@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import resource
 import shutil
 import subprocess
 import sys
@@ -284,12 +285,33 @@ def run_one(row, timeout):
         return "killed"
 
 
+def prove_only(row, timeout):
+    # the proof of a listed row alone, timed, without its test
+    method, target, extra = load_equivalent()[row["id"]]
+    with tempfile.TemporaryDirectory(prefix="mv-proof-") as folder:
+        copy = pathlib.Path(folder) / "repo"
+        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        if not apply(copy, row):
+            print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
+            return False
+        before = resource.getrusage(resource.RUSAGE_CHILDREN)
+        start = time.time()
+        proved = prove_equivalent(copy, row, method, target, extra, timeout)
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+        outcome = "proved equivalent" if proved else "not proved"
+        print(f"{row['id']} {outcome} by {method} on {target}, {time.time() - start:.0f} s wall, {cpu:.0f} s CPU",
+              flush=True)
+        return proved
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--ids", nargs="*", default=[])
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--prove-only", action="store_true")
     arguments = parser.parse_args()
 
     rows = load(arguments.units, arguments.ids)
@@ -300,6 +322,14 @@ def main():
     if not rows:
         print("no mutants selected")
         return 1
+    if arguments.prove_only:
+        listed = load_equivalent()
+        unlisted = [row["id"] for row in rows if row["id"] not in listed]
+        if unlisted:
+            print(f"not listed in {EQUIVALENT.name}: {' '.join(unlisted)}")
+            return 1
+        results = [prove_only(row, arguments.timeout) for row in rows]
+        return 0 if all(results) else 1
     # every test must pass on the unmutated design first
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
