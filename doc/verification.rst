@@ -1509,9 +1509,10 @@ time or were timed alone:
      - 220 s with an empty ccache, every row killed by the formal build on
        seed 1
      - ``dv/mutants/run.py --jobs 1 --ids M05 M07 M08 M27``
-   * - ``mutants``: eqy proof of one egress row (M37)
-     - 683 s wall (1,697 partitions, one yosys process each)
-     - the proof alone, under load
+   * - ``mutants``: equivalence proofs of the 11 rows of
+       ``dv/mutants/equivalent.tsv``
+     - see Equivalence proofs
+     - ``dv/mutants/run.py --prove-only``
 
 These changes shorten the run without changing what it checks:
 
@@ -1576,11 +1577,10 @@ its start. Its mutants had not finished when these notes were written.
 
 ``test-top`` has since given each case an hour. Neither run reached
 ``mutants``, which the parts measured show to be the largest share. Besides
-the baselines and the rows that are killed early, the 12 rows listed as
-equivalent (10) or waived (2) run their whole test, and the 10 equivalent
-rows then a proof of 683 s wall (M37, alone) up to about 26 minutes (M44,
-in an earlier run), each with one yosys process per partition of the
-unit.
+the baselines and the rows that are killed early, the 13 rows listed as
+equivalent (11) or waived (2) run their whole test, and the 11 equivalent
+rows then their proofs (Equivalence proofs). The whole of ``make mutants``
+has not been timed since the proofs were shortened.
 
 Results
 -------
@@ -2043,12 +2043,9 @@ of the run, never a kill. The copies compile through the same ccache as
 the worktree and recompile only the generated files that differ. Verilator
 numbers its temporaries over the whole model, so one changed line still
 changes about half of them (25 of 52 files for each of two egress rows on
-the formal build). A survivor listed in ``dv/mutants/equivalent.tsv`` is checked with eqy
-(strategy ``sat``, depth 5) against the unmutated unit in the formal build,
-with the modules named in that list kept as black boxes on both sides. A
-row of that list that names a SymbiYosys file instead runs the named task
-of that file on the mutated copy, and the survivor counts as equivalent
-when the task reports PASS. At
+the formal build). A survivor listed in ``dv/mutants/equivalent.tsv`` is
+checked for equivalence by the method that its row names (Equivalence
+proofs), and counts as equivalent only when that proof passes. At
 most two survivors can be waived in ``dv/mutants/waivers.tsv``, each with
 its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
@@ -2125,9 +2122,9 @@ been run again since that change.
      - killed
 
 M44 writes one entry past the end of the age and tier pipelines, which the
-language ignores. The run's eqy check proved it equivalent on the weight
-generator, with ``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w``
-as black boxes (3,953 partitions, 26 minutes wall when run alone).
+language ignores. It was proved equivalent on the weight generator, with
+``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w`` as black boxes,
+by eqy and later by the ``equiv`` proof (Equivalence proofs).
 
 M42 turns the readiness of the retiring record into ``decided && mapped ||
 ended && drained``. ``retire_ready`` is read only where a due record
@@ -2146,3 +2143,121 @@ cycles as the design, and since nothing else reads ``retire_ready`` its
 outputs are the same. The equivalence holds within those interface rules.
 A group lookup answered later than ``GroupLookupMaxLatency``, which the
 lookup interface does not allow, could still tell the two apart.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+Each row of ``dv/mutants/equivalent.tsv`` names a survivor, a method, a
+unit or SymbiYosys file, and either the modules that the mutant leaves
+alone or the tasks of the SymbiYosys file. Three methods are supported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - method
+     - check
+   * - ``equiv``
+     - Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_status -assert``
+       on the formal build of the unit, design against mutant, in one
+       process
+   * - ``eqy``
+     - eqy, strategy ``sat`` at depth 5, on the formal build of the unit,
+       one yosys process per partition
+   * - ``sby``
+     - the named tasks of the SymbiYosys file, run on the mutated copy
+
+For ``equiv`` and ``eqy`` both sides are read with ``read_slang`` from
+``rtl/sources.f`` with ``MV_BUILD_FORMAL`` defined, flattened, and their
+memories mapped to registers. The listed modules stay black boxes on both
+sides, and a row is refused when the mutated file defines one of them.
+Matching black-box instances become one cell whose inputs are proved
+equal, which is sound because both sides hold the same unmodified module.
+
+The ``equiv`` proof matches the signals of the two sides by name and
+gives every matched pair an ``$equiv`` cell. Identical cells with the
+same inputs are merged first, registers excepted, so the solver sees only
+the cones that the mutant changed. ``equiv_simple -undef -short -seq 2``
+then proves each pair equal from the logic back to the other pairs over
+two cycles, and the row passes only when ``equiv_status -assert`` finds no
+unproven pair. Every register of the mutant is proved from its inputs, so
+the result holds at every cycle from any state in which the matched
+registers of the two sides are equal, reset included. Undefined bits of
+the design (an undriven output row of ``mv_weight_gen``, register bits
+removed as unused) are don't-cares, and undefined bits of the mutant
+(an out-of-range read) are free values, so the mutant is shown to refine
+the design, as eqy shows. The proof is unbounded.
+The depth of two cycles limits only what can be proved, and a pair that
+needs more fails the row.
+The same script run on rows that their tests kill (M28, M31, M34, M40,
+M45 and M49) proved none of them, and each failed on the mutated signal.
+
+Before the ``equiv`` method was added, every row except M42 was checked
+by eqy, which spent most of its time starting one yosys process for each
+of about 4,000 partitions of the weight generator. The rows were measured
+with the proof alone, after the row was applied to a copy of the
+repository, by ``python3 dv/mutants/run.py --prove-only --ids ROW`` or by
+the same functions of ``run.py`` called from a script, on the shared
+machine at one-minute load averages of 12 to 23 on eight cores, with one
+other job of this measurement beside each proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit and black boxes
+     - eqy, wall and CPU
+     - ``equiv``, wall and CPU
+   * - M21
+     - ``mv_weight_gen``, with ``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w``
+     - 1,356 s, 651 s
+     - 440 s, 321 s
+   * - M22
+     - ``mv_sched_arb_bank``, with ``mv_sched_max_arb`` for ``equiv`` and no black box for eqy
+     - 162 s, 82 s
+     - 1 s, under 1 s
+   * - M23
+     - ``mv_voq_mgr``, with ``mv_popcount``, ``mv_ram_sp``, ``mv_secded_dec`` and ``mv_secded_enc``
+     - not measured
+     - 17 s, 12 s
+   * - M29
+     - ``mv_voq_mgr``, as M23
+     - not measured
+     - 21 s, 12 s
+   * - M30
+     - ``mv_xbar_slice``, no submodules
+     - 93 s, 48 s
+     - 10 s, 5 s
+   * - M36
+     - ``mv_weight_gen``, as M21
+     - 1,208 s, 604 s
+     - 587 s, 294 s
+   * - M37
+     - ``mv_egress``, with ``mv_ram_1r1w`` and, for ``equiv``, ``mv_egress_drr``
+     - 683 s wall in an earlier run, CPU not recorded
+     - 21 s, 11 s
+   * - M38
+     - ``mv_egress``, with ``mv_ram_1r1w``, then also ``mv_egress_drr``
+     - 418 s, 217 s, then 247 s, 121 s (the row's method)
+     - not proved
+   * - M44
+     - ``mv_weight_gen``, as M21
+     - 1,007 s, 618 s
+     - 582 s, 319 s
+   * - M54
+     - ``mv_scheduler``, with ``mv_sched_reserve``, ``mv_sched_engine``, ``mv_sched_arb_bank``, ``mv_sched_extend`` and ``mv_sched_age_hold``
+     - not run
+     - 2 s, 1 s
+
+M42 is checked by the ``prove`` task of ``formal/mv_ingress.sby`` (about
+five minutes wall when last run) and was not timed again. M38 stays on
+eqy. Its mutant sets ``rd_first_q`` in reset, but the register is read
+only while ``rd_pending_q`` is set, and both are loaded in the same cycle
+by a read. The outputs therefore never differ although the register does,
+which the ``equiv`` proof, holding every matched register equal, cannot
+show. Black-boxing ``mv_egress_drr`` as well roughly halved its eqy
+proof. The eqy proofs of M21, M36 and M44 were run on the weight lane with
+the served-first visit, and all three were proved (4,009 partitions each).
+The six rows timed with both methods took 2,220 CPU seconds by eqy and
+take 1,060 CPU seconds as listed now. The ten proofs of the table apart
+from M42 take 1,096 CPU seconds, of which 934 s go to the three weight
+rows, whose lane keeps about 2,900 register pairs for the solver.
