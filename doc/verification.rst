@@ -2210,7 +2210,7 @@ other job of this measurement beside each proof.
    * - M21
      - ``mv_weight_gen``, with ``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w``
      - 1,356 s, 651 s
-     - 440 s, 321 s
+     - 440 s, 321 s, and 269 s, 270 s in a second run
    * - M22
      - ``mv_sched_arb_bank``, with ``mv_sched_max_arb`` for ``equiv`` and no black box for eqy
      - 162 s, 82 s
