@@ -71,10 +71,10 @@ through each input bus, the failing endpoints by unit and, for ``synth``, the
 worst endpoint of each register group named in ``syn/synth.mk``.
 
 Synthesis times were taken on a machine shared with other builds. On the
-scheduler netlist the first timing update takes 26 minutes in the standalone
-OpenSTA (one thread, 1.8 GB), and the four classes, the bus figures and the
-register groups after it take under one minute together. The whole timing
-step of the tile takes under two minutes.
+scheduler netlist the report takes 1,364 s in the standalone OpenSTA (one
+thread, 2.0 GB), nearly all of it in the first timing update. The four
+classes, the bus figures and the register groups after it take under one
+minute together. The whole timing step of the tile takes under two minutes.
 
 Scheduler
 ---------
@@ -123,13 +123,14 @@ two-stage key arbiters of 20-bit ranked keys, the age hold). It holds
 The 64 key arbiters with their ranked-key logic take 34,622 um2 (59%) and
 the rest of the scheduler 24,018 um2 (41%).
 
-The figures below are from ``make synth`` on the current design: the claim
-of the granted pair only, the accept rule on the claim bit, the extension
-rule for pairs held by other engines, and every extension input but the
-lengths, reservations and credits taken from registers loaded in
-``PhBind``. Synthesis took 2,971 s and the timing step 2,125 s on the
-shared machine under a load of about 25. The worst slack is +323.0 ps, the
-total negative slack is 0 and no endpoint fails.
+The figures in this section are from ``make synth`` on the current design:
+the claim of the granted pair only, the accept rule on the claim bit, the
+extension rule for pairs held by other engines, and every extension input
+but the lengths, reservations and credits taken from registers loaded in
+``PhBind``. Synthesis took 2,261 s and the timing step 1,485 s on the
+shared machine under a load of 12 to 23. The worst slack is +323.0 ps, the
+total negative slack is 0 and no endpoint fails. The cell count, the area
+and every slack below equal those of the previous run.
 
 .. list-table::
    :header-rows: 1
@@ -161,9 +162,9 @@ total negative slack is 0 and no endpoint fails.
      - ``voq_len`` through the fanout-extension arbiters (``u_extend``) to
        ``src``
 
-The grant path is unchanged in the RTL, and its slack moved from +383.8 ps
-in the run before these changes to +323.0 ps with the mapping. The accept
-path lost about 74 ps to the gate on bit 18. The tile's keys leave their
+The grant path was not changed by the claim and accept rules, and its slack
+moved from +383.8 ps in the run before them to +323.0 ps with the mapping.
+The accept path lost about 74 ps to the gate on bit 18 in that change. The tile's keys leave their
 registers after 98 ps, so the key paths have about 300 ps more in the
 design than the input delay gives them.
 
@@ -272,47 +273,13 @@ Input tile
 ----------
 
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
-the macros listed above. The last completed run was made before the weight
-key was pipelined. It held 402,199 cells and 358,528 um2, of which the 144
-macros took 310,183 um2 and the logic 48,345 um2, and every one of its 932
-failing endpoints was in the weight generator, on two paths:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - slack (ps)
-     - cells
-     - cause
-   * - ``u_voq_mgr`` ``weight.class_len`` (flop)
-     - ``u_weight_gen`` ``voq_key_q`` (flop)
-     - -693.8
-     - 53
-     - The VOQ key is the largest of eight class keys among the non-empty
-       classes, and the comparisons were one ripple chain.
-   * - ``cfg_active.rate_floor`` (input, 417 ps)
-     - ``g_lane[l].u_lane`` ``denominator_log_q`` (flop)
-     - -734.7
-     - 51
-     - ``max(rate, floor)`` (a 16-bit ripple comparison of 15 majority
-       cells, 630 ps) fed the leading-one detect and table of
-       ``u_denominator_log`` in the same cycle.
-
-The key is now formed in its own register stages (see the weight
-document): the floor selection, the cap, the minimum, the numerator sum,
-the leading-one detect and the table of each logarithm, and the final sum.
-The VOQ key is a tree of three levels of prefix comparisons.
-
-``make synth-tile`` on the current design (weight key pipelined, output
-flush and flow control added) holds 440,754 cells and 363,505 um2. The same
-144 macros take 310,183 um2 and the logic 53,322 um2.
-
-That run held the rate-decay block (``mv_weight_decay``) without the
-pipeline stage that its decay and ``rate_shift`` paths need, and it failed
-on exactly those paths. The worst slack is -250.8 ps and the total negative
-slack -52,764.5 ps, and all 407 failing endpoints are in the weight
-generator:
+the macros listed above. The figures in this section are from ``make
+synth-tile`` on the current design, in which the weight lane visits a queue
+with a recorded head change first in phase 1. The tile holds 462,272 cells
+and 366,232 um2, of which the 144 macros take 310,183 um2 and the logic
+56,049 um2. It meets timing with a worst slack of +192.5 ps, the total
+negative slack is 0 and no endpoint fails. Synthesis took 4,695 s and the
+timing step 108 s on the shared machine under a load of 12 to 23.
 
 .. list-table::
    :header-rows: 1
@@ -322,64 +289,14 @@ generator:
      - cells
      - worst path
    * - register to register
-     - -211.8
-     - 47
-     - ``u_decay`` ``exponent_q`` to ``power_q`` (lane 3)
-   * - input to register
-     - -250.8
-     - 45
-     - ``cfg_active`` (``rate_shift``, 417 ps input delay) to the
-       ``u_decay`` ``base`` registers (lane 3)
-   * - register to output
-     - +1,020.1
-     - 10
-     - free-list macro read data through the SECDED check to
-       ``err_sbe_count``
-   * - input to output
-     - +881.8
-     - 8
-     - ``cfg_active`` to ``stats_accepted``
-
-The weight key itself now meets timing, and no endpoint outside the weight
-generator fails. The key outputs ``voq_key``, ``voq_len`` and ``ext_cand``
-leave their registers directly (+1,557.9 ps or more), ``xbar_data`` has
-+1,342.4 ps and ``rx_tready`` +1,059.5 ps (from ``sweep_done``). Under the
-base constraints the scheduler inputs have +783.8 ps (``match_out``),
-+786.4 ps (``commit_bitmap``), +1,298.1 ps (``match_valid``) and
-+1,615.7 ps (``commit_valid``). The timing step took 59 s after the netlist
-was read.
-
-With the decay stage added, and ``xoff`` raised in the cycle after the
-admission that reaches the limit, ``make synth-tile`` meets timing. The
-tile holds 444,170 cells and 364,174 um2, the worst slack is +303.7 ps and
-no endpoint fails. Yosys and the timing step took 62 minutes.
-A second run on the same design, for the crossing below, gave the same
-cell count, area and slacks (Yosys 4,017 s, timing 72 s).
-
-On the current design, in which a head change clears the age bit of its
-class key in the next cycle and the rate state keeps 24 fraction bits,
-``make synth-tile`` holds 454,863 cells and 365,333 um2 and meets timing.
-The worst slack is +289.1 ps (input to register, ``cfg_active`` to the
-write data of the next-pointer macro of bank 31, 25 cells), register to
-register +306.6 ps on the same decay path as below, register to output
-+970.2 ps and input to output +881.8 ps, and no endpoint fails. Yosys took
-4,289 s and the timing step 83 s on the shared machine. The two tables
-below are from the run before these changes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - paths
-     - slack (ps)
-     - cells
-     - worst path
-   * - register to register
-     - +306.6
+     - +192.5
      - 39
-     - ``u_decay`` ``power_q`` to ``share`` (lane 2)
+     - the stored backlog of the visited queue (``entry_q``, lane 3)
+       through the 24-by-25-bit product with the decay factor into
+       ``backlog_decayed_q``
    * - input to register
-     - +303.7
-     - 28
+     - +314.2
+     - 29
      - ``cfg_active`` (417 ps input delay) to the write data of the
        next-pointer macro of bank 31 in ``u_voq_mgr``
    * - register to output
@@ -392,6 +309,21 @@ below are from the run before these changes.
      - 8
      - ``cfg_active`` to ``stats_accepted``
 
+The ten worst endpoints are all products of the decay stage in lanes 2 and
+3 (``backlog_decayed_q`` and ``rate_decayed_q``, +192.5 ps to +235.2 ps),
+so every endpoint of the visit selection, the served-first choice included,
+has more than +235.2 ps. The served-first visit did not change the decay
+products, which had at least +306.6 ps in the run before it. Their loss
+comes from the mapping of the larger lane module.
+
+The key outputs ``voq_key``, ``voq_len`` and ``ext_cand`` leave their
+registers directly (+1,557.8 ps or more), ``xbar_data`` has +1,342.4 ps and
+``rx_tready`` +1,059.5 ps (from ``sweep_done``). Under the base constraints
+the scheduler inputs have +786.4 ps (``commit_bitmap``), +793.0 ps
+(``match_out``), +1,298.3 ps (``match_valid``) and +1,615.7 ps
+(``commit_valid``). The worst slack through the slot inputs is +568.3 ps
+(``phase``) and +959.2 ps (``slot_count``).
+
 .. list-table:: Tile logic by module, without the RAM views
    :header-rows: 1
 
@@ -399,17 +331,17 @@ below are from the run before these changes.
      - cells
      - area (um2)
    * - ``mv_weight_gen`` (4 lanes)
-     - 215,711
-     - 26,320
+     - 231,903
+     - 28,448
    * - ``mv_voq_mgr``
-     - 184,186
-     - 21,628
+     - 185,515
+     - 21,770
    * - ``mv_fifo`` (ingress elastic buffer)
      - 16,268
      - 2,255
    * - ``mv_admission``
-     - 12,705
-     - 1,638
+     - 16,702
+     - 2,096
    * - ``mv_ingress``
      - 6,097
      - 947
@@ -417,11 +349,73 @@ below are from the run before these changes.
      - 4,055
      - 366
 
-Yosys took 89 minutes for the tile, and 44 minutes of it (2,645 s) were in
-its ``abc`` pass. The queue manager reaches ABC as one module of
-229,525 gates, and the speed script of the flow maps it in one process, so
-that this single run sets the time of the pass. The other modules are mapped
-in parallel within it.
+The RAM views hold 1,304 cells and 310,289 um2, nearly all of it in the
+macros. Yosys took 77 minutes for the tile, and 42 minutes of it (2,537 s)
+were in its ``abc`` pass, of which about 30 minutes went to the queue
+manager alone. ABC maps that module as one netlist in one process, so this
+single run sets the time of the pass. The other modules are mapped in
+parallel within it.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Each row below is from a run of ``make synth-tile`` on the design of its
+time. Only the last row is the current design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - area (um2)
+     - worst slack (ps)
+     - failing endpoints
+   * - weight key in one cycle
+     - 402,199
+     - 358,528
+     - -734.7
+     - 932
+   * - weight key pipelined, output flush and flow control
+     - 440,754
+     - 363,505
+     - -250.8
+     - 407
+   * - decay stage added, ``xoff`` one cycle after the admission that
+       reaches the limit
+     - 444,170
+     - 364,174
+     - +303.7
+     - none
+   * - head change clears the age bit, rate state of 24 fraction bits
+     - 454,863
+     - 365,333
+     - +289.1
+     - none
+   * - served-first visit of the weight lane (current)
+     - 462,272
+     - 366,232
+     - +192.5
+     - none
+
+The first of these runs failed on two paths of the weight generator. The VOQ key, the
+largest of eight class keys among the non-empty classes, was one ripple
+chain of comparisons (-693.8 ps, 53 cells, from ``weight.class_len`` to
+``voq_key_q``). ``max(rate, floor)``, a 16-bit ripple comparison of 630 ps,
+fed the leading-one detect and table of ``u_denominator_log`` in the same
+cycle (-734.7 ps, 51 cells, from ``cfg_active.rate_floor``). The key is
+now formed in its own register stages (see the weight document): the floor
+selection, the cap, the minimum, the numerator sum, the leading-one detect
+and the table of each logarithm, and the final sum. The VOQ key is a tree
+of three levels of prefix comparisons.
+
+The second failed only in the rate-decay block (``mv_weight_decay``),
+from ``exponent_q`` to ``power_q`` (-211.8 ps, 47 cells) and from
+``rate_shift`` to the ``base`` registers (-250.8 ps, 45 cells), with a
+total negative slack of -52,764.5 ps. The decay now has a register stage
+between the exponent and the power, and the shift constant is registered
+from the configuration. In the two runs after it, the worst paths were the
+next-pointer write data (+303.7 ps and +289.1 ps) and the decay from
+``power_q`` to ``share`` (+306.6 ps in both).
 
 Scheduler and tile crossing
 ---------------------------
@@ -787,7 +781,7 @@ full size of the large build (40,590 cells, ``make synth-egress``). The small
 egress unit has the same logic on narrower beats and gets no run of its own.
 The input tile is not laid out. The small tile keeps a
 quarter of the 256 queues and weight entries of the large tile, which holds
-454,863 cells, so it is far above the limit as well.
+462,272 cells (``make synth-tile``), so it is far above the limit as well.
 
 Constraints
 ~~~~~~~~~~~
