@@ -440,9 +440,10 @@ netlists of ``synth`` and ``synth-tile`` in three steps:
 #. The tile netlist is timed again with the scheduler's figures.
 
 Every other port keeps the base input or output delay of 417 ps. The
-figures below are from one run of all three steps on the netlists of
-``make synth`` and ``make synth-tile`` on the current design. The tile side,
-from step 1:
+figures below are from one run of ``make synth-crossing`` on the netlists of
+``make synth`` and ``make synth-tile`` on the current design, the runs of the
+two sections above. The three steps took 1,137 s on the shared machine.
+Every step meets timing, and no endpoint fails. The tile side, from step 1:
 
 .. list-table::
    :header-rows: 1
@@ -452,7 +453,7 @@ from step 1:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.4 after the clock edge
+     - arrives 108.6 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -461,13 +462,13 @@ from step 1:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 133.7
+     - arrives 129.2
    * - ``match_out``
      - in
-     - needs 865.7 before the next edge
+     - needs 873.4 before the next edge
    * - ``match_valid``
      - in
-     - needs 368.3
+     - needs 368.1
    * - ``commit_bitmap``
      - in
      - needs 880.0
@@ -475,76 +476,9 @@ from step 1:
      - in
      - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,217.3 ps of the
+The scheduler must therefore deliver ``match_out`` within 1,209.6 ps of the
 clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
-
-An earlier design failed step 2 by -49.2 ps (total -300.3 ps over 19
-endpoints) from ``out_enable`` through the fanout-extension arbiters to
-``commit_bitmap``. In the switch ``out_enable`` is ``cfg.out_active``, the
-active enables and the running flushes combined in ``mv_flush_ctrl``, and it
-fans out to the scheduler and every tile. The extension now takes its free
-outputs from a register loaded in ``PhBind`` (see the microarchitecture
-document), so no path from ``out_enable`` reaches ``commit_bitmap`` or
-``src``. The enables of ``PhBind`` and ``PhCommit`` are always equal, so the
-commits are unchanged.
-
-Step 2 meets timing, and no endpoint fails. The figures below are from
-``make synth-crossing`` on the current netlists of ``make synth`` and
-``make synth-tile`` (with the age hold and the 24-bit rate state). Step 1
-on those netlists gives the table above. The worst slack of step 2 is
-+49.3 ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - paths
-     - slack (ps)
-     - cells
-     - worst path
-   * - input to output
-     - +49.3
-     - 15
-     - ``slot_count`` (417 ps input delay) through the rotating start of the
-       fanout-extension arbiters to ``commit_bitmap`` (needed 880.0 ps
-       before the edge)
-   * - register to output
-     - +309.9
-     - 19
-     - the credit counters of ``u_reserve`` to ``commit_bitmap``
-   * - input to register
-     - +666.2
-     - 20
-     - ``slot_count`` to the credit counters (``u_reserve``)
-
-The crossings from the tile registers pass. The worst slack through each
-tile output is +336.0 ps (``voq_len``), +681.1 ps (``fenced``), +802.4 ps
-(``voq_key``) and +1,886.1 ps (``ext_cand``). Into the tile,
-``commit_bitmap`` has +49.3 ps (from ``slot_count``), ``match_out``
-+290.3 ps and ``match_valid`` +820.1 ps (both from ``phase``), and
-``commit_valid`` +1,407.2 ps.
-
-Step 3 times the tile with the scheduler's arrivals (894.7 ps for
-``match_valid``, 927.0 ps for ``match_out``, 625.1 ps for ``commit_valid``
-and 1,153.7 ps for ``commit_bitmap``). It meets timing with a worst slack of
-+49.3 ps, and no endpoint fails. The worst path runs from ``commit_bitmap``
-through 21 cells to the reference-count decrement of the queue manager
-(``u_voq_mgr`` ``refcnt.dec_count``), and ``match_out`` reaches the
-extension-candidate registers (``ext_q``) with +290.3 ps. The tile's own
-worst path (``cfg_active`` into the next-pointer macro, +289.1 ps) is
-unchanged. The run before the age hold gave +48.8 ps in both steps.
-
-The +49.3 ps above was taken with the 417 ps input delay on
-``slot_count``, which comes from the slot timer's counter register in the
-switch. The rotating start of the extension is now registered in
-``PhBind`` like the free outputs, because ``slot_count`` changes only into
-phase 0, so ``slot_count`` reaches no output.
-
-A later run of ``make synth-crossing`` took the current scheduler netlist
-(the claim and accept rules, the extension rule and the registered rotating
-start) and the tile netlist of the table above, which is from the tile
-before the served-first visit of the weight lane. Every step meets timing,
-and no endpoint fails:
 
 .. list-table::
    :header-rows: 1
@@ -553,22 +487,62 @@ and no endpoint fails:
      - worst slack (ps)
      - worst path
    * - 1, tile budget
-     - +289.1
-     - the tile's own worst path, unchanged
+     - +192.5
+     - the tile's own worst path (decay product of lane 3)
    * - 2, scheduler with the tile's arrivals
-     - +253.6
+     - +245.9
      - ``out_enable`` (417 ps input delay) to ``match_out``, 13 cells.
        Register to output +339.4 ps (credit counters of ``u_reserve`` to
        ``commit_bitmap``), input to register +728.7 ps (``voq_key`` into
        the accept arbiters)
    * - 3, tile with the scheduler's arrivals
-     - +253.6
-     - ``match_out`` to the extension-candidate registers (``ext_q``) of
-       the queue manager, 17 cells
+     - +192.5
+     - the tile's own worst path. The worst crossing path runs from
+       ``match_out`` through 17 cells to the extension-candidate registers
+       (``ext_q``) of the queue manager, +245.9 ps
 
-The scheduler-to-tile crossing is therefore no longer bounded by
-``slot_count``. The tile was not timed again with the served-first visit
-when these figures were taken.
+In step 2 the worst slack through each tile output is +388.6 ps
+(``voq_len``), +682.7 ps (``fenced``), +728.7 ps (``voq_key``) and
++1,886.1 ps (``ext_cand``). Into the tile, ``match_out`` has +245.9 ps and
+``match_valid`` +781.9 ps (both from ``out_enable``), ``commit_bitmap``
++339.4 ps (from the credit counters) and ``commit_valid`` +1,368.4 ps (from
+``phase``). Step 3 times the tile with the scheduler's arrivals (933.0 ps
+for ``match_valid``, 963.7 ps for ``match_out``, 663.9 ps for
+``commit_valid`` and 863.6 ps for ``commit_bitmap``) and gives the same
+slack on each of these four buses.
+
+``out_enable`` is ``cfg.out_active``, the active enables and the running
+flushes combined in ``mv_flush_ctrl``, and it fans out to the scheduler and
+every tile. It keeps the 417 ps input delay, although it leaves a register
+through one gate, so the worst crossing has more time in the design than
+these figures give it.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below were made on earlier designs and are kept for the changes
+that they led to. None of their figures holds for the current design.
+
+An earlier design failed step 2 by -49.2 ps (total -300.3 ps over 19
+endpoints) from ``out_enable`` through the fanout-extension arbiters to
+``commit_bitmap``. The extension now takes its free outputs from a register
+loaded in ``PhBind`` (see the microarchitecture document), so no path from
+``out_enable`` reaches ``commit_bitmap`` or ``src``. The enables of
+``PhBind`` and ``PhCommit`` are always equal, so the commits are unchanged.
+
+The next runs met timing with +48.8 ps, and +49.3 ps with the age hold and
+the 24-bit rate state, in steps 2 and 3. In step 2 the worst path ran from
+``slot_count`` (417 ps input delay) through the rotating start of the
+fanout-extension arbiters to ``commit_bitmap``, which came from the slot
+timer's counter register in the switch. The rotating start is now
+registered in ``PhBind`` like the free outputs, because ``slot_count``
+changes only into phase 0, so ``slot_count`` reaches no output.
+
+The run after that took the current scheduler netlist and the tile netlist
+from before the served-first visit of the weight lane, and met timing with
++289.1 ps in step 1 and +253.6 ps in steps 2 and 3, on the same
+``match_out`` paths as above. The tile's ``match_out`` path then needed
+865.7 ps before the edge, against 873.4 ps now.
 
 Crossbar
 --------
