@@ -312,9 +312,9 @@ timing step 108 s on the shared machine under a load of 12 to 23.
 The ten worst endpoints are all products of the decay stage in lanes 2 and
 3 (``backlog_decayed_q`` and ``rate_decayed_q``, +192.5 ps to +235.2 ps),
 so every endpoint of the visit selection, the served-first choice included,
-has more than +235.2 ps. The served-first visit did not change the decay
-products, which had at least +306.6 ps in the run before it. Their loss
-comes from the mapping of the larger lane module.
+has +235.2 ps or more. The served-first visit did not change the decay
+products, which had at least +306.6 ps in the run before it, so their loss
+comes from a different mapping of the lane module.
 
 The key outputs ``voq_key``, ``voq_len`` and ``ext_cand`` leave their
 registers directly (+1,557.8 ps or more), ``xbar_data`` has +1,342.4 ps and
