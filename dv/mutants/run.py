@@ -258,6 +258,21 @@ def run_one(row, timeout):
             print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
             return "gone"
 
+        # A row of the equivalence table is proved first. Once proved, its test
+        # is not run, because an equivalent design passes every test that the
+        # design passes. A row whose proof fails runs its test like any other.
+        method, target, extra = load_equivalent().get(row["id"], (None, None, []))
+        if method:
+            start = time.time()
+            names = {"sby": "SymbiYosys", "eqy": "eqy", "equiv": "yosys equiv_simple"}
+            how = f"{target} {' '.join(extra)}" if method == "sby" else f"on {target}"
+            if prove_equivalent(copy, row, method, target, extra, timeout):
+                print(f"{row['id']} proved equivalent by {names[method]} {how} in {time.time() - start:.0f} s, "
+                      f"{row['test']} not run", flush=True)
+                return "equivalent"
+            print(f"{row['id']} equivalence by {names[method]} {how} not proved after {time.time() - start:.0f} s",
+                  flush=True)
+
         # a mutant that does not build is no kill, and a failing stage ends the run
         status, settings, _output = run_stages(copy, row["test"], timeout)
         if status == "unbuilt":
@@ -266,22 +281,10 @@ def run_one(row, timeout):
         if status == "timeout":
             print(f"{row['id']} timed out in {row['test']}", flush=True)
             return "timeout"
-        killed_by = settings if status == "fail" else None
         if status == "pass":
-            method, target, extra = load_equivalent().get(row["id"], (None, None, []))
-            start = time.time()
-            if method and prove_equivalent(copy, row, method, target, extra, timeout):
-                names = {"sby": "SymbiYosys", "eqy": "eqy", "equiv": "yosys equiv_simple"}
-                how = f"{target} {' '.join(extra)}" if method == "sby" else f"on {target}"
-                print(f"{row['id']} survived {row['test']}, proved equivalent by {names[method]} {how} "
-                      f"in {time.time() - start:.0f} s", flush=True)
-                return "equivalent"
-            if method:
-                print(f"{row['id']} equivalence by {method} on {target} not proved after {time.time() - start:.0f} s",
-                      flush=True)
             print(f"{row['id']} survived {row['test']}", flush=True)
             return "survived"
-        print(f"{row['id']} killed by {row['test']}" + (f" ({killed_by})" if killed_by else ""), flush=True)
+        print(f"{row['id']} killed by {row['test']}" + (f" ({settings})" if settings else ""), flush=True)
         return "killed"
 
 
