@@ -1518,122 +1518,78 @@ two cores. Make starts ``lint`` and ``test`` first and then ``elab`` and
 ``formal`` as jobs free up. ``coverage`` reports once ``test`` has passed,
 and ``mutants`` waits for ``test``, so that the baseline copies and the
 mutant copies find the unmutated objects in ccache. ``formal`` runs its
-tasks one after another on one job.
+tasks two at a time, the longest first.
 
-The work of the run, as measured by the parts that print their own CPU
-time or were timed alone:
-
-.. list-table::
-   :header-rows: 1
-
-   * - part
-     - CPU
-     - measured in
-   * - Verilator lint of the large build
-     - 440 s, 6.5 GB
-     - ``.ci/run`` on two cores
-   * - Verilator lint of the small and formal builds, slang on all three
-     - 43 s and 16 s, slang a few seconds each
-     - ``.ci/run`` on two cores
-   * - ``elab`` (small and formal builds)
-     - 77 s and 23 s
-     - ``.ci/run`` on two cores
-   * - small top-level model with counters
-     - 205 s
-     - built alone (142 s without counters)
-   * - ``test-top``, 50 small-build cases with counters
-     - 1,967 s, of which 260 s for ``target_uniform95_small`` and 167 s for
-       ``share124_k12_small``
-     - ``.ci/run`` on two cores
-   * - large top-level model (no counters)
-     - 509 s
-     - built alone, table above
-   * - unit and scheduler models and runs
-     - about 1,500 s without counters
-     - timed alone, table above
-   * - ``formal``
-     - 1,171 s for the admission ``bmc`` task alone, the other eight tasks
-       a few minutes together
-     - ``doc/formal.rst``, and ``.ci/run`` on two cores (wall times only)
-   * - ``mutants``: baseline of ``test-egress`` and two killed egress rows
-     - 144 s, with the objects of ``make egress-models`` in ccache
-     - ``dv/mutants/run.py --jobs 1 --ids M04 M06``
-   * - ``mutants``: baseline of ``test-admission`` and four killed rows
-     - 220 s with an empty ccache, every row killed by the formal build on
-       seed 1
-     - ``dv/mutants/run.py --jobs 1 --ids M05 M07 M08 M27``
-   * - ``mutants``: equivalence proofs of the 11 rows of
-       ``dv/mutants/equivalent.tsv``
-     - see Equivalence proofs
-     - ``dv/mutants/run.py --prove-only``
-
-These changes shorten the run without changing what it checks:
+These choices shorten the run without changing what it checks:
 
 * coverage comes from the run of ``make test``, instead of a second build
   and run of every counted test;
 * a mutant copy builds only the model of its current stage and stops at
   its first failing stage, so a killed row usually builds one model of the
   formal or small build and runs one seed or one test;
-* the copies and the baselines compile through the ccache of the run, and
-  the mutants start after ``make test`` to find its objects;
-* the rows that are expected to survive, which run their whole test and
-  then a proof, start first.
+* a row of ``dv/mutants/equivalent.tsv`` is proved first, and its test is
+  not run once the proof passes, because an equivalent design passes every
+  test that the design passes (every such row survived its whole test in
+  earlier runs before it was listed). A row whose proof fails runs its
+  test like any other row;
+* the copies and the baselines compile through the ccache of the run.
 
 No case was shortened. The long small-build cases are target rows
 (``target_uniform95_small``, ``target_mcast_latency_small``,
 ``target_lossless_small``) or report figures that depend on their length
 (the share cases, whose warmups are set by the rate time constant). The
-flow-control cases of 6,000 slots (about 120 CPU seconds each with
-counters) would check fewer lossless cells if shortened, and the other
-cases take seconds. ``make elab`` still leaves out the
+flow-control cases of 6,000 slots would check fewer lossless cells if
+shortened, and the other cases take seconds. ``make elab`` leaves out the
 large build. Read without ``flatten`` (``hierarchy``, ``proc`` and
 ``check`` per module), Yosys was still in its SystemVerilog frontend after
 ten minutes wall and 3.2 CPU minutes, with 4.8 GB resident, and was
 stopped.
 
-Both runs of ``.ci/run`` were started on clean clones of this branch
-(``git clone``, then ``env HOME=$(mktemp -d) bash .ci/run`` with a fresh
-``TMPDIR``, so that ccache and the SciPy environment started empty), one
-under ``taskset -c 0,1`` and one with the default two jobs on any core.
-The machine was shared with the builds, proofs and layout runs of other
-engineers, at one-minute load averages (``uptime``) of 17 to 34 on its
-eight cores, and a process of either run got a sixth to a third of a core.
-Neither run finished, so no figure for the whole run was taken, and
-whether it fits 75 minutes on two idle cores is not shown.
+Two runs of ``.ci/run`` were made under ``taskset -c 0,1`` on clean clones
+(``git clone``, then ``env HOME=$(mktemp -d) TMPDIR=$(mktemp -d) bash
+.ci/run``, so that ccache and the SciPy environment started empty), on the
+shared eight-core machine while layout runs, synthesis, proofs and the
+large-build cases of other engineers ran on the other cores. Neither run
+was let finish, so the two-core time of the whole run is not known, and
+the 75 minutes are not shown to hold.
 
 .. list-table::
    :header-rows: 1
 
    * - run
+     - load average of the machine
      - reached
      - wall
-     - CPU used
-   * - ``taskset -c 0,1``
-     - ``lint``, ``elab`` and ``formal`` passed (``formal`` in 76 minutes
-       wall, 67 of them for the admission ``bmc`` task), ``test-top``
-       passed all 50 cases, and the large top-level model and the unit
-       models were compiling when the run was stopped
+   * - first, before ``formal`` ran two at a time and before the
+       equivalence proofs were shortened
+     - 17 to 34, other jobs also on cores 0 and 1
+     - ``lint``, ``elab``, ``formal`` (76 minutes) and the 50 small-build
+       cases passed. Stopped while the unit models compiled
      - 123 minutes
-     - 6,218 s
-   * - default two jobs
-     - stopped when ``target_uniform95_small`` and ``share124_k12_small``
-       reached the runner's limit of 1,200 s wall per case, at about 150
-       of the 260 and 167 CPU seconds they need
-     - 55 minutes
-     - 1,181 s
+   * - second, with coverage from ``make test`` and the one-job
+       ``formal``
+     - 13 to 21, other jobs kept off cores 0 and 1
+     - ``lint``, ``test`` (54 small-build cases, the short large-build case,
+       every unit and scheduler test), ``elab``, ``formal`` and ``coverage``
+       passed after 85 minutes. Every mutant baseline passed, and the run
+       was stopped in ``mutants`` after 105 minutes with 3 of 51 rows
+       done, to give the cores back to the large-build cases
+     - 105 minutes
 
-A third run, of the test command with every core (``make -j8``) on a
-clean clone of the integrated design with an empty ``HOME``, beside other
-jobs at load averages of 15 to 25, passed ``lint``, ``test`` (54 small-build
-cases, no failure), ``elab``, ``formal`` and ``coverage`` 81 minutes after
-its start. Its mutants had not finished when these notes were written.
+In the second run the Verilator lint of the large build took 494 CPU
+seconds and 6.9 GB, and the 54 small-build cases 4,945 CPU seconds, about
+2.4 times the 1,967 CPU seconds of the same cases with counters in an
+earlier, less loaded run (``target_uniform95_small`` 617 against 260), and ``formal`` 785 s wall on one job, of which 484 s for the order check.
+Since that run, ``formal`` takes 441 s wall on two cores (``taskset -c
+2-3 make formal``, doc/formal.rst), and the 11 equivalence proofs take
+1,096 CPU seconds together, and the six rows timed both ways fell from
+2,220 to 1,060 CPU seconds (Equivalence proofs). A proved row no longer
+runs its test.
 
-``test-top`` has since given each case an hour. Neither run reached
-``mutants``, which the parts measured show to be the largest share. Besides
-the baselines and the rows that are killed early, the 13 rows listed as
-equivalent (11) or waived (2) run their whole test, and the 11 equivalent
-rows then their proofs (Equivalence proofs). The whole of ``make mutants``
-has not been timed since the proofs were shortened.
+With the default jobs, the CI run of the previous landing (the design
+before the visit-order bench cases, the proof-first mutant rows and the
+two-job ``formal``) passed in 3,132 s. The number of cores of that machine
+is not known here.
 
 Results
 -------
