@@ -598,12 +598,10 @@ Egress
 
 ``make synth-egress`` maps egress unit 0 of the large build with its
 256-by-512-bit beat buffer on 16 ``fakeregfile_128x64``. On the current
-design, in which a chosen cell is dropped in the cycle in which the offered
-class changes and the new choice is read in that cycle, it holds 40,342
-cells and 9,079 um2. The macros take 4,403 um2 and the logic 4,676 um2, of
-which 3,013 flip-flops take 1,100 um2. It meets timing with a worst slack of
-+202.9 ps, the total negative slack is 0 and no endpoint fails. Synthesis
-took 776 s on the shared machine.
+design it holds 39,833 cells and 9,010 um2. The macros take 4,403 um2, and
+3,013 flip-flops take 1,100 um2 of the logic. It meets timing with a worst
+slack of +125.3 ps, the total negative slack is 0 and no endpoint fails.
+Synthesis took 498 s on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -613,45 +611,40 @@ took 776 s on the shared machine.
      - cells
      - worst path
    * - register to register
-     - +462.1
-     - 19
+     - +413.3
+     - 20
      - class cell count ``count_q`` through the top-tier selection, the
        turn arbiter of ``u_drr`` and the drop of the chosen cell to the
        read address of the beat buffer
    * - input to register
-     - +202.9
-     - 18
-     - ``cfg_active`` (``class_tier`` of class 2, 417 ps input delay) along
-       the same path to the read address
+     - +125.3
+     - 20
+     - ``cfg_active`` (a class tier, 417 ps input delay) along the same
+       path to the read address
    * - register to output
-     - +1,164.5
-     - 7
-     - ``count_q`` to ``egress_busy``
+     - +1,182.0
+     - 9
+     - ``drop_pending_q`` to ``egress_busy``
    * - input to output
-     - +1,081.4
+     - +1,081.1
      - 4
      - ``in_valid`` to ``egress_busy``
 
-The read address now depends on the offer in the cycle of a drop, so the
-worst paths end at the macros. The last gate of such a path drives the same
+The read address depends on the offer in the cycle of a drop, so the worst
+paths end at the macros. The last gate of such a path drives the same
 address bit of all 16 macros without a buffer before placement, which takes
-about 555 ps of the path. The address and the read enable are formed without
-the fit tests of the picker and without the room left after the drop (a read
-may be wasted, never missed), which took a first version of this change from
--125.0 ps to the figure above. The design before this change gave +521.7 ps,
-from ``class_tier`` to the deficit counters. ``cfg_active`` comes from the
-shadowed configuration registers, so the worst path has more time in the
-design than the input delay gives it.
+about 555 ps of the path in earlier runs. The address and the read enable
+are formed without the fit tests of the picker and without the room left
+after the drop (a read may be wasted, never missed). ``cfg_active`` comes
+from the shadowed configuration registers, so the worst path has more time
+in the design than the input delay gives it. An earlier run of the design
+before ``tx_tlast`` was gated by ``tx_tvalid`` gave +202.9 ps on the same
+path, whose RTL has not changed since.
 
-The worst slack through each input bus is +202.9 ps (``cfg_active``),
-+746.7 ps (``flushing``), +894.6 ps (``tx_tready``), +956.2 ps
-(``in_first``), +1,081.4 ps (``in_valid``), +1,114.3 ps (``in_last``) and
-+1,562.6 ps (``in_data``). The slot inputs have no load in the egress unit.
-Every output bus has +1,081.4 ps or more: ``egress_busy`` +1,081.4 ps,
-``tx_tvalid`` +1,101.0 ps (from ``flushing``), ``discarded`` +1,223.4 ps,
-``discard_class`` +1,239.1 ps, ``credit_return`` +1,248.7 ps, ``tx_tdata``
-+1,308.2 ps, ``tx_tlast`` +1,451.6 ps, ``served`` +1,562.7 ps and
-``served_class`` +1,568.4 ps. ``tx_tkeep`` is constant.
+The worst slack through each input bus is +125.3 ps (``cfg_active``),
++738.6 ps (``flushing``), +864.7 ps (``tx_tready``), +988.2 ps
+(``in_first``), +1,057.4 ps (``in_valid``), +1,107.7 ps (``in_last``) and
++1,562.8 ps (``in_data``). The slot inputs have no load in the egress unit.
 
 Group table
 -----------
@@ -751,7 +744,7 @@ netlist is far past the 40,000 cells that one layout run can hold in the
 memory of the build machine, where 60,000 cells take 18 GB. The mapping was
 stopped after 20 minutes. The scheduler and the crossbar are therefore laid
 out one at a time at the sizes of the small build, and the egress unit at the
-full size of the large build (40,590 cells, ``make synth-egress``). The small
+full size of the large build (39,833 cells, ``make synth-egress``). The small
 egress unit has the same logic on narrower beats and gets no run of its own.
 The input tile is not laid out. The small tile keeps a
 quarter of the 256 queues and weight entries of the large tile, which holds
