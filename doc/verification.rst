@@ -1594,9 +1594,10 @@ is not known here.
 Results
 -------
 
-Measured by ``make test-top`` (small build, two workers). On the shared
-machine the build took 175 CPU seconds and the 49 cases 996 CPU seconds
-(26 minutes wall on two workers at a load average of 11 to 22).
+The small-build figures below come from the ``test-top`` run of one
+``.ci/run`` on a clean clone of the current design (two workers, models
+with coverage counters), in which all 54 small-build cases passed. The
+large-build target rows are in Large-build results.
 
 .. list-table::
    :header-rows: 1
@@ -1608,34 +1609,19 @@ machine the build took 175 CPU seconds and the 49 cases 996 CPU seconds
    * - small build, uniform Bernoulli unicast at 95% load over 50,000 slots
      - ``target_uniform95_small``
      - no drop, every VOQ under 64 cells at the end
-     - offered load 0.9504, no drop, longest VOQ 15 cells, largest
+     - offered load 0.9504, no drop, longest VOQ 14 cells, largest
        ``BUF_USED`` 39
    * - small build, 25% multicast with fanouts 2 to 8 at 80% output load
      - ``target_mcast_latency_small``
      - 99th-percentile latency of the top class under 40 slots
-     - 15.4 slots for class 7 over 8,130 cells (mean 8.2, largest 22.4),
-       measured output load 0.800, no drop
-   * - large build, 31 backlogged inputs at equal rates into one output
-       over 10,000 slots
-     - ``target_share31_large``
-     - each input's share within 5% of 1/31
-     - met: 0.0322 to 0.0324, worst error 0.4% (input 14), every input
-       backlogged, no drop in the window (k = 10, w = 8)
-   * - large build, three input groups at rates 1:2:4 into one output
-     - ``target_share124_large``
-     - each input's share within 10% of proportional
-     - met at k = 12 (``target_share124_k12_large``): groups 0.158, 0.281
-       and 0.561 against 0.155, 0.282 and 0.563, worst input error 6.5%
-       (input 13), every input backlogged. Not met at k = 10: 0.182, 0.287
-       and 0.531, worst input error 22.8% (input 13)
-   * - large build, a lossless class while a lossy class floods the same
-       inputs into one output over 10,000 slots
-     - ``target_lossless_large``
+     - 15.1 slots for class 7 over 8,130 cells (mean 7.9, largest 23.1),
+       measured output load 0.800, no cell lost
+   * - small build, a lossless class while a lossy class floods the same
+       inputs
+     - ``target_lossless_small``, ``flow_reaction_max_small``
      - no lossless cell lost
-     - met with the lossless class at ALPHA 0 and a reaction time of 12
-       slots, 6,293 cells and none lost (see Flow-control results). Not
-       met at the longest reaction time that the headroom covers, see
-       ``flow_reaction_max_small``.
+     - 7,972 and 14,379 lossless cells, none lost, 63,101 and 35,022 flood
+       cells dropped
 
 The directed and diagnostic figures of the same run are listed below.
 
@@ -1645,17 +1631,18 @@ The directed and diagnostic figures of the same run are listed below.
    * - test
      - measured
    * - ``buffer_full_small``
-     - ``BUF_USED`` 912 at the class limit (16 reserved plus 896 shared),
-       976 of 1,176 flood cells admitted
+     - ``BUF_USED`` 464 at the class limit, 528 of 728 flood cells admitted
+       (464 to 533 expected)
    * - ``reset_mid_traffic_small``
-     - first cell after reset accepted 1,024 cycles after ``rst_n`` rose
+     - first cell after each reset accepted 1,024 cycles after ``rst_n``
+       rose
    * - ``multicast_same_slot_small``
-     - both copies of six fanout-2 cells started in the same cycle
+     - every copy of each multicast cell started in the same cycle
    * - ``starvation_output_small``
      - probes left their input 323, 360 and 360 slots after reaching the
        head (bound 380)
    * - ``starvation_class_small``
-     - probes started on output 0 after 324, 361 and 360 slots (bound 380)
+     - probes started on output 0 after 324, 361 and 359 slots (bound 380)
    * - ``age_idle_queue_small``
      - the probe at a queue empty since reset left its input 323 slots
        after reaching the head, behind the saturating tier-7 class
@@ -1663,11 +1650,10 @@ The directed and diagnostic figures of the same run are listed below.
 Fair-sharing results
 ~~~~~~~~~~~~~~~~~~~~
 
-Measured on the current design by ``dv/run_tests.py --builds small``, the
-runner of ``make test-top``, on the model that ``make topdv-small`` builds,
-with the normalised-length ceiling in the weight at w = 8. In every case output 0 carried 10,000 cells in the 10,000
-measured slots, and every input was provably backlogged through the whole
-window.
+From the same run, at the reset ``RATE_CFG`` (k = 12, w = 8) apart from
+``share124_small`` (k = 10). In every case output 0 carried 10,000 cells in
+the 10,000 measured slots, and every input was provably backlogged through
+the whole window.
 
 .. list-table::
    :header-rows: 1
@@ -1678,20 +1664,20 @@ window.
      - worst error
      - least provably queued
    * - ``share7_small``
-     - 10
-     - 0.1385 to 0.1466 against 1/7 (0.1429)
-     - 3.0% (input 7)
+     - 12
+     - 0.1381 to 0.1477 against 1/7 (0.1429)
+     - 3.4% (input 2)
      - 233 cells
    * - ``share7_periodic_small``
-     - 10
-     - 0.1407 to 0.1447 against 1/7
-     - 1.5% (input 2)
+     - 12
+     - 0.1406 to 0.1459 against 1/7
+     - 2.1% (input 6)
      - 245 cells
    * - ``share7_nodrop_small``
-     - 10
+     - 12
      - 0.1428 to 0.1429 against 1/7, no cell dropped
      - 0.0% (input 1)
-     - 104 cells
+     - 102 cells
    * - ``share124_small``
      - 10
      - groups 0.209, 0.264 and 0.526 against 0.200, 0.267 and 0.533
@@ -1703,24 +1689,14 @@ window.
      - 3.4% (input 2)
      - 375 cells
 
-``share7_nodrop_small`` was measured on the same build by
-``dv/run_tests.py --builds small --only share7_nodrop_small``. Its keys
-tie, and the rotating pointers split the output exactly. The queues of the
-other two equal-share cases reach the class limit of 464 cells between
-slots 7,100 and 7,500, inside the window, and drop from then on (920 and
-1,006 cells dropped in the window), so the drop backlogs order them for the
-rest of the window. ``share7_small`` gave 5.1% with the 24-bit rate state
-alone and 3.0% once an aged key counted for one grant, on the same seed.
-With the age rule and the earlier 16-bit rate state the two cases gave 3.7%
-and 2.2%, against 4.2% and 4.6% with neither.
-The age rule changes nothing unless a head ages, so heads do pass
-``AGE_LIMIT`` in this case, most likely after the first inputs start to
-drop and win the output until the others drop too. Before the rule each
-such head left with several cells behind it, which made the case move with
-small changes of the rate estimate. No per-cell trace of this case was
-taken. In the 1:2:4 cases the lightest group started dropping by slot
-2,230 (k = 10) and 2,189 (k = 12), which is 5,770 and 18,811 slots before
-the window against the 4,096 and 16,384 that the settle check requires.
+In ``share7_nodrop_small`` the keys tie, and the rotating pointers split
+the output exactly. The queues of the other two equal-share cases reach the
+class limit of 464 cells between slots 7,100 and 7,510, inside the window,
+and drop from then on (924 and 1,018 cells dropped in the window), so the
+drop backlogs order them for the rest of the window. In the 1:2:4 cases the
+lightest group started dropping by slot 2,230 (k = 10) and 2,189 (k = 12),
+which is 5,770 and 18,811 slots before the window against the 4,096 and
+16,384 that the settle check requires.
 
 Large-build results
 ~~~~~~~~~~~~~~~~~~~

@@ -186,17 +186,17 @@ on the current design had finished when these figures were written.
 
 ## Known issues
 
-- CI time on two cores is not shown to fit 75 minutes. One `.ci/run` under
-  `taskset -c 0,1` on the shared eight-core machine (load average 17 to 34
-  from other jobs) was stopped after 123 minutes and 6,218 CPU seconds,
-  with `lint`, `elab`, `formal` and the 50 small-build cases passed and
-  neither `coverage` nor `mutants` reached. The coverage counters slow the
-  top-level cases about 2 to 2.6 times (`test-top` 1,967 CPU seconds
-  against 996 without them), and the equivalence proofs of the 10 mutants
-  listed as equivalent take 11 to 26 minutes wall each. A `.ci/run` with every
-  core (`make -j8`) on a clean clone, beside other jobs at a load average
-  of 15 to 25, passed `lint`, `test`, `elab`, `formal` and `coverage` in
-  81 minutes. The requirement's aim of half an hour is not met.
+- CI time on two cores is not shown to fit 75 minutes, and the
+  requirement's aim of half an hour is not met. Two runs of `.ci/run` under
+  `taskset -c 0,1` on the shared eight-core machine were stopped before
+  they finished: the second passed `lint`, `test`, `elab`, `formal` and
+  `coverage` in 85 minutes at a load average of 13 to 21 from other jobs,
+  and was stopped in `mutants` after 105 minutes. Since then `formal` runs
+  two tasks at a time (441 s on two cores), the equivalence proofs of the
+  mutants take a quarter of their earlier CPU time, and a proved row no
+  longer runs its test. The whole run has not been timed on two cores
+  since (`doc/verification.rst`, CI run). With the default jobs the CI run
+  of the previous landing passed in 3,132 s.
 - The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
   worst input error of 22.8%, so `RATE_CFG` now resets to k = 12, where the
   target is met. A slot model of the specified weight with the large
@@ -211,21 +211,19 @@ on the current design had finished when these figures were written.
 - The weight lane's served-first visit (`doc/weights.rst`) lengthens the
   event lag bound to 37 slots in the large build. It has not had a design
   review.
-- The mutant M55 (the dirty scan of the weight lane restarting one entry
-  before the visited queue) survives `test-weight`. No bench case measures
-  the rotating order of that scan, and no equivalence proof was tried.
-  M54 (one loop pass past the last input in the scheduler's held-pair
-  merge) survives `test-sched`. It only reads and writes out of range, so
-  it is likely equivalent, but no proof was run.
 - `make formal` proves the free list, the reference counts, scheduler
   booking and ingress record readiness in full, but the queue order of the
   queue manager only to depth 20 (36 in `make formal-deep`, which was not
   run to its end). k-induction was undecided after 23 minutes and abc pdr
-  after 15. The bounded check covers service pops only, and the order of
+  after 29. The bounded check covers service pops only, and the order of
   the flush walk is checked only by a concurrent assertion in simulation.
   The admission unit's own properties are bounded (depth 48, outside CI).
-  `make formal` took 1,273 s wall in its one whole run on the shared
-  machine, over the aim of ten minutes.
+- When two memories of one input find double-bit errors in the same cycle,
+  only the first of them (free list, reference count, next pointer) is
+  counted in the uncorrectable statistics, so the other memory's counter
+  misses one error (`stats_dbe_two_memories`, found by reading the
+  admission unit, no test). `ECC_FIRST`, `FENCED` and `INT_STATUS` are
+  right in that case.
 - `make pnr` has laid out no block to its end. The whole switch at the
   layout build's size (4 ports, 256 bits, 64 buffer cells) gives 535,078
   gates to the mapper, far past 40,000 cells, so the scheduler (27,886
@@ -246,13 +244,16 @@ on the current design had finished when these figures were written.
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
   shows only as a lost cell.
-- Seven rows of Where requests meet in `doc/interface.rst` have no test of
+- Six rows of Where requests meet in `doc/interface.rst` have no test of
   their own: two writes to one shadow register before an apply,
-  `CTRL.APPLY` while an apply is pending, a shadow write while an apply is
-  pending, an `INT_STATUS` write in the cycle an event sets the bit, a
-  double-bit and a single-bit error on one input in one cycle, `xoff`
-  conditions rising and falling in one cycle, and events during a
-  `STAT_CLEAR`.
+  `CTRL.APPLY` while an apply is pending, an `INT_STATUS` write in the cycle
+  an event sets the bit, a double-bit and a single-bit error on one input
+  in one cycle, `xoff` conditions rising and falling in one cycle, and
+  events during a `STAT_CLEAR`. Outcomes with no test of their own are
+  also: a second `ERR_INJECT` before the first flip is used, `ECC_FIRST`
+  with two inputs in one cycle, the exact cycle of `INT_STATUS` bits 0, 1
+  and 3, a `DRR_QUANTUM` apply on a running deficit, and the clipping of
+  cell-count registers above 2C - 1 in the small and formal builds.
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` reaches its figures with 263 lines and 251 decision arms
