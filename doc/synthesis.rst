@@ -903,31 +903,78 @@ from the first edge in reset through 64 slots after it.
      - ``tx_tvalid``, ``tx_tlast``, ``credit_return``, ``served``,
        ``discarded``, ``egress_busy``
 
+Every netlist of the results below was synthesized from the current RTL by
+the test target itself (``syn/pnr/run_pnr.sh <block> build/pnr/<block>
+synth``), because none was present in the build directory. Each target ran
+once, one at a time, on the shared machine with at most two build jobs.
+
+.. list-table:: Gate-level netlists
+   :header-rows: 1
+
+   * - block
+     - cells
+     - area (um2)
+     - synthesis (s)
+   * - ``sched``
+     - 29,460
+     - 3,540
+     - 85
+   * - ``xbar``
+     - 46,056
+     - 6,343
+     - 26
+   * - ``egress``
+     - 39,833 (16 macros)
+     - 9,010
+     - 221
+
 .. list-table:: Gate-level results
    :header-rows: 1
 
    * - make target
      - result
+     - case wall / CPU (s)
+     - target wall / CPU (s)
    * - ``pnr-gate-test-sched``
-     - passes (4,000 slots, 8,213 cells)
-   * - ``pnr-gate-reset-sched``
-     - passes
+     - passes ``on_off_mixed_small`` (4,000 slots, 8,213 cells, no drop)
+     - 33.5 / 33.4
+     - 333 / 458
    * - ``pnr-gate-test-xbar``
-     - passes (4,000 slots, 8,213 cells)
-   * - ``pnr-gate-reset-xbar``
-     - passes
+     - passes ``on_off_mixed_small`` (4,000 slots, 8,213 cells, no drop)
+     - 55.6 / 55.4
+     - 271 / 393
    * - ``pnr-gate-test-egress``
-     - passes (300 slots, 5,750 cells)
+     - passes ``unicast_short_large`` (300 slots, 5,750 cells, no drop)
+     - 309.6 / 309.1
+     - 929 / 1,165
+   * - ``pnr-gate-reset-sched``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 11.6 / 11.4
+   * - ``pnr-gate-reset-xbar``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 19.8 / 19.4
    * - ``pnr-gate-reset-egress``
-     - passes, on a netlist synthesized again after ``tx_tlast`` was gated
-       by ``tx_tvalid``
+     - passes, control outputs known for 256 cycles after reset
+     -
+     - 14.1 / 13.1
+
+The target times of the top-level cases include the synthesis of the netlist
+and the Verilator build of the switch around it. The build of the large
+switch on the egress netlist took about 400 s, and no process of that target
+used more than 1.1 GB.
+
+Icarus prints three messages that it does not support the ``ifnone`` timing
+paths of ``DFFASRHQNx1_ASAP7_75t_R``. That cell is in none of the netlists,
+whose only sequential cell is ``DFFHQx4_ASAP7_75t_R``.
 
 The first egress netlist left ``tx_tlast`` unknown after reset for as long
 as no beat had been written, because it was the last mark of the entry at
 the head of the output beat store (``out_q`` in ``mv_egress``), which is not
-reset. ``tx_tlast`` is now low while ``tx_tvalid`` is low. The gate-level
-case of the egress was run on the first netlist only, and the layout runs
-above used it too.
+reset. ``tx_tlast`` is now low while ``tx_tvalid`` is low, and both gate-level
+checks pass on a netlist of that RTL. The layout runs above are older than
+these netlists, and the egress run used the first one.
 
 Not run
 -------
