@@ -312,7 +312,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--ids", nargs="*", default=[])
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--prove-only", action="store_true")
     arguments = parser.parse_args()
