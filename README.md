@@ -175,14 +175,14 @@ before the claim and accept rules.
 drawn first, less four whose lines are gone, and later draws from the lines
 changed since (the last eight from the claim, accept and extension rules,
 the egress choice and the weight lane). Two are waived with a reason in
-`dv/mutants/waivers.tsv`. Of the eight new rows, M48 to
-M53 were killed by their tests, M55 survives `test-weight` and M54
-survives `test-sched`, and both are listed in `dv/known_issues.txt` (see
-Known issues). M22, on a changed scheduler file, was proved equivalent by
-eqy again. The eqy proofs of M21, M36 and M44 in the changed weight lane
-were not run again before landing, and the three rows are listed until
-they are. No whole-table run
-on the current design had finished when these figures were written.
+`dv/mutants/waivers.tsv`, and eleven are proved equivalent
+(`dv/mutants/equivalent.tsv`): nine by a yosys `equiv_simple` proof of the
+whole unit, M38 by eqy and M42 by SymbiYosys. A proved row does not run its
+test. Of the eight newest rows, M48 to M53 and M55 are killed (M55 by the
+visit-order case of `test-weight`) and M54 is proved equivalent. The
+equivalent and waived rows and M55 were run with `dv/mutants/run.py --ids`
+on the current design (MUTANT_RESULT). No whole-table run on the current
+design has finished.
 
 ## Known issues
 
@@ -226,20 +226,20 @@ on the current design had finished when these figures were written.
   right in that case.
 - `make pnr` has laid out no block to its end. The whole switch at the
   layout build's size (4 ports, 256 bits, 64 buffer cells) gives 535,078
-  gates to the mapper, far past 40,000 cells, so the scheduler (27,886
+  gates to the mapper, far past 40,000 cells, so the scheduler (29,460
   cells) and the crossbar (46,056) are laid out at small-build size and
-  the egress unit (40,590) at full size, and the input tile is not laid
-  out. In the only runs so far the egress reached global routing with
-  +88 ps setup slack and 41% utilization, the scheduler global routing
-  with +280 ps, and the crossbar clock tree synthesis with +1,097 ps. A
-  detailed router needs 9 to 10 GB, and the runs were stopped or killed for
-  memory before detailed routing finished, so routing, DRC and hold at the
-  fast corner are not known. The gate-level case passes on the scheduler
-  and crossbar netlists (`on_off_mixed_small`) and on the egress netlist
-  (`unicast_short_large`), and the scheduler and crossbar netlists leave
-  reset from unknown state with every control output known. The egress netlist of the gate-level
-  case came from the RTL before `tx_tlast` was gated by `tx_tvalid`, and a
-  netlist of the current RTL passes the reset check.
+  the egress unit (39,833) at full size, and the input tile is not laid
+  out. The egress unit on the current RTL passed global routing with
+  +1.18 ps setup slack over both corners, no hold violation and 41%
+  utilization, and its detailed router was still in its first pass (12.4
+  GB) when these figures were written. The scheduler (global routing,
+  +280 ps) and the crossbar (clock tree, +1,097 ps) were last run on
+  earlier RTL and stopped for memory before detailed routing. Routing, DRC
+  and the final slacks at both corners are therefore not known for any
+  block. The gate-level case passes on the scheduler and crossbar netlists
+  of the current RTL (`on_off_mixed_small`) and on the egress netlist
+  (`unicast_short_large`), and all three netlists leave reset from unknown
+  state with every control output known (`make pnr-gate`).
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
