@@ -1701,6 +1701,40 @@ which is 5,770 and 18,811 slots before the window against the 4,096 and
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
+``make test-top-large`` has not been run whole on the current design. A
+large-build case takes about 87 times the CPU time of its small twin
+(``registers_large`` 434 CPU seconds, ``registers_small`` 5), so the 46
+cases need many CPU hours. With the current testbench, which adds the
+interface timing checks of the registers, interrupt, flush and flow-control
+scenarios, these cases were run by ``dv/run_tests.py --builds large
+--only`` on the model of ``make topdv-large``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``registers_large``
+     - pass, 434 CPU seconds
+   * - ``malformed_large``
+     - pass, 2,689 CPU seconds, ``irq`` rose 9 cycles after the last beat
+       of the malformed cell
+   * - ``unicast_short_large``
+     - pass
+   * - ``target_share124_k12_large``, ``share124_k12_age_max_large``
+     - not finished after 79 CPU minutes each, on two cores of their own
+       (an earlier attempt under load stopped at the runner's limit of
+       7,200 s wall after 48 CPU minutes)
+   * - ``flush_reenable_large``, ``flow_drain_xon_large``,
+       ``target_share31_large``, ``share31_periodic_large``,
+       ``target_lossless_large``
+     - still running when these notes were written
+
+The other large cases were not run with the current testbench.
+
+The runs below were made on the same RTL with the testbench before those
+checks.
+
 The five share rows were run again on the current design by
 ``dv/run_tests.py --builds large --only`` with two workers:
 ``target_share31_large`` 0.4% and ``share31_periodic_large`` 0.2% (met),

@@ -169,7 +169,14 @@ the last egress change (the egress choice in the cycle the offer moves).
 The other large cases of `make test-top-large` were not run on the current
 design, and `target_share124_large` (k = 10) stopped at the runner's limit
 of 5,400 s wall on the loaded machine, so its figure is from the design
-before the claim and accept rules.
+before the claim and accept rules. Those large runs used the testbench
+before the interface timing checks were added. With the current testbench
+`registers_large`, `malformed_large` and `unicast_short_large` pass.
+`target_share124_k12_large` and `share124_k12_age_max_large`, run again on
+two cores of their own, had not finished after 79 CPU minutes each when
+these figures were written, and `target_share31_large`,
+`share31_periodic_large`, `target_lossless_large`, `flush_reenable_large`
+and `flow_drain_xon_large` were still running.
 
 `dv/mutants/table.tsv` holds 51 deliberate one-line test faults: the 30
 drawn first, less four whose lines are gone, and later draws from the lines
@@ -181,8 +188,13 @@ whole unit, M38 by eqy and M42 by SymbiYosys. A proved row does not run its
 test. Of the eight newest rows, M48 to M53 and M55 are killed (M55 by the
 visit-order case of `test-weight`) and M54 is proved equivalent. The
 equivalent and waived rows and M55 were run with `dv/mutants/run.py --ids`
-on the current design (MUTANT_RESULT). No whole-table run on the current
-design has finished.
+on the current design on the loaded machine: every baseline passed, M22,
+M23, M29, M30, M36, M37, M38, M42 and M54 were proved, M55 was killed, and
+M16 and M17 survived as waived. The proof of M21 was stopped at the limit
+of the time (then 30 minutes wall, now an hour) and the row then survived
+`test-weight`; it was proved in 269 to 440 s wall in runs of the proof
+alone. M44 had not finished. No whole-table run on the current design has
+finished.
 
 ## Known issues
 
@@ -264,6 +276,11 @@ design has finished.
   Verilator measures procedural code and conditional operators only, so the
   rest of the continuous assignments is not measured, and the large-build
   top-level cases are not in the run.
+- `make test-top-large` has not been run whole on the current design. A
+  large-build case takes about 87 times the CPU time of its small-build
+  twin (`registers_large` 434 CPU seconds against 5), so the 46 cases need
+  many CPU hours, and the share cases over 50 CPU minutes each. The cases
+  that were run are listed under Measured results.
 - `make elab` reads the small and formal builds only. Without `flatten`,
   Yosys was still in its SystemVerilog frontend for the large build after
   ten minutes and 4.8 GB, and flattening takes over 20 minutes. The large
