@@ -174,9 +174,10 @@ before the interface timing checks were added. With the current testbench
 `registers_large`, `malformed_large` and `unicast_short_large` pass.
 `target_share124_k12_large` and `share124_k12_age_max_large`, run again on
 two cores of their own, had not finished after 79 CPU minutes each when
-these figures were written, and `target_share31_large`,
-`share31_periodic_large`, `target_lossless_large`, `flush_reenable_large`
-and `flow_drain_xon_large` were still running.
+these figures were written, and `flush_reenable_large` and
+`flow_drain_xon_large` were still running, as were `target_share31_large`,
+`share31_periodic_large` and `target_lossless_large` on the earlier
+testbench.
 
 `dv/mutants/table.tsv` holds 51 deliberate one-line test faults: the 30
 drawn first, less four whose lines are gone, and later draws from the lines
