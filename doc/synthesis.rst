@@ -850,10 +850,10 @@ A third run of the egress unit, on the current RTL with ``make pnr-layout``
 alone (3 threads, beside top-level cases and proofs on the other cores),
 passed global routing with 9,246 um2 at 41% utilization, a worst setup
 slack of +1.18 ps over both corners and no setup or hold violation, after
-440 hold buffers in the clock tree step. Its detailed router was still in
-its first pass after 52 minutes, at 60% of the work with 4,790 violations
-open and 12.4 GB resident, when these notes were written, so routing, DRC
-and the final slacks of this run are not known. The scheduler and the
+440 hold buffers in the clock tree step. The first pass of its detailed
+router took 70 minutes and left 12,189 violations, at a peak of 13.2 GB,
+and the second pass was running when these notes were written, so routing,
+DRC and the final slacks of this run are not known. The scheduler and the
 crossbar were not laid out again.
 
 The detailed router of the scheduler left 7,996 violations after its first

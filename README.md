@@ -244,8 +244,9 @@ finished.
   the egress unit (39,833) at full size, and the input tile is not laid
   out. The egress unit on the current RTL passed global routing with
   +1.18 ps setup slack over both corners, no hold violation and 41%
-  utilization, and its detailed router was still in its first pass (12.4
-  GB) when these figures were written. The scheduler (global routing,
+  utilization, and the first pass of its detailed router left 12,189
+  violations at a peak of 13.2 GB (the second pass was running when these
+  figures were written). The scheduler (global routing,
   +280 ps) and the crossbar (clock tree, +1,097 ps) were last run on
   earlier RTL and stopped for memory before detailed routing. Routing, DRC
   and the final slacks at both corners are therefore not known for any
