@@ -1549,7 +1549,7 @@ Two runs of ``.ci/run`` were made under ``taskset -c 0,1`` on clean clones
 (``git clone``, then ``env HOME=$(mktemp -d) TMPDIR=$(mktemp -d) bash
 .ci/run``, so that ccache and the SciPy environment started empty), on the
 shared eight-core machine while layout runs, synthesis, proofs and the
-large-build cases of other engineers ran on the other cores. Neither run
+large-build cases ran on the other cores. Neither run
 was let finish, so the two-core time of the whole run is not known, and
 the 75 minutes are not shown to hold.
 
