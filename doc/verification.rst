@@ -1725,7 +1725,9 @@ scenarios, these cases were run by ``dv/run_tests.py --builds large
      - not finished after 79 CPU minutes each, on two cores of their own
        (an earlier attempt under load stopped at the runner's limit of
        7,200 s wall after 48 CPU minutes)
-   * - ``flush_reenable_large``, ``flow_drain_xon_large``
+   * - ``flush_reenable_large``
+     - pass
+   * - ``flow_drain_xon_large``, ``stat_read_large``
      - still running when these notes were written
 
 ``target_share31_large``, ``share31_periodic_large`` and

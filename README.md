@@ -171,11 +171,12 @@ design, and `target_share124_large` (k = 10) stopped at the runner's limit
 of 5,400 s wall on the loaded machine, so its figure is from the design
 before the claim and accept rules. Those large runs used the testbench
 before the interface timing checks were added. With the current testbench
-`registers_large`, `malformed_large` and `unicast_short_large` pass.
+`registers_large`, `malformed_large`, `flush_reenable_large` and
+`unicast_short_large` pass.
 `target_share124_k12_large` and `share124_k12_age_max_large`, run again on
 two cores of their own, had not finished after 79 CPU minutes each when
-these figures were written, and `flush_reenable_large` and
-`flow_drain_xon_large` were still running, as were `target_share31_large`,
+these figures were written, and `flow_drain_xon_large` and
+`stat_read_large` were still running, as were `target_share31_large`,
 `share31_periodic_large` and `target_lossless_large` on the earlier
 testbench.
 
@@ -190,12 +191,12 @@ test. Of the eight newest rows, M48 to M53 and M55 are killed (M55 by the
 visit-order case of `test-weight`) and M54 is proved equivalent. The
 equivalent and waived rows and M55 were run with `dv/mutants/run.py --ids`
 on the current design on the loaded machine: every baseline passed, M22,
-M23, M29, M30, M36, M37, M38, M42 and M54 were proved, M55 was killed, and
+M23, M29, M30, M36, M37, M38, M42, M44 and M54 were proved, M55 was killed, and
 M16 and M17 survived as waived. The proof of M21 was stopped at the limit
 of the time (then 30 minutes wall, now an hour) and the row then survived
 `test-weight`; it was proved in 269 to 440 s wall in runs of the proof
-alone. M44 had not finished. No whole-table run on the current design has
-finished.
+alone. M44 was proved in 1,193 s. No whole-table run on the current
+design has finished.
 
 ## Known issues
 
