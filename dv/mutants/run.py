@@ -210,6 +210,20 @@ def apply(copy, row):
     return True
 
 
+def repository_copy(folder):
+    copy = pathlib.Path(folder) / "repo"
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    return copy
+
+
+def mutated_copy(folder, row):
+    copy = repository_copy(folder)
+    if not apply(copy, row):
+        print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
+        return None
+    return copy
+
+
 def run_stages(copy, test, timeout):
     plan = stages(test)
     if plan is None:
@@ -239,8 +253,7 @@ def run_stages(copy, test, timeout):
 
 def baseline(test, timeout):
     with tempfile.TemporaryDirectory(prefix="mv-base-") as folder:
-        copy = pathlib.Path(folder) / "repo"
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        copy = repository_copy(folder)
         status, settings, output = run_stages(copy, test, timeout)
         if status == "timeout":
             return f"FAIL, timed out after {timeout} s"
@@ -252,10 +265,8 @@ def baseline(test, timeout):
 
 def run_one(row, timeout):
     with tempfile.TemporaryDirectory(prefix="mv-mut-") as folder:
-        copy = pathlib.Path(folder) / "repo"
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(copy, row):
-            print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
+        copy = mutated_copy(folder, row)
+        if copy is None:
             return "gone"
 
         # A row of the equivalence table is proved first. Once proved, its test
@@ -292,10 +303,8 @@ def prove_only(row, timeout):
     # the proof of a listed row alone, timed, without its test
     method, target, extra = load_equivalent()[row["id"]]
     with tempfile.TemporaryDirectory(prefix="mv-proof-") as folder:
-        copy = pathlib.Path(folder) / "repo"
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(copy, row):
-            print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
+        copy = mutated_copy(folder, row)
+        if copy is None:
             return False
         before = resource.getrusage(resource.RUSAGE_CHILDREN)
         start = time.time()
