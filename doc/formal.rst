@@ -378,7 +378,9 @@ errors, and keeps one list of pointers per output and class.
 ``rtl/voq/mv_voq_checker.sv`` keeps the same order in simulation, a ring
 of pointers per output and class, and checks both the service pops
 (``a_service_order``) and the flush walk (``a_walk_order``) against it. It
-stops checking once the tile is frozen. The harness also holds invariants
+registers both results and asserts them at the next clock edge, so that a
+simulator samples two flags rather than the whole ring, and it stops
+checking once the tile is frozen. The harness also holds invariants
 for a full proof: the head, second entry, tail and length of every list,
 each link word of the next-pointer banks, the class and uniqueness of every
 listed pointer, and the bind, extension and dequeue registers of the slot.

@@ -170,10 +170,27 @@ module mv_voq_checker
         && order_q[walk_out_q][walk_cls_q][order_head_q[walk_out_q][walk_cls_q]] == walk_ptr_q);
   end
 
+  // The order results are registered and checked one cycle later, so that
+  // the assertions sample two flags instead of the whole ring of every list
+  // (Verilator copies each sampled array at every evaluation). A failure is
+  // reported at the clock edge after the one at which it is seen.
+  logic service_order_q;
+  logic walk_order_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      service_order_q <= 1'b1;
+      walk_order_q    <= 1'b1;
+    end else begin
+      service_order_q <= &service_order;
+      walk_order_q    <= walk_order;
+    end
+  end
+
   a_service_order :
-  assert property (@(posedge clk) disable iff (!rst_n) &service_order);
+  assert property (@(posedge clk) disable iff (!rst_n) service_order_q);
   a_walk_order :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_order);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_order_q);
 
   for (genvar j = 0; j < NumPorts; j++) begin : g_port
     len_t class_sum;
