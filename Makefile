@@ -1,5 +1,5 @@
 BUILDS ?= large small formal
-# the large build flattens to about 1.2 million wires and takes Yosys over 20 minutes
+# Yosys did not finish reading the large build in ten minutes, so make elab leaves it out
 ELAB_BUILDS ?= small formal
 BUILD_DIR ?= build
 VERILATOR ?= verilator

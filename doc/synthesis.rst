@@ -740,10 +740,11 @@ The whole switch is not laid out. Its smallest useful build has 4 ports of
 256 bits, 64 buffer cells per input (one ``fakeram7_64x256`` per beat bank),
 8 egress cells and 16 groups (``MV_BUILD_PNR``, ``rtl/pnr.f``). Yosys hands
 535,078 gates of it to the mapper (``make pnr-synth-switch``), so the mapped
-netlist is far past the 40,000 cells that one layout run can hold in the
-memory of the build machine, where 60,000 cells take 18 GB. The mapping was
-stopped after 20 minutes. The scheduler and the crossbar are therefore laid
-out one at a time at the sizes of the small build, and the egress unit at the
+netlist is far past the 40,000 cells above which the requirements lay a
+block out at a reduced size or unit by unit. The mapping was stopped after
+20 minutes. The scheduler and the crossbar are therefore laid out one at a
+time at the sizes of the small build, the smallest they have (the crossbar
+keeps 46,056 cells there), and the egress unit at the
 full size of the large build (39,833 cells, ``make synth-egress``). The small
 egress unit has the same logic on narrower beats and gets no run of its own.
 The input tile is not laid out. The small tile keeps a
@@ -852,19 +853,17 @@ passed global routing with 9,246 um2 at 41% utilization, a worst setup
 slack of +1.18 ps over both corners and no setup or hold violation, after
 440 hold buffers in the clock tree step. The first pass of its detailed
 router took 70 minutes and left 12,189 violations, at a peak of 13.2 GB,
-and the second pass was running when these notes were written, so routing,
-DRC and the final slacks of this run are not known. The scheduler and the
-crossbar were not laid out again.
+and the run was stopped in its second pass, so routing, DRC and the final
+slacks of this run are not known. The scheduler and the crossbar were not
+laid out again.
 
 The detailed router of the scheduler left 7,996 violations after its first
 pass. In its second pass it reached 9.0 GB and was ended by the kernel when
 the machine ran out of memory. The crossbar run was stopped after its clock
-tree step to leave memory to the other two. It resumes from global routing
-when ``syn/pnr/run_pnr.sh xbar build/pnr/xbar`` is run again. The egress run
-was still in its first detailed routing pass, at 10 GB, when these notes were
-written (log ``build/pnr/egress/logs/asap7/egress/base/5_2_route.tmp.log``).
-At these sizes the detailed router needs 9 to 10 GB per block, so the blocks
-must run one at a time, as ``make pnr-layout`` does.
+tree step to leave memory to the other two. The second egress run was
+stopped in its first detailed routing pass at 10 GB. At these sizes the
+detailed router needs 9 to 13.2 GB per block, so the blocks must run one at
+a time, as ``make pnr-layout`` does.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -983,15 +982,17 @@ The first egress netlist left ``tx_tlast`` unknown after reset for as long
 as no beat had been written, because it was the last mark of the entry at
 the head of the output beat store (``out_q`` in ``mv_egress``), which is not
 reset. ``tx_tlast`` is now low while ``tx_tvalid`` is low, and both gate-level
-checks pass on a netlist of that RTL. The layout runs above are older than
-these netlists, and the egress run used the first one.
+checks pass on a netlist of that RTL. The second layout runs of the table
+are older than these netlists, and the second egress run used the first
+one. The third egress run is on the current RTL.
 
 Not run
 -------
 
 * Every synthesis figure is before placement at the slow corner. Placement,
-  routing and fast-corner timing were run only for the blocks of the layout
-  section.
+  global routing and fast-corner timing after global routing were run only
+  for the blocks of the layout section, and no block finished detailed
+  routing.
 * The input tile, the group table, the control and statistics unit and the
   whole switch were not laid out, so no path between units was placed and
   routed.

@@ -645,7 +645,7 @@ its grant when another aged head, or the cells behind it, compete for the
 same output or input. Both write ``AGE_LIMIT`` (150 slots in the cases) and
 keep the reset ``CLASS_TIER``, so that class c has tier c. The aged cells
 are class 0. A busy input sends one class 6 cell per slot to its output for
-the whole test. A helper input (input 4) first sends 200 class 7 cells to
+the whole test. A blocking input (input 4) first sends 200 class 7 cells to
 the same output at line rate, which take the output from the busy input,
 and the test goes on once the last of them has left. The busy input is then
 left with a queue of about 200 cells that it keeps at line rate, while the
@@ -1202,7 +1202,8 @@ Running
 -------
 
 ``make test-top`` builds the small build into ``build/topdv/small`` and runs
-every small-build line of ``dv/tests/cases/top_tests.txt`` on two workers.
+every small-build line of ``dv/tests/cases/top_tests.txt`` on
+``TOPDV_JOBS`` workers (half the cores, at least two).
 ``make test-top-large`` does the same for the large build in
 ``build/topdv/large``. The runner lists every case of the other build as
 not run. A word ``@NAME`` on a line tags the case, and ``dv/run_tests.py
@@ -1311,13 +1312,13 @@ Test time
 ---------
 
 ``make test`` first builds the small top-level model on every job, because
-its 49 cases are the longest chain of the run. It then runs ``test-top``,
+its cases are the longest chain of the run. It then runs ``test-top``,
 ``test-top-large-short``, ``test-sched``, ``test-weight`` and the other unit
 targets side by side. Every model is verilated on its own and compiled by a
 recursive make that takes its jobs from the calling make, so ``make -j2``
 compiles at most two files at once, and a model is rebuilt only when one of
 its sources changes. The runner of the top-level cases takes one job and
-runs two cases.
+runs ``TOPDV_JOBS`` cases at a time.
 
 The generated C++ is compiled with these flags (``OPT_FAST`` for the
 evaluation code, ``OPT_SLOW`` for constructors and initial values,
@@ -2070,7 +2071,7 @@ stops if a stage fails. Every row is then applied to its own copy of the
 repository and run stage by stage. A stage builds only the model it runs,
 and the row is killed at the first stage whose test fails, so only a
 survivor runs the whole test. A row whose model does not build, that times
-out (30 minutes for all its stages) or that has lost its line is a failure
+out (an hour for all its stages, ``--timeout``) or that has lost its line is a failure
 of the run, never a kill. The copies compile through the same ccache as
 the worktree and recompile only the generated files that differ. Verilator
 numbers its temporaries over the whole model, so one changed line still
@@ -2083,7 +2084,7 @@ its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
 other survivor fails the target. ``--ids`` runs the named rows only.
 
-The table has 43 rows, 22 in control and 21 in data lines. Rows M01 to
+The table has 52 rows, 26 in control and 26 in data lines. Rows M01 to
 M38 (36 rows then, two earlier rows having lost their lines) gave 26 killed,
 8 proved equivalent and the 2 waived survivors in a whole-table run of
 ``make mutants``, before rows M39 to M46 were added. Rows M39 to M46 were

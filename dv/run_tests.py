@@ -113,7 +113,7 @@ def main():
     log_dir = os.path.join(arguments.build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
-    # longest cases first keeps both workers busy to the end; a warmup runs slots too
+    # longest cases first keeps every worker busy to the end; a warmup runs slots too
     def weight(case):
         slots = sum(int(option.split("=", 1)[1]) for option in case["options"]
                     if option.startswith(("slots=", "warmup=")))

@@ -4,8 +4,9 @@
 MODEL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j 2)
 
 # Unit benches are built at -Og unless their runs are very short or very long.
-# The large admission bench compiles in 78 CPU seconds at -Og against 69 at
-# -O0 and 99 at -O1, and runs a seed in 3.7 s against 20.4 s and 2.2 s.
+# The large admission bench (make test-admission) compiles in 78 CPU seconds
+# at -Og against 69 at -O0 and 99 at -O1, and runs a seed in 3.7 CPU seconds
+# against 20.4 and 2.2.
 UNIT_OPT ?= OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og
 
 # ccache, where installed, serves repeated builds and the mutant copies of the

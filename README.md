@@ -54,7 +54,7 @@ make -j"$(nproc)" lint test elab formal coverage mutants
 | `test-top-large-short` | the large-build cases tagged `@test` in `dv/tests/cases/top_tests.txt` (`unicast_short_large`) |
 | `coverage` | `make test`, then the line and branch figures per RTL unit and the cover points of `doc/verification.rst` (section Coverage) from the data of that run (`coverage-report` alone reads the data of an earlier run). It fails under 90% lines or branches, on a missed cover point or on missing data |
 | `formal` | SymbiYosys on the formal build: full proofs of the free list, the reference counts, scheduler booking and ingress record readiness, the queue order of the queue manager bounded to depth 20, and the cover tasks (`doc/formal.rst`) |
-| `formal-deep` | the longer bounded checks outside CI: queue order to depth 36, the admission unit to depth 48 and the reference count unit |
+| `formal-deep` | the longer bounded checks outside CI: queue order to depth 36, the admission unit to depth 48, and deeper bounded runs of the free list, reference count, scheduler and ingress harnesses |
 | `synth` | synthesis and static timing of the whole scheduler of the large build on ASAP7 |
 | `synth-arb` | synthesis and static timing of one 32-way two-stage key arbiter |
 | `synth-tile`, `synth-egress`, `synth-xbar` | synthesis and static timing of one large-build input tile (memories on ASAP7 macros), one egress unit and the crossbar |
@@ -64,10 +64,10 @@ make -j"$(nproc)" lint test elab formal coverage mutants
 | `pnr` | layout of the scheduler and crossbar at small-build size and of the large-build egress unit on ASAP7, one after the other (`pnr-layout`), the sign-off figures from the flow reports (`pnr-check`), and the gate-level checks of each unit's netlist (`pnr-gate`): one top-level case with the netlist in place of the unit, and a reset from unknown state in Icarus. Outside CI |
 
 SciPy is installed from PyPI into a virtual environment outside the
-repository (`MV_VENV`, by default `/tmp/mv-venv`). Where ccache is
+repository (`MV_VENV`, by default `$TMPDIR/mv-venv`, or `/tmp/mv-venv` without `TMPDIR`). Where ccache is
 installed, the model builds compile through it (`OBJCACHE=` turns it off),
 and `.ci/run` installs it and keeps its cache outside the repository
-(`CCACHE_DIR`, by default `/tmp/mv-ccache`). The register map for software
+(`CCACHE_DIR`, by default `$TMPDIR/mv-ccache`, or `/tmp/mv-ccache`). The register map for software
 is `sw/mv_regs.h`. The specification is `doc/interface.rst`, the
 unit contracts are in `doc/microarchitecture.rst`, the weight rules in
 `doc/weights.rst`, the synthesis runs in `doc/synthesis.rst`, and the test
@@ -286,9 +286,8 @@ design has finished.
   that were run are listed under Measured results.
 - `make elab` reads the small and formal builds only. Without `flatten`,
   Yosys was still in its SystemVerilog frontend for the large build after
-  ten minutes and 4.8 GB, and flattening takes over 20 minutes. The large
-  build is linted by Verilator and slang, and Verilator's lint of it needs
-  about 6.5 GB.
+  ten minutes and 4.8 GB, and was stopped. The large build is linted by
+  Verilator and slang, and Verilator's lint of it needed 6.9 GB.
 - Between visits a key holds the rate of the queue's last visit, so the
   time-averaged rate behind the key of a queue with sparse arrivals is above
   the per-slot model, by a factor of up to 2.10 at k = 4 for one arrival in
