@@ -139,6 +139,8 @@ module mv_admission
 
   logic dbe_q;
   mem_id_t dbe_mem_q;
+  mem_mask_t dbe_found;
+  mem_mask_t dbe_mask_q;
   ptr_t dbe_addr_q;
 
   // error injection
@@ -450,14 +452,25 @@ module mv_admission
   assign err.sbe_count[Index][MemNextPtr] = ecc_link.sbe_count;
 
   // uncorrectable errors and the fence
+  always_comb begin
+    dbe_found = '0;
+    dbe_found[MemFreeList] = pop_double_error;
+    dbe_found[MemRefCount] = rc_double_error;
+    dbe_found[MemNextPtr] = ecc_link.dbe;
+  end
+
+  // Every memory that found an error is counted, but the first by priority
+  // alone gives the memory and address of the sticky record.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dbe_q <= 1'b0;
       dbe_mem_q <= MemFreeList;
+      dbe_mask_q <= '0;
       dbe_addr_q <= '0;
       fence_q <= 1'b0;
     end else begin
-      dbe_q <= pop_double_error || rc_double_error || ecc_link.dbe;
+      dbe_q <= dbe_found != '0;
+      dbe_mask_q <= dbe_found;
       if (pop_double_error) begin
         dbe_mem_q  <= MemFreeList;
         dbe_addr_q <= pop_addr;
@@ -468,12 +481,13 @@ module mv_admission
         dbe_mem_q  <= MemNextPtr;
         dbe_addr_q <= ecc_link.dbe_addr;
       end
-      if (pop_double_error || rc_double_error || ecc_link.dbe) fence_q <= 1'b1;
+      if (dbe_found != '0) fence_q <= 1'b1;
     end
   end
 
   assign err.dbe[Index] = dbe_q;
   assign err.dbe_mem[Index] = dbe_mem_q;
+  assign err.dbe_mask[Index] = dbe_mask_q;
   assign err.dbe_addr[Index] = dbe_addr_q;
 
   assign sched.fenced[Index] = fence_q;

@@ -37,6 +37,7 @@ module mv_admission_checker
     input logic fenced,
     input logic dbe,
     input mem_id_t dbe_mem,
+    input mem_mask_t dbe_mask,
 
     input logic [NumClasses-1:0] lossless,
     input logic [NumClasses-1:0] xoff,
@@ -86,6 +87,10 @@ module mv_admission_checker
       a_flush_hold_room : assert (!flush_overflow);
       a_one_count_op : assert (!(init_valid && dec_valid));
       a_fenced_after_dbe : assert (!dbe || fenced);
+      a_dbe_mask_with_dbe : assert (dbe == (dbe_mask != '0));
+      a_dbe_mem_first :
+      assert (!dbe || dbe_mem == (dbe_mask[MemFreeList] ? MemFreeList :
+          dbe_mask[MemRefCount] ? MemRefCount : MemNextPtr));
       a_no_push_when_fenced : assert (!(fenced && push_valid));
       a_ok_in_answer : assert (!rsp_ok || rsp_valid);
       a_no_double_free_now : assert (!push_valid || !free_q[push_ptr]);
@@ -266,6 +271,9 @@ module mv_admission_checker
   c_dbe_next_ptr :
   cover property (disable iff (!rst_n) dbe && dbe_mem == MemNextPtr);
 
+  c_dbe_two_memories :
+  cover property (disable iff (!rst_n) dbe && !$onehot(dbe_mask));
+
   c_fence_paused_and_running :
   cover property (disable iff (!rst_n) fenced && !$past(
       fenced
@@ -310,6 +318,7 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .fenced         (fence_q),
     .dbe            (dbe_q),
     .dbe_mem        (dbe_mem_q),
+    .dbe_mask       (dbe_mask_q),
     .lossless       (cfg.active.lossless),
     .xoff           (xoff),
     .admit          (admit),

@@ -7,8 +7,7 @@ module mv_stats
     input logic rst_n,
     mv_stats_if.csr stats,
     input sbe_count_t sbe_count[NumPorts][NumMems],
-    input port_mask_t dbe,
-    input mem_id_t dbe_mem[NumPorts],
+    input mem_mask_t dbe_mask[NumPorts],
     input logic clear_req,
     output logic clear_busy,
     input logic read_req,
@@ -51,13 +50,12 @@ module mv_stats
   port_mask_t malformed_q;
   port_mask_t served_q;
   port_mask_t discarded_q;
-  port_mask_t dbe_q;
   class_t in_class_q[NumPorts];
   class_t flush_class_q[NumPorts];
   class_t out_class_q[NumPorts];
   class_t discard_class_q[NumPorts];
   len_t flush_count_q[NumPorts];
-  mem_id_t dbe_mem_q[NumPorts];
+  mem_mask_t dbe_mask_q[NumPorts];
   sbe_count_t sbe_q[NumPorts][NumMems];
 
   always_ff @(posedge clk) begin
@@ -68,9 +66,9 @@ module mv_stats
       malformed_q <= '0;
       served_q <= '0;
       discarded_q <= '0;
-      dbe_q <= '0;
       for (int p = 0; p < NumPorts; p++) begin
         flush_count_q[p] <= '0;
+        dbe_mask_q[p] <= '0;
         for (int m = 0; m < NumMems; m++) sbe_q[p][m] <= '0;
       end
     end else begin
@@ -80,9 +78,9 @@ module mv_stats
       malformed_q <= stats.malformed;
       served_q <= stats.served;
       discarded_q <= stats.discarded;
-      dbe_q <= dbe;
       for (int p = 0; p < NumPorts; p++) begin
         flush_count_q[p] <= stats.flush_count[p];
+        dbe_mask_q[p] <= dbe_mask[p];
         for (int m = 0; m < NumMems; m++) sbe_q[p][m] <= sbe_count[p][m];
       end
     end
@@ -94,7 +92,6 @@ module mv_stats
       flush_class_q[p] <= stats.flush_class[p];
       out_class_q[p] <= stats.out_class[p];
       discard_class_q[p] <= stats.discard_class[p];
-      dbe_mem_q[p] <= dbe_mem[p];
     end
   end
 
@@ -121,7 +118,7 @@ module mv_stats
       malformed_inc[p] = malformed_q[p];
       for (int m = 0; m < NumMems; m++) begin
         corrected_inc[m][p] = sbe_q[p][m];
-        uncorrectable_inc[m][p] = dbe_q[p] && (dbe_mem_q[p] == mem_id_t'(m));
+        uncorrectable_inc[m][p] = dbe_mask_q[p][m];
       end
     end
   end

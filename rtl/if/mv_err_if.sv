@@ -5,6 +5,7 @@ interface mv_err_if;
   sbe_count_t sbe_count[NumPorts][NumMems];
   port_mask_t dbe;
   mem_id_t dbe_mem[NumPorts];
+  mem_mask_t dbe_mask[NumPorts];
   ptr_t dbe_addr[NumPorts];
 
   // one-shot bit flip on the next write to one memory of one input
@@ -17,6 +18,7 @@ interface mv_err_if;
       input sbe_count,
       input dbe,
       input dbe_mem,
+      input dbe_mask,
       input dbe_addr,
       output inject_valid,
       output inject_input,
@@ -27,6 +29,7 @@ interface mv_err_if;
       output sbe_count,
       output dbe,
       output dbe_mem,
+      output dbe_mask,
       output dbe_addr,
       input inject_valid,
       input inject_input,

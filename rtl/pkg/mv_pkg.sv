@@ -135,6 +135,7 @@ package mv_pkg;
   typedef logic [PendWidth-1:0] pend_t;
   typedef logic [EgressCreditWidth-1:0] credit_t;
   typedef logic [MemIdWidth-1:0] mem_id_t;
+  typedef logic [NumMems-1:0] mem_mask_t;
   typedef logic [AlphaWidth-1:0] alpha_t;
   typedef logic [SbeCountWidth-1:0] sbe_count_t;
 

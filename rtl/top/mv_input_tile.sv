@@ -45,6 +45,7 @@ module mv_input_tile
     output sbe_count_t sbe_count    [NumMems],
     output logic       dbe,
     output mem_id_t    dbe_mem,
+    output mem_mask_t  dbe_mask,
     output ptr_t       dbe_addr,
     input  logic       inject_valid,
     input  mem_id_t    inject_mem,
@@ -129,6 +130,7 @@ module mv_input_tile
   assign sbe_count = err.sbe_count[Row];
   assign dbe = err.dbe[Row];
   assign dbe_mem = err.dbe_mem[Row];
+  assign dbe_mask = err.dbe_mask[Row];
   assign dbe_addr = err.dbe_addr[Row];
 
   assign tile_busy = flush.tile_busy[Row];

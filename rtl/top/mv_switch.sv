@@ -100,6 +100,7 @@ module mv_switch
         .sbe_count         (err.sbe_count[input_index]),
         .dbe               (err.dbe[input_index]),
         .dbe_mem           (err.dbe_mem[input_index]),
+        .dbe_mask          (err.dbe_mask[input_index]),
         .dbe_addr          (err.dbe_addr[input_index]),
         .inject_valid      (inject_here),
         .inject_mem        (err.inject_mem),

@@ -153,6 +153,7 @@ module tb_admission;
   int dbe_cycle;
   mem_id_t dbe_mem_seen;
   ptr_t dbe_addr_seen;
+  int dbe_mem_counts[NumMems];
   int next_inject_seen;
   bit next_inject_double_seen;
   bit fence_seen;
@@ -258,6 +259,7 @@ module tb_admission;
     used_total = 0;
     fence_seen = 1'b0;
     dbe_seen = 0;
+    for (int m = 0; m < NumMems; m++) dbe_mem_counts[m] = 0;
     push_seen_fenced = 1'b0;
     last_request = -100;
   endfunction
@@ -588,7 +590,10 @@ module tb_admission;
     if (fence_seen && alloc.rsp_valid && alloc.rsp_ok && cycle > fence_cycle)
       fail("allocation granted after the fence");
 
-    for (int m = 0; m < NumMems; m++) sbe_seen += int'(err.sbe_count[Index][m]);
+    for (int m = 0; m < NumMems; m++) begin
+      sbe_seen += int'(err.sbe_count[Index][m]);
+      if (err.dbe_mask[Index][m]) dbe_mem_counts[m]++;
+    end
     if (err.dbe[Index]) begin
       dbe_seen++;
       dbe_mem_seen = err.dbe_mem[Index];
@@ -1540,6 +1545,95 @@ module tb_admission;
     check_fenced();
   endtask
 
+  // A next-pointer error is reported by the link in the cycle in which the
+  // unit finds its own error. The unit's decoder flags only set the time.
+  task automatic link_error_beside(bit count_error, int addr);
+    int waited;
+    waited = 0;
+    #1;
+    while (!(count_error ? dut.rc_double_error : dut.pop_double_error)) begin
+      if (waited++ > 2 * SlotCycles) begin
+        fail("two memories: the injected word was never read");
+        return;
+      end
+      tick();
+      #1;
+    end
+    ecc_link.dbe = 1'b1;
+    ecc_link.dbe_addr = ptr_t'(addr);
+  endtask
+
+  // one uncorrectable report for each of two memories, the record of the first
+  function automatic void expect_two_reports(string label, mem_id_t first_mem, mem_id_t other_mem,
+                                             int addr);
+    for (int m = 0; m < NumMems; m++) begin
+      int expected;
+      expected = (m == int'(first_mem) || m == int'(other_mem)) ? 1 : 0;
+      if (dbe_mem_counts[m] != expected)
+        fail($sformatf(
+             "%s: %0d uncorrectable reports for memory %0d, expected %0d",
+             label,
+             dbe_mem_counts[m],
+             m,
+             expected
+             ));
+    end
+    if (dbe_seen != 1 || dbe_mem_seen != first_mem || int'(dbe_addr_seen) != addr)
+      fail($sformatf(
+           "%s: error record %0d mem %0d addr %0d, expected mem %0d addr %0d",
+           label,
+           dbe_seen,
+           dbe_mem_seen,
+           dbe_addr_seen,
+           first_mem,
+           addr
+           ));
+  endfunction
+
+  // double-bit errors found by two memories of the input in one cycle
+  task automatic two_memory_errors();
+    int reserved_all[NumClasses];
+    int held[$];
+    int first;
+    int second;
+    bit ok;
+    int ptr;
+
+    // a recycled free-list word beside a next-pointer read
+    start_case("double-bit errors in two memories", 1'b1);
+    for (int index = 0; index < Cells; index++) begin
+      allocate(index % NumClasses, ok, ptr);
+      if (!ok) fail("two memories: fill refused");
+      held.push_back(ptr);
+    end
+    for (int c = 0; c < NumClasses; c++) reserved_all[c] = Cells;
+    set_reserved(reserved_all);
+    release_injected(Index, 1'b1, held[6]);
+    while (cycle - last_request < SlotCycles) tick();
+    request(2);
+    link_error_beside(1'b0, Cells - 2);
+    quiet(AllocLatency + 4);
+    expect_two_reports("free list and next pointers", MemFreeList, MemNextPtr, 0);
+    check_fenced();
+
+    // a reference count beside a next-pointer read
+    start_with_two("double-bit errors in two memories, counts", 3, first, second);
+    void'(waiting.pop_front());
+    void'(waiting.pop_front());
+    tick();
+    inject(Index, MemRefCount, 1'b1);
+    tick();
+    init_count(second, 2);
+    quiet(6);
+    tick();
+    decrement(second, 1);
+    link_error_beside(1'b1, Cells - 4);
+    quiet(8);
+    expect_two_reports("reference counts and next pointers", MemRefCount, MemNextPtr, second);
+    cells[second].queued = 1'b0;
+    check_fenced();
+  endtask
+
   function automatic bit [NumClasses-1:0] lossless_marks();
     bit [NumClasses-1:0] marks;
     for (int c = 0; c < NumClasses; c++) marks[c] = limits.lossless[c];
@@ -1708,6 +1802,7 @@ module tb_admission;
         free_list_errors();
         count_errors();
         next_pointer_errors();
+        two_memory_errors();
         fenced_xoff_cases();
         apply_reset(3);
       end

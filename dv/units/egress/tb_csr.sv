@@ -143,6 +143,13 @@ module tb_csr;
     end
   endtask
 
+  // the memory that ECC_FIRST records among those of one input
+  function automatic mem_id_t first_mem(mem_mask_t mask);
+    if (mask[MemFreeList]) return MemFreeList;
+    if (mask[MemRefCount]) return MemRefCount;
+    return MemNextPtr;
+  endfunction
+
   task automatic clear_events();
     set_sbe('0);
     err.dbe = '0;
@@ -156,6 +163,7 @@ module tb_csr;
     flush.done = '0;
     for (int i = 0; i < NumPorts; i++) begin
       err.dbe_mem[i] = '0;
+      err.dbe_mask[i] = '0;
       stats.in_class[i] = '0;
       stats.out_class[i] = '0;
       stats.flush_class[i] = '0;
@@ -211,7 +219,9 @@ module tb_csr;
               '1 : (($urandom_range(0, 3) == 0) ? sbe_count_t'($urandom) : '0);
         end
         err.dbe[p] = full || ($urandom_range(0, 7) == 0);
-        err.dbe_mem[p] = mem_id_t'($urandom_range(0, NumMems - 1));
+        err.dbe_mask[p] = !err.dbe[p] ? '0 :
+            full ? '1 : mem_mask_t'($urandom_range(1, (1 << NumMems) - 1));
+        err.dbe_mem[p] = first_mem(err.dbe_mask[p]);
       end
       flush.done = full ? '1 : port_mask_t'({$urandom, $urandom} & {$urandom, $urandom});
     end else if (traffic == TrafficOneFlush) begin
@@ -255,7 +265,7 @@ module tb_csr;
           tally[6][p][m] += err.sbe_count[p][m];
           corrected_tally += err.sbe_count[p][m];
         end
-        if (err.dbe[p]) tally[7][p][err.dbe_mem[p]]++;
+        for (int m = 0; m < NumMems; m++) if (err.dbe_mask[p][m]) tally[7][p][m]++;
       end
       if (corrected_tally > 64'hFFFF_FFFF) corrected_tally = 64'hFFFF_FFFF;
     end
@@ -986,6 +996,8 @@ module tb_csr;
     // corrected errors are counted per word, uncorrectable ones fence and record
     begin
       int first_input;
+      longint unsigned count_before[NumMems];
+      longint unsigned count_after;
       expect_write(AddrIntEnable, 32'h3, 0);
       for (int n = 0; n < 10; n++) begin
         @(negedge clk);
@@ -1002,7 +1014,9 @@ module tb_csr;
       expect_read(AddrIntStatus, 0, 0);
       if (irq !== 1'b0) fail("irq after clear");
 
-      // two inputs fail in one cycle with a corrected error beside them
+      // two inputs fail in one cycle with a corrected error beside them, and
+      // input 0 finds the error in its reference counts and next pointers
+      for (int m = 0; m < NumMems; m++) read_counter(7, 0, m, count_before[m]);
       @(negedge clk);
       first_input = (BuildN > 2) ? 2 : 1;
       err.dbe = '0;
@@ -1010,12 +1024,25 @@ module tb_csr;
       err.dbe[0] = 1'b1;
       set_sbe(port_mask_t'(1));
       err.dbe_mem[first_input] = 2'd2;
+      err.dbe_mask[first_input] = 3'b100;
       err.dbe_addr[first_input] = ptr_t'(5);
       err.dbe_mem[0] = 2'd1;
+      err.dbe_mask[0] = 3'b110;
       err.dbe_addr[0] = ptr_t'(9);
       @(negedge clk);
-      err.dbe = '0;
-      set_sbe('0);
+      clear_events();
+      repeat (4) @(negedge clk);
+      quiet_slots(StatAgeSlots);
+      for (int m = 0; m < NumMems; m++) begin
+        read_counter(7, 0, m, count_after);
+        if (count_after != count_before[m] + ((m == 0) ? 0 : 1))
+          fail($sformatf(
+               "uncorrectable count of input 0 memory %0d went from %0d to %0d",
+               m,
+               count_before[m],
+               count_after
+               ));
+      end
       repeat (4) @(negedge clk);
       expect_read(12'h090, 32'(1 << first_input) | 32'h1, 0);
       reg_read(12'h094, data, error);
@@ -1028,9 +1055,10 @@ module tb_csr;
       @(negedge clk);
       err.dbe[BuildN-1] = 1'b1;
       err.dbe_mem[BuildN-1] = 2'd0;
+      err.dbe_mask[BuildN-1] = 3'b001;
       err.dbe_addr[BuildN-1] = ptr_t'(1);
       @(negedge clk);
-      err.dbe = '0;
+      clear_events();
       begin
         logic [31:0] again;
         reg_read(12'h094, again, error);
@@ -1317,7 +1345,10 @@ module tb_csr;
   // interrupt sources by INT_STATUS bit
   task automatic set_source(int bit_index, bit value);
     unique case (bit_index)
-      IntUncorrectable: err.dbe[0] = value;
+      IntUncorrectable: begin
+        err.dbe[0] = value;
+        err.dbe_mask[0] = value ? 3'b001 : '0;
+      end
       IntCorrected: err.sbe_count[0][NumMems-1] = sbe_count_t'(value);
       IntMalformed: stats.malformed[NumPorts-1] = value;
       IntLosslessDrop: stats.lossless_drop[0] = value;
