@@ -969,7 +969,7 @@ sets every counter to zero without showing a clear in ``CTRL`` or ``STATUS``.
      - uncorrectable
      - input
      - memory
-     - double-bit errors found
+     - double-bit errors found, one for each memory that finds one in a cycle
 
 Every event is counted, whatever the load. Every cell received counts exactly
 once, as accepted, as dropped or as malformed (Receive). A set number above
@@ -1027,6 +1027,10 @@ Where requests meet
    * - double-bit errors at several inputs in one cycle
      - ``ECC_FIRST`` records the lowest-numbered input, and every one is
        fenced
+   * - double-bit errors in several memories of one input in one cycle
+     - ``ECC_FIRST`` records the free list ahead of the reference counts
+       ahead of the next pointers, and the uncorrectable counter of every
+       one of those memories counts one
    * - a second ``ERR_INJECT`` write to one memory and input before its flip
        is used
      - one flip is made, with [0] of the later write

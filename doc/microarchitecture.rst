@@ -262,6 +262,36 @@ bit from stage b instead of following the frozen counts.
 ``err.sbe_count[i]`` carries the corrections of the cycle per memory, the
 next-pointer count coming from the queue manager.
 
+The double-bit errors of a cycle are registered once and reported in the
+next cycle on four fields of ``mv_err_if``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - type
+     - meaning
+   * - ``dbe[i]``
+     - ``port_mask_t``
+     - some memory of input i found a double-bit error
+   * - ``dbe_mask[i]``
+     - ``mem_mask_t``
+     - one bit per memory (``MemFreeList``, ``MemRefCount``, ``MemNextPtr``)
+       that found one
+   * - ``dbe_mem[i]``
+     - ``mem_id_t``
+     - first set bit of ``dbe_mask[i]``, the free list ahead of the reference
+       counts ahead of the next pointers
+   * - ``dbe_addr[i]``
+     - ``ptr_t``
+     - address of the error in ``dbe_mem[i]``
+
+``dbe_mask[i]`` is nonzero exactly when ``dbe[i]`` is high.
+``mv_csr`` takes ``dbe``, ``dbe_mem`` and ``dbe_addr`` for ``FENCED``,
+``ECC_FIRST`` and the interrupt, and ``mv_stats`` counts every set bit of
+``dbe_mask`` in the uncorrectable set. ``mv_admission_checker`` asserts
+both rules.
+
 The checker ``mv_admission_checker`` keeps the free set, every pointer after
 reset, clears a pointer when it is popped and sets it when it is pushed. It
 asserts that a popped pointer is free, that no pointer is pushed while it is
@@ -646,7 +676,7 @@ every cycle without a stall.
    * - 7 (uncorrectable)
      - port
      - bank = memory, entry = port
-     - 0 or 1
+     - 0 or 1, bit m of ``err.dbe_mask`` for memory m
 
 The accepted and dropped sets share ``stats.in_class``, and a flushed
 report adds ``flush_count`` copies of class ``flush_class``. N x 8 is a

@@ -987,6 +987,9 @@ it. The first five points are the corner cases of the requirements.
    * - ``c_dbe_free_list``, ``c_dbe_refcount``, ``c_dbe_next_ptr``
      - admission checker
      - an uncorrectable error is recorded in that memory
+   * - ``c_dbe_two_memories``
+     - admission checker
+     - two memories of one input find double-bit errors in one cycle
    * - ``c_refused_quantum``, ``c_refused_apply``
      - register checker
      - a ``DRR_QUANTUM`` write or a ``CTRL`` apply is refused with
