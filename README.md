@@ -232,12 +232,6 @@ design has finished.
   after 29. The bounded check covers service pops only, and the order of
   the flush walk is checked only by a concurrent assertion in simulation.
   The admission unit's own properties are bounded (depth 48, outside CI).
-- When two memories of one input find double-bit errors in the same cycle,
-  only the first of them (free list, reference count, next pointer) is
-  counted in the uncorrectable statistics, so the other memory's counter
-  misses one error (`stats_dbe_two_memories`, found by reading the
-  admission unit, no test). `ECC_FIRST`, `FENCED` and `INT_STATUS` are
-  right in that case.
 - `make pnr` has laid out no block to its end. The whole switch at the
   layout build's size (4 ports, 256 bits, 64 buffer cells) gives 535,078
   gates to the mapper, far past 40,000 cells, so the scheduler (29,460
