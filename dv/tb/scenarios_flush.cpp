@@ -56,7 +56,8 @@ void probe(Env& env) {
   env.check_buffers_free();
 }
 
-int finish_checked(Env& env, bool no_drops, uint32_t extra_must = 0, uint32_t extra_may = 0) {
+// bits in cleared were cleared after the last event that sets them and must read zero
+int finish_checked(Env& env, bool no_drops, uint32_t extra_must = 0, uint32_t extra_may = 0, uint32_t cleared = 0) {
   env.per_slot = nullptr;
   env.drain(drain_limit());
   env.wait_flush_done(flush_limit());
@@ -65,7 +66,7 @@ int finish_checked(Env& env, bool no_drops, uint32_t extra_must = 0, uint32_t ex
   uint32_t must = extra_must;
   uint32_t may = extra_may;
   expected_interrupts(env, must, may);
-  env.check_int_status(must, may);
+  env.check_int_status(must & ~cleared, may & ~cleared);
   probe(env);
   return env.finish(no_drops);
 }
@@ -335,22 +336,95 @@ int scenario_flush_reenable(Env& env, Options& options) {
     env.model().error("the flush of output %d was done before the second disable, so the case was not exercised", victim);
   env.tx(victim).ready_probability = 1;
 
-  // INT_STATUS[4] is set in the third cycle of the slot at whose start the flush is done
-  env.run_until([&] { return env.top().irq != 0; }, flush_limit(), "irq from the end of the flush");
-  int64_t flush_phase = (env.cycle() - env.slot_origin()) % kSlot;
-  if (flush_phase != 2)
-    env.model().error("irq from INT_STATUS[4] rose in phase %lld of a slot, expected phase 2",
-                      static_cast<long long>(flush_phase));
+  // back-to-back FLUSH_BUSY reads bracket the slot start at which the flush is done
+  struct BusyRead {
+    int64_t cycle;
+    bool busy;
+  };
+  std::vector<BusyRead> busy_reads;
+  int64_t irq_rise = -1;
+  int irq_rises = 0;
+  bool irq_before = env.top().irq != 0;
+  auto read_busy = [&] {
+    env.start_access(false, reg::kFlushBusy, 0);
+    while (env.access_busy()) {
+      bool irq = env.top().irq != 0;
+      if (irq && !irq_before) {
+        if (irq_rise < 0) irq_rise = env.cycle();
+        ++irq_rises;
+      }
+      irq_before = irq;
+      env.step();
+    }
+    busy_reads.push_back({env.last_access().done_cycle, (env.last_access().data & bit(victim)) != 0});
+  };
+  env.poll_flush = false;
+  int64_t wait_from = env.cycle();
+  while ((irq_rise < 0 || busy_reads.back().busy) && env.cycle() - wait_from <= flush_limit()) read_busy();
+  if (irq_rise < 0) env.model().error("no irq from the end of the flush within %lld cycles", static_cast<long long>(flush_limit()));
+
+  // FLUSH_BUSY falls in the second cycle of the slot and irq rises in the third
+  int64_t last_high = -1;
+  int64_t first_low = -1;
+  for (const BusyRead& entry : busy_reads) {
+    if (entry.busy && first_low < 0) last_high = entry.cycle;
+    if (!entry.busy && first_low < 0) first_low = entry.cycle;
+  }
+  if (last_high < 0 || first_low < 0) {
+    env.model().error("FLUSH_BUSY[%d] was not seen to fall (last high %lld, first low %lld)", victim,
+                      static_cast<long long>(last_high), static_cast<long long>(first_low));
+  } else {
+    std::vector<int64_t> starts;
+    for (int64_t cycle = last_high; cycle < first_low; ++cycle)
+      if ((cycle - env.slot_origin()) % kSlot == 0) starts.push_back(cycle);
+    if (starts.size() != 1)
+      env.model().error("FLUSH_BUSY reads at %lld and %lld bracket %zu slot starts, so the done slot is unknown",
+                        static_cast<long long>(last_high), static_cast<long long>(first_low), starts.size());
+    else if (starts[0] < env.model().out_periods(victim).back().from_early + 4 * kSlot)
+      env.model().error("the flush of output %d was done at slot start %lld, less than 4 slots after it began at %lld",
+                        victim, static_cast<long long>(starts[0]),
+                        static_cast<long long>(env.model().out_periods(victim).back().from_early));
+    if (starts.size() == 1 && irq_rise != starts[0] + 2)
+      env.model().error("irq from INT_STATUS[4] rose at cycle %lld, expected %lld (slot start %lld at which FLUSH_BUSY[%d] fell, plus 2)",
+                        static_cast<long long>(irq_rise), static_cast<long long>(starts[0] + 2),
+                        static_cast<long long>(starts[0]), victim);
+    std::printf("RESULT %s cancelled enable: FLUSH_BUSY high at %lld, low at %lld, irq at %lld\n",
+                env.test_name.c_str(), static_cast<long long>(last_high), static_cast<long long>(first_low),
+                static_cast<long long>(irq_rise));
+  }
   env.wait_flush_done(flush_limit());
-  env.run(4 * kSlot);
+
+  // no second flush and no second INT_STATUS[4]
+  ApbResult cleared = env.access(true, reg::kIntStatus, reg::kIntFlushDone);
+  if (cleared.error) env.model().error("write to INT_STATUS returned pslverr");
+  irq_before = false;
+  irq_rises = 0;
+  size_t after_clear = busy_reads.size();
+  int64_t watch_until = cleared.done_cycle + 6 * kSlot;
+  bool irq_after_clear = false;
+  while (env.cycle() <= watch_until) {
+    read_busy();
+    irq_after_clear |= irq_rises > 0;
+  }
+  env.poll_flush = true;
+  int high_after = 0;
+  for (size_t index = after_clear; index < busy_reads.size(); ++index) high_after += busy_reads[index].busy;
+  if (high_after)
+    env.model().error("FLUSH_BUSY[%d] read high %d times in the %d slots after the flush with the cancelled enable",
+                      victim, high_after, 6);
+  if (irq_after_clear || env.top().irq)
+    env.model().error("irq rose again after INT_STATUS[4] was cleared, so a second flush ended");
+  uint32_t status = env.read(reg::kIntStatus);
+  if (status & reg::kIntFlushDone)
+    env.model().error("INT_STATUS reads 0x%02x in the 6 slots after INT_STATUS[4] was cleared", status);
+  if (env.read(reg::kStatus) & reg::kStatusFlushRunning)
+    env.model().error("STATUS shows a flush running after the flush with the cancelled enable");
   if (env.read(reg::kOutActive) & bit(victim))
     env.model().error("OUT_ACTIVE[%d] high after a disable that followed the held enable", victim);
-  if (env.read(reg::kFlushBusy) & bit(victim))
-    env.model().error("FLUSH_BUSY[%d] high again after the flush with the cancelled enable", victim);
   change_outputs(env, 0, bit(victim));
   env.run(10 * kSlot);
   env.per_slot = nullptr;
-  return finish_checked(env, false);
+  return finish_checked(env, false, 0, 0, reg::kIntFlushDone);
 }
 
 // a fenced input holds cells for the output that is flushed
