@@ -363,6 +363,13 @@ void Env::step() {
   const Vmv_switch_mv_cell_stream_if& cells = *top_->__PVT__mv_switch__DOT__cells;
   for (int output = 0; output < kPorts; ++output)
     model_.egress_beat(output, cycle_, rst_n_ && get_bit(cells.valid, output) && get_bit(cells.last, output));
+  if (on_crossbar_first && rst_n_)
+    for (int output = 0; output < kPorts; ++output)
+      if (get_bit(cells.valid, output) && get_bit(cells.first, output)) {
+        uint8_t header[kHeaderBytes];
+        get_bytes(cells.data[output], 0, header, kHeaderBytes);
+        on_crossbar_first(output, header, cycle_);
+      }
   for (int output = 0; output < kPorts; ++output) sample_tx(output);
   sample_apb();
   check_idle_outputs();

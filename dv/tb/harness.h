@@ -157,6 +157,8 @@ class Env {
 
   std::function<void()> per_slot;
   std::function<void(int output, uint64_t tag, int64_t start)> on_departure;
+  // header bytes of each first beat on the crossbar stream into an egress buffer
+  std::function<void(int output, const uint8_t* header, int64_t cycle)> on_crossbar_first;
   int64_t watchdog_cycles;
   bool allow_irq = false;
   std::string test_name;

@@ -6,7 +6,8 @@ hier_block -module "mv_input_tile"
 // through the scheduler; make lint checks the flat design for real ones
 lint_off -rule UNOPTFLAT
 
-// the harness counts the cells that reach each egress buffer from the crossbar stream
+// the harness counts the cells that reach each egress buffer from the crossbar stream and reads their headers
 public_flat_rd -module "mv_cell_stream_if" -var "valid"
 public_flat_rd -module "mv_cell_stream_if" -var "first"
 public_flat_rd -module "mv_cell_stream_if" -var "last"
+public_flat_rd -module "mv_cell_stream_if" -var "data"

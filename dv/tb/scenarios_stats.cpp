@@ -461,9 +461,24 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.tx(drr_output).ready_probability = 0;
   uint64_t presented = env.send(0, unicast(drr_output, 7));
   wait_inputs_empty(env, {presented});
+
+  // class c from input 4 - c, so that the cells reach the egress buffer against the expected departure order
+  std::string drr_arrivals;
+  env.on_crossbar_first = [&](int output, const uint8_t* header, int64_t) {
+    if (output == drr_output) drr_arrivals += static_cast<char>('0' + decode_header(header).cls);
+  };
   std::vector<uint64_t> drr_tags;
-  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(1 + cls, unicast(drr_output, cls)));
+  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(4 - cls, unicast(drr_output, cls)));
   wait_inputs_empty(env, drr_tags);
+  env.run(4 * kSlot);
+  env.on_crossbar_first = nullptr;
+  std::printf("RESULT %s tier 0 classes in crossbar arrival order: %s\n", env.test_name.c_str(), drr_arrivals.c_str());
+  if (drr_arrivals.size() != 4)
+    env.model().error("%zu cells reached egress buffer %d from the crossbar, expected the 4 of tier 0",
+                      drr_arrivals.size(), drr_output);
+  if (drr_arrivals == "0123")
+    env.model().error("the cells reached egress buffer %d in class order 0123, so the order after reset was not exercised",
+                      drr_output);
   env.tx(drr_output).ready_probability = 1;
   env.drain(drain_limit());
   std::vector<std::pair<int64_t, int>> drr_order;
