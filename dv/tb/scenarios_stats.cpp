@@ -231,6 +231,10 @@ int scenario_stat_read(Env& env, Options& options) {
   uint64_t before = env.model().served_since(busy_output, 1, env.cycle());
   env.write(reg::kStatSelect, reg::stat_select(reg::kSetServed, busy_output, 1));
   env.write(reg::kCtrl, reg::kCtrlStatClear);
+  uint32_t clearing = env.read(reg::kStatus);
+  if (!(clearing & reg::kStatusClearRunning))
+    env.model().error("STATUS reads 0x%x after the first STAT_CLEAR write, so the second write did not fall inside the clear",
+                      clearing);
   ApbResult again = env.access(true, reg::kCtrl, reg::kCtrlStatClear);
   if (again.error) env.model().error("CTRL.STAT_CLEAR written during a clear returned pslverr");
   uint32_t during = env.read(reg::kStatLow);
@@ -238,13 +242,19 @@ int scenario_stat_read(Env& env, Options& options) {
   if ((during != 0 && during != before) || during_high != 0)
     env.model().error("STAT_LOW read during a clear returned %u with STAT_HIGH %u, expected %llu or zero", during,
                       during_high, static_cast<unsigned long long>(before));
+  int still_clearing = 0;
   while (env.read(reg::kCtrl) & reg::kCtrlStatClear) {
+    ++still_clearing;
     if (env.last_access().done_cycle - 1 > again.done_cycle + Model::kStatClearCycles) {
       env.model().error("CTRL.STAT_CLEAR reads 1 %lld cycles after the second write",
                         static_cast<long long>(env.last_access().done_cycle - 1 - again.done_cycle));
       break;
     }
   }
+  std::printf("RESULT %s CTRL.STAT_CLEAR reads of 1 after the STAT_LOW read: %d\n", env.test_name.c_str(),
+              still_clearing);
+  if (still_clearing == 0)
+    env.model().error("the clear was done by the end of the STAT_LOW read, so the read during a clear was not exercised");
   env.model().stat_clear(env.cycle());
   env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
   for (int set = 0; set < reg::kStatSets; ++set)
