@@ -94,6 +94,33 @@ int scenario_malformed(Env& env, Options& options) {
   expect_irq(access_irq(env, true, reg::kIntStatus, reg::kIntMalformed), true, false, "INT_STATUS write that clears bit 2");
   env.expect_read(reg::kIntStatus, 0, "INT_STATUS after the clear");
 
+  // each branch of the rule alone: a one-beat cell, and a full cell held for 7 cycles before its last beat
+  Frame early = env.make_frame(0, unicast(1, 0), CellKind::EarlyEnd);
+  early.beats = 1;
+  Frame held = env.make_frame(0, unicast(1, 0), CellKind::User);
+  held.delay.assign(kBeats, 0);
+  held.delay[kBeats - 1] = 7;
+  for (Frame* frame : {&early, &held}) {
+    uint64_t tag = frame->tag;
+    bool ends_early = frame == &early;
+    env.push_frame(0, *frame);
+    env.run_until([&] { return env.top().irq != 0; }, 100 * kSlot, "irq from one malformed cell");
+    const CellRecord& cell = env.model().record(tag);
+    int64_t expected = env.model().malformed_flag_cycle(tag);
+    std::printf("RESULT %s %s cell: irq rose at cycle %lld, first beat at %lld, last beat at %lld\n",
+                env.test_name.c_str(), ends_early ? "one-beat" : "held", static_cast<long long>(env.cycle()),
+                static_cast<long long>(cell.first_cycle), static_cast<long long>(cell.last_cycle));
+    if (env.cycle() != expected)
+      env.model().error("irq rose at cycle %lld for the %s malformed cell, expected %lld", static_cast<long long>(env.cycle()),
+                        ends_early ? "one-beat" : "held", static_cast<long long>(expected));
+    bool branch = ends_early ? cell.last_cycle < cell.first_cycle + kSlot - 1 : cell.last_cycle > cell.first_cycle + kSlot - 1;
+    if (!branch)
+      env.model().error("the %s malformed cell ended %lld cycles after its first beat, so its branch of the rule was not exercised",
+                        ends_early ? "one-beat" : "held", static_cast<long long>(cell.last_cycle - cell.first_cycle));
+    env.write(reg::kIntStatus, reg::kIntMalformed);
+    if (env.top().irq) env.model().error("irq high after INT_STATUS[2] was cleared");
+  }
+
   std::vector<uint64_t> bitmaps;
   for (int group = 0; group < 4; ++group) {
     bitmaps.push_back(random_bitmap(env.random(), 2 + group));
