@@ -394,22 +394,39 @@ int scenario_ecc_single(Env& env, Options& options) {
     // free list: a recycled pointer is read when it is handed out again
     env.write(reg::kIntStatus, reg::kIntCorrected);
     env.inject_error(victim, reg::kMemFreeList, false);
+    size_t batch = tags.size();
     for (int index = 0; index < kBufferCells + 32; ++index) tags.push_back(env.send(victim, unicast(output, 3)));
 
-    // ECC_CORRECTED counts the word from the second cycle after INT_STATUS[1] shows it, so a read with penable one
-    // cycle after irq rises must not see it yet, and one two cycles after must
+    // After the drain every pointer handed out has been freed, so the flipped word is the first one freed after
+    // the injection. Pointers are reused in the order freed, so the cell at index C of the batch takes it.
+    uint64_t taker = tags[batch + kBufferCells];
     env.run_until([&] { return env.top().irq != 0; }, static_cast<int64_t>(kBufferCells) * 3 * kSlot,
                   "irq from the corrected free-list word");
-    int lead = repeat % 2 == 0 ? 2 : 1;
-    env.run(lead - 1);
+    int64_t rise = env.cycle();
+    int64_t taken = env.model().record(taker).first_cycle;
+    std::printf("RESULT %s free-list word taken by the cell with first beat at %lld, irq at %lld\n",
+                env.test_name.c_str(), static_cast<long long>(taken), static_cast<long long>(rise));
+    if (taken < 0 || rise != taken + 4)
+      env.model().error("irq from the corrected free-list word rose at cycle %lld, expected %lld (first beat %lld + 4)",
+                        static_cast<long long>(rise), static_cast<long long>(taken + 4), static_cast<long long>(taken));
+
+    // ECC_CORRECTED counts the word from t + 6, so a read with penable at t + 5 must not see it yet
+    int lead = repeat % 2 == 0 ? 1 : 2;
+    int64_t penable = (taken >= 0 ? taken : rise - 4) + 4 + lead;
+    if (env.cycle() > penable - 1)
+      env.model().error("the ECC_CORRECTED read can no longer have penable in cycle %lld", static_cast<long long>(penable));
+    env.run(penable - 1 - env.cycle());
     env.start_access(false, reg::kEccCorrected, 0);
     while (env.access_busy()) env.step();
     uint64_t counted = injected + 2 + (lead >= 2 ? 1 : 0);
     if (env.last_access().data != counted)
-      env.model().error("ECC_CORRECTED read with penable %d cycles after irq rose returned %u, expected %llu", lead,
+      env.model().error("ECC_CORRECTED read with penable at t + %d returned %u, expected %llu", 4 + lead,
                         env.last_access().data, static_cast<unsigned long long>(counted));
     wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
     env.drain(drain_limit());
+    for (size_t index = batch; index <= batch + kBufferCells; ++index)
+      if (env.model().record(tags[index]).departed == 0)
+        env.model().error("a cell ahead of the free-list word's taker was not admitted, so the taker is unknown");
     injected += 3;
   }
   env.expect_read(reg::kFenced, 0, "FENCED after single-bit errors");
@@ -430,7 +447,7 @@ int scenario_ecc_single(Env& env, Options& options) {
 
   // STAT_CLEAR clears the corrected counters and keeps ECC_CORRECTED
   env.stat_clear();
-  env.expect_read(reg::kEccCorrected, corrected, "ECC_CORRECTED after STAT_CLEAR");
+  env.expect_read(reg::kEccCorrected, static_cast<uint32_t>(injected), "ECC_CORRECTED after STAT_CLEAR");
   for (int memory = 0; memory < reg::kMemories; ++memory) {
     uint64_t value = env.read_counter(reg::kSetCorrected, victim, memory);
     if (value != 0)
