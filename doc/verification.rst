@@ -270,9 +270,11 @@ Tests
      - one cell with a line error alone, ``INT_ENABLE`` and ``INT_STATUS``
        written with ``irq`` watched, then every malformed kind between good
        cells, then one-beat frames back to back followed at once by good
-       cells, late ends, ``tkeep`` and ``tuser`` errors
-     - ``irq`` rises in the exact cycle of ``INT_STATUS[2]`` and follows
-       both writes in their ``pready`` cycle, malformed cells never leave,
+       cells, late ends, ``tkeep`` and ``tuser`` errors, a one-beat cell and
+       a full cell held 7 cycles before its last beat
+     - ``irq`` rises in the exact cycle of ``INT_STATUS[2]``, on each branch
+       of its rule, and follows both writes in their ``pready`` cycle,
+       malformed cells never leave,
        good neighbours are not lost, the ``rx_tready`` spacing rule,
        ``BUF_USED`` zero
    * - ``registers_{small,large}``
@@ -337,8 +339,10 @@ Tests
        during one flush
      - ``OUT_ACTIVE`` stays low while ``FLUSH_BUSY`` is high and rises once
        the flush ends, the second flush raises ``irq`` from ``INT_STATUS[4]``
-       in phase 2 of a slot and ends once with the output left out of
-       service, every cell freed once
+       two cycles after the slot start at which back-to-back ``FLUSH_BUSY``
+       reads see it fall, and once ``INT_STATUS[4]`` is cleared
+       ``FLUSH_BUSY`` and ``INT_STATUS[4]`` stay low for six slots with the
+       output left out of service, every cell freed once
    * - ``flush_fenced_small``
      - cells of every input for a stalled output, a double-bit error in
        the reference counts of one input, then the output flushed and
@@ -439,9 +443,10 @@ Tests
        between ``STAT_LOW`` and ``STAT_HIGH``, ``STAT_CLEAR`` written twice
        in a row with a ``STAT_LOW`` read during the clear
      - each read between the events 16 slots before it and the events up
-       to it, the read during the clear either the old count or zero, the
-       clear done within 72 cycles of the second write, every counter zero
-       after it
+       to it, ``STATUS[3]`` high before the second write, the read during
+       the clear either the old count or zero and followed by at least one
+       ``CTRL.STAT_CLEAR`` read of 1, the clear done within 72 cycles of the
+       second write, every counter zero after it
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
      - a double-bit error in one memory of one input, with the word brought
        to a read, under traffic on every other input
@@ -451,13 +456,15 @@ Tests
    * - ``ecc_single_small``
      - three single-bit errors in each memory, each brought to a read
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
-       no fence, no cell lost, ``ECC_CORRECTED`` read one cycle after
-       ``irq`` rises for a free-list word without it and two cycles after
-       with it, then after ``STAT_CLEAR`` the corrected counters zero and
-       ``ECC_CORRECTED`` unchanged
+       no fence, no cell lost, ``irq`` for a free-list word at t + 4, where
+       t is the first beat of the cell that the pointer reuse order names
+       (the C-th cell after the injection), ``ECC_CORRECTED`` read with
+       ``penable`` at t + 5 without the word and at t + 6 with it, then after
+       ``STAT_CLEAR`` the corrected counters zero and ``ECC_CORRECTED``
+       unchanged
    * - ``registers_shadow_{small,large}``
      - ``BUF_USED`` read two and three cycles after a first beat, one cell
-       of each of classes 3 to 0 on one tier behind a presented class 7
+       of class c from input 4 - c on one tier behind a presented class 7
        cell, reset values of the new registers, unaligned addresses, an
        ``ERR_INJECT`` read and injections naming memory 3 or an input of N
        or more, refused ``DRR_QUANTUM`` write and refused apply,
@@ -465,7 +472,8 @@ Tests
        ``pready`` in the slot-start cycle of a pending copy and one a cycle
        earlier, tiers swapped in the shadow and then applied, quanta, rate
        and age changed under traffic, back-to-back accesses
-     - ``BUF_USED`` 0 then 1, the classes leave in the order 0 to 3,
+     - ``BUF_USED`` 0 then 1, the classes reach the egress buffer in an
+       order other than 0 to 3 and leave in the order 0 to 3,
        unaligned accesses refused, no fence and no corrected error from
        those injections, strict priority follows the active tiers only (see
        Tier order), a refused apply changes nothing, ``OUT_ACTIVE`` does not
@@ -1878,6 +1886,21 @@ cancelled held enable and ``xoff`` after a ``LOSSLESS`` apply pass in
 In ``malformed_small`` ``irq`` rose 9 cycles after the last beat of the
 malformed cell. The large cases of these scenarios were not run with the
 checks.
+
+The stricter forms of these checks pass in the same five small cases, and
+every other small case of ``make test-top`` still passes (54 pass and
+``age_bind_voq_small`` is a known failure). In ``flush_reenable_small`` the
+reads around the cancelled enable saw ``FLUSH_BUSY`` high at a slot start
+and low 3 cycles later, with ``irq`` 2 cycles after that slot start. In
+``registers_shadow_small`` the four cells reached the egress buffer in class
+order 3, 2, 1, 0 and left as 0, 1, 2, 3. In ``stat_read_small``
+``CTRL.STAT_CLEAR`` read 1 eight times after the read during the clear. In
+``malformed_small`` the one-beat cell raised ``irq`` S + 8 cycles after its
+first beat and the held cell 9 cycles after its last beat. In
+``ecc_single_small`` each of the three free-list words raised ``irq`` 4
+cycles after the first beat of the cell that the pointer reuse order names.
+``ecc_single_large`` runs one repeat, so only its read at t + 5 runs there.
+None of the large cases was run with these checks.
 
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
