@@ -1888,7 +1888,8 @@ malformed cell. The large cases of these scenarios were not run with the
 checks.
 
 The stricter forms of these checks pass in the same five small cases, and
-every other small case of ``make test-top`` still passes (54 pass and
+every other small case still passes in ``dv/run_tests.py --builds small``,
+the run of ``make test-top`` without coverage (54 pass and
 ``age_bind_voq_small`` is a known failure). In ``flush_reenable_small`` the
 reads around the cancelled enable saw ``FLUSH_BUSY`` high at a slot start
 and low 3 cycles later, with ``irq`` 2 cycles after that slot start. In
