@@ -231,6 +231,10 @@ int scenario_stat_read(Env& env, Options& options) {
   uint64_t before = env.model().served_since(busy_output, 1, env.cycle());
   env.write(reg::kStatSelect, reg::stat_select(reg::kSetServed, busy_output, 1));
   env.write(reg::kCtrl, reg::kCtrlStatClear);
+  uint32_t clearing = env.read(reg::kStatus);
+  if (!(clearing & reg::kStatusClearRunning))
+    env.model().error("STATUS reads 0x%x after the first STAT_CLEAR write, so the second write did not fall inside the clear",
+                      clearing);
   ApbResult again = env.access(true, reg::kCtrl, reg::kCtrlStatClear);
   if (again.error) env.model().error("CTRL.STAT_CLEAR written during a clear returned pslverr");
   uint32_t during = env.read(reg::kStatLow);
@@ -238,13 +242,19 @@ int scenario_stat_read(Env& env, Options& options) {
   if ((during != 0 && during != before) || during_high != 0)
     env.model().error("STAT_LOW read during a clear returned %u with STAT_HIGH %u, expected %llu or zero", during,
                       during_high, static_cast<unsigned long long>(before));
+  int still_clearing = 0;
   while (env.read(reg::kCtrl) & reg::kCtrlStatClear) {
+    ++still_clearing;
     if (env.last_access().done_cycle - 1 > again.done_cycle + Model::kStatClearCycles) {
       env.model().error("CTRL.STAT_CLEAR reads 1 %lld cycles after the second write",
                         static_cast<long long>(env.last_access().done_cycle - 1 - again.done_cycle));
       break;
     }
   }
+  std::printf("RESULT %s CTRL.STAT_CLEAR reads of 1 after the STAT_LOW read: %d\n", env.test_name.c_str(),
+              still_clearing);
+  if (still_clearing == 0)
+    env.model().error("the clear was done by the end of the STAT_LOW read, so the read during a clear was not exercised");
   env.model().stat_clear(env.cycle());
   env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
   for (int set = 0; set < reg::kStatSets; ++set)
@@ -384,22 +394,39 @@ int scenario_ecc_single(Env& env, Options& options) {
     // free list: a recycled pointer is read when it is handed out again
     env.write(reg::kIntStatus, reg::kIntCorrected);
     env.inject_error(victim, reg::kMemFreeList, false);
+    size_t batch = tags.size();
     for (int index = 0; index < kBufferCells + 32; ++index) tags.push_back(env.send(victim, unicast(output, 3)));
 
-    // ECC_CORRECTED counts the word from the second cycle after INT_STATUS[1] shows it, so a read with penable one
-    // cycle after irq rises must not see it yet, and one two cycles after must
+    // After the drain every pointer handed out has been freed, so the flipped word is the first one freed after
+    // the injection. Pointers are reused in the order freed, so the cell at index C of the batch takes it.
+    uint64_t taker = tags[batch + kBufferCells];
     env.run_until([&] { return env.top().irq != 0; }, static_cast<int64_t>(kBufferCells) * 3 * kSlot,
                   "irq from the corrected free-list word");
-    int lead = repeat % 2 == 0 ? 2 : 1;
-    env.run(lead - 1);
+    int64_t rise = env.cycle();
+    int64_t taken = env.model().record(taker).first_cycle;
+    std::printf("RESULT %s free-list word taken by the cell with first beat at %lld, irq at %lld\n",
+                env.test_name.c_str(), static_cast<long long>(taken), static_cast<long long>(rise));
+    if (taken < 0 || rise != taken + 4)
+      env.model().error("irq from the corrected free-list word rose at cycle %lld, expected %lld (first beat %lld + 4)",
+                        static_cast<long long>(rise), static_cast<long long>(taken + 4), static_cast<long long>(taken));
+
+    // ECC_CORRECTED counts the word from t + 6, so a read with penable at t + 5 must not see it yet
+    int lead = repeat % 2 == 0 ? 1 : 2;
+    int64_t penable = (taken >= 0 ? taken : rise - 4) + 4 + lead;
+    if (env.cycle() > penable - 1)
+      env.model().error("the ECC_CORRECTED read can no longer have penable in cycle %lld", static_cast<long long>(penable));
+    env.run(penable - 1 - env.cycle());
     env.start_access(false, reg::kEccCorrected, 0);
     while (env.access_busy()) env.step();
     uint64_t counted = injected + 2 + (lead >= 2 ? 1 : 0);
     if (env.last_access().data != counted)
-      env.model().error("ECC_CORRECTED read with penable %d cycles after irq rose returned %u, expected %llu", lead,
+      env.model().error("ECC_CORRECTED read with penable at t + %d returned %u, expected %llu", 4 + lead,
                         env.last_access().data, static_cast<unsigned long long>(counted));
     wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
     env.drain(drain_limit());
+    for (size_t index = batch; index <= batch + kBufferCells; ++index)
+      if (env.model().record(tags[index]).departed == 0)
+        env.model().error("a cell ahead of the free-list word's taker was not admitted, so the taker is unknown");
     injected += 3;
   }
   env.expect_read(reg::kFenced, 0, "FENCED after single-bit errors");
@@ -420,7 +447,7 @@ int scenario_ecc_single(Env& env, Options& options) {
 
   // STAT_CLEAR clears the corrected counters and keeps ECC_CORRECTED
   env.stat_clear();
-  env.expect_read(reg::kEccCorrected, corrected, "ECC_CORRECTED after STAT_CLEAR");
+  env.expect_read(reg::kEccCorrected, static_cast<uint32_t>(injected), "ECC_CORRECTED after STAT_CLEAR");
   for (int memory = 0; memory < reg::kMemories; ++memory) {
     uint64_t value = env.read_counter(reg::kSetCorrected, victim, memory);
     if (value != 0)
@@ -461,9 +488,24 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.tx(drr_output).ready_probability = 0;
   uint64_t presented = env.send(0, unicast(drr_output, 7));
   wait_inputs_empty(env, {presented});
+
+  // class c from input 4 - c, so that the cells reach the egress buffer against the expected departure order
+  std::string drr_arrivals;
+  env.on_crossbar_first = [&](int output, const uint8_t* header, int64_t) {
+    if (output == drr_output) drr_arrivals += static_cast<char>('0' + decode_header(header).cls);
+  };
   std::vector<uint64_t> drr_tags;
-  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(1 + cls, unicast(drr_output, cls)));
+  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(4 - cls, unicast(drr_output, cls)));
   wait_inputs_empty(env, drr_tags);
+  env.run(4 * kSlot);
+  env.on_crossbar_first = nullptr;
+  std::printf("RESULT %s tier 0 classes in crossbar arrival order: %s\n", env.test_name.c_str(), drr_arrivals.c_str());
+  if (drr_arrivals.size() != 4)
+    env.model().error("%zu cells reached egress buffer %d from the crossbar, expected the 4 of tier 0",
+                      drr_arrivals.size(), drr_output);
+  if (drr_arrivals == "0123")
+    env.model().error("the cells reached egress buffer %d in class order 0123, so the order after reset was not exercised",
+                      drr_output);
   env.tx(drr_output).ready_probability = 1;
   env.drain(drain_limit());
   std::vector<std::pair<int64_t, int>> drr_order;
