@@ -9,7 +9,9 @@ ceil(N/8) lanes, and each lane owns up to 8 outputs by 8 classes, so E = 64
 queues per lane (E = 32 in the formal build). A lane visits one queue per
 cycle. Phase 0 of every slot is kept for a refresh visit that steps through
 the lane's queues in order, and the other S-1 cycles visit queues with
-pending events, in rotating order from the last queue visited.
+pending events in rotating order. The refresh visit does not move the
+rotating position, and the rotation continues from the last queue visited
+in those S-1 cycles.
 
 In phase 1 a queue with a recorded head change is visited ahead of the
 rotation. The visit goes to the first such queue at or after the rotating
