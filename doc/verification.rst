@@ -859,14 +859,16 @@ entry before the visited queue, gave the same two figures.
 
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the
-queue just behind it and the queue 16 entries after it, in a slot whose
-refresh is 8 entries from both. The case fails unless the queue after it
-shows its drop first and both show it within the event lag. It is run at
-four positions, two of them with the queue ahead wrapped past the last
-entry and one with the visited queue at entry 0. On the current design the
-queue ahead showed its drop one cycle before the queue behind at every
-position, 4 slots after the arrival in the large build and 2 in the formal
-build. M55 fails all four positions in both builds and is killed by
+queue just behind it and the queue 16 entries after it. The case fails
+unless the queue after it shows its drop first and both show it within the
+event lag. It is run at four positions, two of them with the queue ahead
+wrapped past the last entry and one with the visited queue at entry 0. Each
+position is run twice, once with the refresh of the drop slot 8 entries
+from both queues and once with it 8 entries past the queue ahead. In the
+second run a lane whose refresh moved the rotating position would show the
+queue behind first. On the current design the queue ahead showed its drop
+one cycle before the queue behind in all eight runs of both builds. M55
+fails the four positions of the first run in both builds and is killed by
 ``dv/mutants/run.py --jobs 1 --ids M55``.
 
 Cover points

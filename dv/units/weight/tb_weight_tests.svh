@@ -1307,22 +1307,23 @@ endtask
 
 // after one queue of the first lane is visited alone, two queues that get a
 // drop in the same cycle are visited in rotating order from it, the queue
-// sixteen entries after the visited one before the queue just behind it
+// sixteen entries after the one behind it before the queue just behind it
 function automatic int queue_log(input int q);
   return int'(weight.class_key[q/NumClasses][q%NumClasses][LogWidth-1:0]);
 endfunction
 
 task automatic test_visit_order();
   localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
-  localparam int Cases = 4;
+  localparam int Positions = 4;
+  localparam int Cases = 2 * Positions;
   localparam int Ahead = 2 * NumClasses;
-  localparam int RefreshGap = 8;
   localparam int StateWriteCycles = 8;
   localparam int WriteSlots = StateWriteCycles / SlotCycles;
   localparam int SettleSlots = 2 * AgeLagSlots;
   localparam int ShownLog = 2048;
   localparam int QuietLog = 1024;
   int behind_list[Cases];
+  int gap_list[Cases];
   int refresh_offset;
   int refresh_writes;
   int stray;
@@ -1338,6 +1339,14 @@ task automatic test_visit_order();
   behind_list[1] = Queues - 5;
   behind_list[2] = Queues / 2 + 5;
   behind_list[3] = Queues - 1;
+
+  // the refresh of the drop slot lies between the two queues, then past the
+  // queue ahead, where a refresh that moved the rotating position would put
+  // the queue behind first
+  for (int index = 0; index < Cases; index++) begin
+    behind_list[index] = behind_list[index%Positions];
+    gap_list[index] = (index < Positions) ? Ahead / 2 : Ahead + Ahead / 2;
+  end
 
   // refresh position against the slot count, from the state writes of a quiet lane
   repeat (SettleSlots) next_slot();
@@ -1366,6 +1375,7 @@ task automatic test_visit_order();
   wrong = 0;
   for (int index = 0; index < Cases; index++) begin
     int behind;
+    int gap;
     int visited;
     int ahead;
     int wait_slots;
@@ -1382,12 +1392,13 @@ task automatic test_visit_order();
     logic in_order;
 
     behind  = behind_list[index];
+    gap     = gap_list[index];
     visited = (behind + 1) % Queues;
     ahead   = (behind + Ahead) % Queues;
 
-    // the drops go in the slot whose refresh is midway between the two queues
+    // the drops go in the slot whose refresh is gap entries after the queue behind
     to_phase(PhEnqueue);
-    wait_slots = behind + RefreshGap - refresh_offset - WriteSlots - int'(slot.slot_count) - 4;
+    wait_slots = behind + gap - refresh_offset - WriteSlots - int'(slot.slot_count) - 4;
     wait_slots = 4 + ((wait_slots % Queues) + Queues) % Queues;
     event_slot = slot_count_t'(int'(slot.slot_count) + wait_slots);
     while (slot.slot_count != slot_count_t'(event_slot - 2)) to_phase(PhEnqueue);
@@ -1469,8 +1480,8 @@ task automatic test_visit_order();
           behind,
           behind_seen
           ));
-    $display("visit order: after queue %0d, queue %0d shown %0d cycles ahead of queue %0d",
-             visited, ahead, behind_seen - ahead_seen, behind);
+    $display("visit order: after queue %0d, refresh at queue %0d, queue %0d shown %0d cycles ahead of queue %0d",
+             visited, (behind + gap) % Queues, ahead, behind_seen - ahead_seen, behind);
   end
   $display("visit order: %0d cases, %0d out of rotating order", Cases, wrong);
 endtask
