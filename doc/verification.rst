@@ -857,6 +857,22 @@ slots after it in the formal build. The case does not check the visit
 order itself, and a copy with the mutant M55, whose dirty scan restarts one
 entry before the visited queue, gave the same two figures.
 
+In the case of a drop behind the rotation (``test_drop_behind_rotation``)
+every queue of the first lane but one gets a head change in every slot, so
+every other queue is pending whenever the rotation reaches it. The one
+queue gets a single dropped arrival in the slot after the lane was seen
+visiting a queue at most three entries past it, with the refresh at least
+the event lag plus two entries away. Its visit must then wait for the
+rotation to pass the E - 7 other queues that lie ahead of it, at most S - 1
+of them a slot, and its key follows 14 cycles after the visit, so the case
+fails when the drop shows earlier than 22 slots after the arrival in the
+large build or 4 in the formal build, or later than the event lag. Because
+phase 1 then goes to the queue at the rotating position, the rotation
+advances S - 1 queues a slot, not the S - 2 of the event lag. On the
+current design the drop showed 23 slots after the arrival at all three
+positions in the large build (bound 37) and 5 to 6 slots after it in the
+formal build (bound 9).
+
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the
 queue just behind it and the queue 16 entries after it. The case fails

@@ -171,6 +171,7 @@ module tb_weight;
     test_age_clear();
     test_served_first();
     test_scan_order();
+    test_drop_behind_rotation();
     test_visit_order();
 
     $display("%0d checks, %0d errors", checks, errors);

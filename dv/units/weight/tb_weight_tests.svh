@@ -1305,6 +1305,122 @@ task automatic test_scan_order();
            cold, 2 * HotSide, worst, LagSlots, late);
 endtask
 
+// one drop on a queue just behind the rotating position, while every other
+// queue of the first lane has a head change in every slot, shows within the
+// event lag and no earlier than the rotation allows
+task automatic test_drop_behind_rotation();
+  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
+  localparam int Cases = 3;
+  localparam int SettleSlots = 2 * AgeLagSlots;
+  localparam int StateWriteCycles = 8;
+  localparam int WriteSlots = StateWriteCycles / SlotCycles;
+  localparam int ShownLog = 2048;
+  localparam int QuietLog = 1024;
+  localparam int TriggerSlots = 40 * Queues;
+  // the last visit seen before the drop is at most three entries past the
+  // measured queue, and the cycle the visit signal may trail, the phase 1 of
+  // the drop slot and one refreshed queue skipped by the rotation pass three
+  // more, so the other Queues - 7 are visited first, at most S - 1 a slot,
+  // and the key follows fourteen cycles after the visit
+  localparam int Passed = 6;
+  localparam int LowSlots = (Queues - 1 - Passed) / (SlotCycles - 1) + (KeyCycles + 1) / SlotCycles;
+  int measured_list[Cases];
+  int worst;
+  int least;
+  int bad;
+
+  cfg.active.rate_shift = 4'd4;
+  cfg.active.length_ceiling = 5'd8;
+  cfg.active.age_limit = 16'hFFFF;
+  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+
+  measured_list[0] = 5;
+  measured_list[1] = Queues / 2 + 3;
+  measured_list[2] = Queues - 1;
+
+  worst = 0;
+  least = LagSlots + 4;
+  bad = 0;
+  for (int index = 0; index < Cases; index++) begin
+    int measured;
+    int refresh_entry;
+    int last_entry;
+    int seen;
+    int waited;
+    logic triggered;
+    slot_count_t event_slot;
+
+    measured = measured_list[index];
+    refresh_entry = -1;
+    last_entry = -1;
+    seen = -1;
+    waited = 0;
+    triggered = 1'b0;
+    event_slot = '0;
+
+    // head changes everywhere but the measured queue, then the drop once the
+    // last visit of a slot lands just past it with the refresh far ahead of it
+    for (int cycle = 0; seen < 0 && waited < TriggerSlots * SlotCycles; cycle++) begin
+      if (cycle == SettleSlots * SlotCycles) begin
+        check(queue_log(measured) < QuietLog, $sformatf(
+              "drop behind rotation: queue %0d not quiet before its drop", measured));
+      end
+      if (int'(slot.phase) == PhEnqueue && !triggered && cycle >= SettleSlots * SlotCycles
+          && last_entry >= 1 && last_entry <= 3 && refresh_entry >= 0
+          && (measured - refresh_entry + Queues) % Queues >= LagSlots + 2) begin
+        arrival.valid = 1'b1;
+        arrival.dropped = 1'b1;
+        arrival.cls = class_t'(measured % NumClasses);
+        arrival.bitmap = port_mask_t'(1) << (measured / NumClasses);
+        event_slot = slot.slot_count;
+        triggered = 1'b1;
+      end
+      if (int'(slot.phase) == PhDequeue) begin
+        for (int q = 0; q < Queues; q++) weight.head_change[q/NumClasses][q%NumClasses] = (q != measured);
+      end
+      @(posedge clk);
+      #1;
+      arrival.valid = 1'b0;
+      arrival.dropped = 1'b0;
+      weight.head_change = '0;
+      if (!triggered && cycle >= SettleSlots * SlotCycles) waited++;
+
+      // placement from the lane's own visit and state write signals
+      if (int'(slot.phase) == 0 && u_weight.g_lane[0].u_lane.write_enable
+          && !u_weight.g_lane[0].u_lane.clearing_q) begin
+        refresh_entry = (int'(u_weight.g_lane[0].u_lane.write_entry) + WriteSlots) % Queues;
+      end else if (int'(slot.phase) == 0 && refresh_entry >= 0) begin
+        refresh_entry = (refresh_entry + 1) % Queues;
+      end
+      if (int'(slot.phase) == SlotCycles - 1) begin
+        last_entry = u_weight.g_lane[0].u_lane.visit ?
+            (int'(u_weight.g_lane[0].u_lane.visit_entry) - measured + Queues) % Queues : -1;
+      end
+
+      if (triggered && queue_log(measured) >= ShownLog) seen = int'(slot_count_t'(slot.slot_count - event_slot));
+      if (triggered && int'(slot_count_t'(slot.slot_count - event_slot)) > LagSlots + 3) break;
+    end
+
+    check(triggered, $sformatf(
+          "drop behind rotation: no placement for queue %0d in %0d slots", measured, TriggerSlots));
+    check(seen >= 0 && seen <= LagSlots, $sformatf(
+          "drop behind rotation: queue %0d showed its drop %0d slots after the arrival, bound %0d",
+          measured, seen, LagSlots));
+    check(seen >= LowSlots, $sformatf(
+          "drop behind rotation: queue %0d showed its drop %0d slots after the arrival, before the rotation can reach it (%0d)",
+          measured, seen, LowSlots));
+    if (seen < LowSlots || seen > LagSlots) bad++;
+    if (seen > worst) worst = seen;
+    if (seen >= 0 && seen < least) least = seen;
+    $display("drop behind rotation: queue %0d after %0d slots of placement, shown %0d slots after the arrival",
+             measured, waited / SlotCycles, seen);
+    for (int cycle = 0; cycle < 2 * AgeLagSlots * SlotCycles; cycle++) @(posedge clk);
+  end
+
+  $display("drop behind rotation: %0d cases, keys %0d to %0d slots after the arrival (at least %0d, bound %0d), %0d outside",
+           Cases, least, worst, LowSlots, LagSlots, bad);
+endtask
+
 // after one queue of the first lane is visited alone, two queues that get a
 // drop in the same cycle are visited in rotating order from it, the queue
 // sixteen entries after the one behind it before the queue just behind it
