@@ -883,8 +883,12 @@ position is run twice, once with the refresh of the drop slot 8 entries
 from both queues and once with it 8 entries past the queue ahead. In the
 second run a lane whose refresh moved the rotating position would show the
 queue behind first. On the current design the queue ahead showed its drop
-one cycle before the queue behind in all eight runs of both builds. M55
-fails the four positions of the first run in both builds and is killed by
+one cycle before the queue behind in all eight runs of both builds. A copy
+of the lane whose refresh also moves the rotating position past the
+refreshed queue, run with the visit-order case alone, passed the four
+positions of the first run and failed the four of the second in both
+builds, with the queue behind one cycle ahead. M55 fails the four positions
+of the first run in both builds and is killed by
 ``dv/mutants/run.py --jobs 1 --ids M55``.
 
 Cover points
