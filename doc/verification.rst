@@ -871,7 +871,9 @@ phase 1 then goes to the queue at the rotating position, the rotation
 advances S - 1 queues a slot, not the S - 2 of the event lag. On the
 current design the drop showed 23 slots after the arrival at all three
 positions in the large build (bound 37) and 5 to 6 slots after it in the
-formal build (bound 9).
+formal build (bound 9). A copy with M55, run with this case alone, stops on
+the visit-lag assertion of the weight checker in both builds before the
+drop is placed.
 
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the
