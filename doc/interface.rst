@@ -453,9 +453,9 @@ served first. Classes of equal tier share the output by deficit round robin:
 each class in turn adds its quantum ``DRR_QUANTUM[c]`` to its deficit and
 sends head cells while their payload length fits in the deficit, subtracting
 each one. A class whose queue empties loses its deficit. Classes are visited
-in increasing class number, starting after the class served last. After
-reset, and after a flush of the output, the turns of every tier start at
-class 0. An apply of ``DRR_QUANTUM`` leaves every deficit as it stands. The
+in increasing class number, starting after the class of the same tier
+served last, so every tier keeps its own turn. After reset, and after a
+flush of the output, the turns of every tier start at class 0. An apply of ``DRR_QUANTUM`` leaves every deficit as it stands. The
 new quantum is added from the first turn that starts in the slot of the copy
 or later, and the deficit left by a cell charged before the copy is kept.
 
