@@ -562,8 +562,9 @@ kept. Every share case states both. With ``drop_free=1`` the test fails
 when any input drops a cell, which keeps a case in the state where every
 queue is past the ceiling and none drops, so that the keys tie. This is the
 state of ``target_share31_large``, whose queues held 250 to 330 cells
-against a class limit of 928 in the run of design review case S6, and
-``share7_nodrop_small`` is its small-build twin.
+against a class limit of 928 in a diagnostic run for design review case
+S6, which was not repeated. ``share7_nodrop_small`` is its small-build
+twin.
 A cell counts for its input when its first beat leaves output 0 inside the
 window, and each input's share of those cells must lie within
 ``tolerance`` (5%) of 1/(N-1).
@@ -666,14 +667,12 @@ queue of the test, and a ceiling exponent w of 0, so that every class 0
 queue has the same key from its first cell on. Inputs 1 and 2 then send a
 class 0 cell to output 0 in the same cycle and input 2 a second one behind
 it. Both heads age in the same slot and their keys tie, so the rotating
-pointer of output 0, which the top level does not show, picks the first
-grant. Output 0 keeps class order, so the transmit order of the class 0
-cells is their commit order. The test fails unless the second head is the
-next cell after the first on output 0 and starts exactly one slot later,
-whichever input wins first. A VOQ that loses a grant keeps its age for the
-next one. The order of the two heads was input 1 first in the runs on the
-scheduler alone and input 2 first on the current design, whose weight lane
-visits served queues first.
+pointer of output 0, which the top level does not show, decides which of
+the two heads is granted first. The case accepts either order. Output 0
+keeps class order, so the transmit order of the class 0 cells is their
+commit order. The test fails unless the second head is the next cell after
+the first on output 0 and starts one slot later. A VOQ that loses a grant
+keeps its age for the next one.
 
 In ``age_accept`` input 3 is the busy input for output 6, and it sends five
 class 0 cells to output 5 (``mode=output``) or to output 6 (``mode=voq``).
@@ -1253,7 +1252,9 @@ reports the wall and CPU time of every case and of the whole list.
 
 Each flush, flow-control, counter, error and shadow-register case also has
 a large-build line with the same scenario and fewer cells, run by
-``make test-top-large``.
+``make test-top-large``, except ``counters_mixed``,
+``flow_reaction_alpha6``, ``ecc_double_freelist`` and
+``ecc_double_nextptr``, which run in the small build only.
 
 ``dv/known_issues.txt`` lists failing tests, one line each with the reason.
 A listed test that fails is reported as a known failure and does not fail
@@ -1912,13 +1913,12 @@ cancelled held enable and ``xoff`` after a ``LOSSLESS`` apply pass in
 ``malformed_small``, ``registers_shadow_small``, ``stat_read_small``,
 ``ecc_single_small``, ``flush_reenable_small`` and ``flow_drain_xon_small``.
 In ``malformed_small`` ``irq`` rose 9 cycles after the last beat of the
-malformed cell. The large cases of these scenarios were not run with the
-checks.
+malformed cell. The large cases of these scenarios are in Large-build
+results.
 
-The stricter forms of these checks pass in the same five small cases, and
-every other small case still passes in ``dv/run_tests.py --builds small``,
-the run of ``make test-top`` without coverage (54 pass and
-``age_bind_voq_small`` is a known failure). In ``flush_reenable_small`` the
+The figures below come from one run of ``dv/run_tests.py --builds small``,
+the run of ``make test-top`` without coverage, in which 54 cases passed and
+``age_bind_voq_small`` failed as listed. In ``flush_reenable_small`` the
 reads around the cancelled enable saw ``FLUSH_BUSY`` high at a slot start
 and low 3 cycles later, with ``irq`` 2 cycles after that slot start. In
 ``registers_shadow_small`` the four cells reached the egress buffer in class
@@ -1929,7 +1929,6 @@ first beat and the held cell 9 cycles after its last beat. In
 ``ecc_single_small`` each of the three free-list words raised ``irq`` 4
 cycles after the first beat of the cell that the pointer reuse order names.
 ``ecc_single_large`` runs one repeat, so only its read at t + 5 runs there.
-None of the large cases was run with these checks.
 
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
@@ -2135,31 +2134,23 @@ its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
 other survivor fails the target. ``--ids`` runs the named rows only.
 
-The table has 52 rows, 26 in control and 26 in data lines. Rows M01 to
-M38 (36 rows then, two earlier rows having lost their lines) gave 26 killed,
-8 proved equivalent and the 2 waived survivors in a whole-table run of
-``make mutants``, before rows M39 to M46 were added. Rows M39 to M46 were
-drawn from the lines changed for the length ceiling, the weight key
-pipeline, the register refusal during an apply, the crossbar slices and
-the ingress retirement, and were run alone with ``dv/mutants/run.py --jobs
-1 --ids M39 M40 M41 M42 M43 M44 M45 M46``, after the three baselines
-passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
-(M42), with none failing to build. The run took 91 minutes wall on a
-loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
-then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
-as a listed survivor. Once the ingress proof was complete,
-``dv/mutants/run.py --jobs 1 --ids M42`` passed its baseline, and M42
-survived ``test-ingress`` and was proved equivalent (about five minutes
-wall).
-M35 (the extension's free-output mask) was killed in
-that run and has since left the table with its line, when the mask moved
-into a register. M47 was drawn from the changed lines in its place and puts
-the same fault on the new line. Run alone with ``dv/mutants/run.py --jobs 1
---ids M47``, after the ``test-sched`` baseline passed, it was killed.
-Row M02, on the picker's valid flag in
-``mv_egress_drr``, later left the table because its line was rewritten when
-the egress began to choose the next cell when it is due. The table has not
-been run again since that change.
+The table has 53 rows, 28 in control and 25 in data lines. The
+whole-table run of ``make mutants`` in the CI run covered the 51 rows that
+the table then held and gave 38 killed, 11 proved equivalent and the 2
+waived survivors, with no other survivor (CI run). M56 and M57, drawn from the lines
+changed for the per-memory double-bit mask, were added after that run.
+
+Two rows have left the table with their lines. M35 (the extension's
+free-output mask) left when the mask moved into a register, and M47 puts
+the same fault on the new line. M02, on the picker's valid flag in
+``mv_egress_drr``, left when its line was rewritten for the egress choice
+of the next cell when it is due.
+
+Rows M39 to M47 were drawn from the lines changed for the length ceiling,
+the weight key pipeline, the register refusal during an apply, the
+crossbar slices, the ingress retirement and the extension mask, and were
+first run alone with ``dv/mutants/run.py --jobs 1 --ids``, each after the
+baselines of its tests passed. None of them failed to build.
 
 .. list-table::
    :header-rows: 1
@@ -2191,7 +2182,7 @@ been run again since that change.
    * - M44
      - weight, key pipeline loop bound
      - ``test-weight``
-     - survived, proved equivalent by eqy
+     - survived, proved equivalent by the ``equiv`` proof
    * - M45
      - crossbar slice, output valid reset value
      - ``test-ingress``
@@ -2206,9 +2197,9 @@ been run again since that change.
      - killed
 
 M44 writes one entry past the end of the age and tier pipelines, which the
-language ignores. It was proved equivalent on the weight generator, with
+language ignores. It is proved equivalent on the weight generator, with
 ``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w`` as black boxes,
-by eqy and later by the ``equiv`` proof (Equivalence proofs).
+by the ``equiv`` proof, and was also proved by eqy (Equivalence proofs).
 
 M42 turns the readiness of the retiring record into ``decided && mapped ||
 ended && drained``. ``retire_ready`` is read only where a due record
@@ -2342,6 +2333,7 @@ show. Black-boxing ``mv_egress_drr`` as well roughly halved its eqy
 proof. The eqy proofs of M21, M36 and M44 were run on the weight lane with
 the served-first visit, and all three were proved (4,009 partitions each).
 The six rows timed with both methods took 2,220 CPU seconds by eqy and
-take 1,060 CPU seconds as listed now. The ten proofs of the table apart
+1,060 CPU seconds by the methods that ``dv/mutants/equivalent.tsv`` gives
+them. The ten proofs of the table apart
 from M42 take 1,096 CPU seconds, of which 934 s go to the three weight
 rows, whose lane keeps about 2,900 register pairs for the solver.
