@@ -813,7 +813,8 @@ port shows it, so ``delay_cycles=127`` is R = 128, the limit for the reset
 4 cycles inside the limit of 132 in the small build (16 cells, slots of 8).
 Before ``xoff`` rose in the cycle after the admission decision, the large
 case lost one lossless cell in a pause that started 33 cells against the 32
-of the headroom (99 of 14,258 cells in all).
+of the headroom (99 of 14,258 cells in all). On the current design it
+passes.
 
 ``flow_reaction_max`` runs the flood at this limit with ``ALPHA`` 15 on
 the lossless class. Its limit then moves by 512 cells for every cell that
@@ -1106,31 +1107,37 @@ data, when the data file of any counted run is missing or cannot be read,
 or when the merge fails. ``make coverage`` also fails when ``make test``
 fails, and then prints no report.
 
-The counters cost compile and run time in ``make test``. On the small
+The counters cost compile and run time in ``make test``. The cost was
+measured on earlier designs, before the queue manager checker registered
+its order results, and the CI run gives the current time of the small-build
+cases with counters (2,218 CPU seconds for the 55 cases). On the small
 top-level model, built alone with two jobs and without ccache on the shared
 machine, the compile took 205 CPU seconds with the counters against 142
 without, and four cases (``uniform_unicast_small``, ``multicast_small``,
 ``flush_random_small`` and ``target_lossless_small``) took 111.1 CPU
-seconds against 55.9. In ``.ci/run`` the longest cases took 2.4 to 2.6
-times their CPU time without counters (``target_uniform95_small`` 260
-against 106 seconds, ``share124_k12_small`` 167 against 65), and the 50
-small-build cases took 1,967 CPU seconds together, against 996 for the 49
-cases timed without counters (Test time). The unit and scheduler benches
-were not timed both ways. Before this change ``make coverage`` built and
-ran every counted test a second time, which took 50 minutes with two jobs.
+seconds against 55.9. In an earlier ``.ci/run`` the longest cases took 2.4
+to 2.6 times their CPU time without counters (``target_uniform95_small``
+260 against 106 seconds, ``share124_k12_small`` 167 against 65), and the
+50 small-build cases of that design took 1,967 CPU seconds together,
+against 996 for the 49 cases timed without counters (Test time). The unit
+and scheduler benches were not timed both ways. Before coverage was taken
+from the run of ``make test``, ``make coverage`` built and ran every
+counted test a second time, which took 50 minutes with two jobs.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of the earlier ``make coverage`` on
-the current design, which built and ran the same tests a second time with
-the same counters (50 minutes wall with two jobs on the shared machine).
-Every test run passed, apart from the scheduler's ``share_lag`` on the
-large build, its listed known issue. Its report first failed because one
-exclusion row named a line by number and the line had moved, which the
-rows now avoid by naming their text. With the row corrected, ``make
-coverage-report`` on the same data read every expected data file, found no
-line or branch missed, and all 50 cover points hit.
+The CI run gives the current totals: 100.0% of lines and of branches,
+with all 50 cover points hit (CI run). The figures per unit below come from
+one earlier run of ``make coverage``, on an earlier design, when the target
+still built and ran the same tests a second time with the same counters
+(50 minutes wall with two jobs on the shared machine). Every test run
+passed, apart from the scheduler's ``share_lag`` on the large build, its
+listed known issue. Its report first failed because one exclusion row
+named a line by number and the line had moved, which the rows now avoid by
+naming their text. With the row corrected, ``make coverage-report`` on the
+same data read every expected data file, found no line or branch missed,
+and all 50 cover points hit.
 
 .. list-table::
    :header-rows: 1
@@ -1274,8 +1281,8 @@ a hierarchical block (``dv/tb/hier.vlt``) that every input instances. The
 error-injection select is compared with the input number at the top instead
 of in the admission unit. Read into Yosys, flattened and optimized with
 ``opt -full``, the small build has the same number of cells of every type
-before and after the change, and only the count of named wires grows by the
-tile ports.
+with the tile built flat and as a block, and only the count of named wires
+grows by the tile ports.
 
 The bound checkers run inside the block as in the flat model, under
 ``--assert``. Of the 130 assertion labels in the checker modules, 126 are in
@@ -1308,41 +1315,34 @@ when it runs with more than one job, so ``dv/top.mk`` verilates first and
 then compiles in a recursive make that takes its jobs from the calling make,
 or runs ``TOPDV_JOBS`` jobs when make was started without ``-j``.
 
-The builds below were timed with ``/usr/bin/time -v`` and two build jobs on
-the shared eight-core machine, whose load average stayed between 20 and 27,
-so the wall times are several times what two idle cores would give. CPU is
-user plus system time.
+The sizes and peak memory below were measured with ``/usr/bin/time -v``
+and two build jobs on the shared eight-core machine, when the tile was
+first built as a block. The build times of the block models are given once,
+in Test time. The flat large build, with the compile flags used before
+those of Test time, was stopped after 66.8 minutes wall and 2,370 CPU
+seconds, with its largest output group still compiling after 23 CPU
+minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - C++ generated
-     - wall
-     - CPU
      - peak memory
-   * - large, flat (flags before the change)
+   * - large, flat
      - 349 MB in 1,498 files
-     - stopped after 66.8 minutes, with the largest output group still
-       compiling after 23 CPU minutes
-     - 2,370 s at the stop
-     - 5.7 GB
+     - 5.7 GB at the stop
    * - large, tile as a block (``make topdv-large``)
      - 11.7 MB for the tile, 53.7 MB for the rest
-     - 20.4 minutes
-     - 453 s
      - 0.71 GB
    * - small, tile as a block (``make topdv-small``)
      - 5.6 MB for the tile, 12.0 MB for the rest
-     - 10.0 minutes
-     - 148 s
      - 0.32 GB
 
-On the block build ``uniform_unicast_large``, ``multicast_large``,
+On the first block build ``uniform_unicast_large``, ``multicast_large``,
 ``registers_large``, ``reset_mid_traffic_large`` and ``flush_unicast_large``
-passed, in 73, 77, 111, 154 and 929 s wall on two workers at the same load
-(404 CPU seconds for the five), and the whole small-build list gave 39
-passed and the 3 listed known failures.
+passed, and the small-build list of that design passed apart from its
+listed known failures.
 
 Test time
 ---------
@@ -1375,14 +1375,15 @@ evaluation code, ``OPT_SLOW`` for constructors and initial values,
        than ``-O0``
    * - ingress bench
      - ``-O0``, ``-O0``, ``-O0``
-     - the six runs take 14 CPU seconds together
+     - the six runs took 14 CPU seconds together
    * - weight bench
      - ``-O1``, ``-O0``, ``-O1``
-     - the large run takes over 100 CPU seconds
+     - the large run took over 100 CPU seconds
 
 No Verilator option that controls assertions or initial values was
 changed, and no case, seed or check was removed or shortened. The flags
-were chosen from these measurements on the shared machine:
+were chosen from these measurements on the shared machine, made before the
+models carried coverage counters:
 
 .. list-table::
    :header-rows: 1
@@ -1423,9 +1424,16 @@ reuses the objects of identical files. ``.ci/run`` installs ccache and keeps
 the cache in ``${TMPDIR:-/tmp}/mv-ccache``. Every figure here was taken
 with an empty cache.
 
-Each target was timed alone before the change with ``make -j2 TARGET``,
-one after the other, while other jobs kept the load average of the
-eight-core machine between 11 and 22. CPU is user plus system time in
+The figures below record the build rework of this section, in which the
+compile flags above were chosen and every compile was moved into a
+recursive make that takes its jobs from the calling make. They were
+measured on earlier designs and checkers, before the models of ``make
+test`` carried coverage counters, so they are history. The current times
+are those of the CI run.
+
+Each target was timed alone with ``make -j2 TARGET`` on the build before
+the rework, one after the other, while other jobs kept the load average of
+the eight-core machine between 11 and 22. CPU is user plus system time in
 seconds. Verilation is the CPU time that Verilator reports, and the runs of
 the unit benches were timed again on their own.
 
@@ -1506,8 +1514,8 @@ the unit benches were timed again on their own.
      - 901
 
 Of the 3,231 CPU seconds of the targets timed alone, the 49 small-build
-cases take 996, the large model build 509 and the unit benches 1,190. After
-the change ``test-admission`` took 169 CPU seconds (434 s wall),
+cases took 996, the large model build 509 and the unit benches 1,190. After
+the rework ``test-admission`` took 169 CPU seconds (434 s wall),
 ``test-egress`` 190 (328 s) and ``test-voq`` 123 (271 s), each alone and
 with an empty ccache. ``test-ingress`` kept its flags and ``test-weight``
 changed only ``OPT_GLOBAL`` (``-O1`` against ``-O0``), and neither was
@@ -1520,29 +1528,28 @@ timed alone again.
      - wall
      - CPU
      - load average
-   * - before the change
+   * - before the rework
      - 69.0 minutes
      - 3,151 s (52.5 minutes)
      - 12 to 22 for most of the run
-   * - after the change
+   * - after the rework
      - 20.0 minutes
      - 2,862 s (47.7 minutes)
      - 8 to 11
 
-Before the change each Verilator build ran two compile jobs of its own
+Before the rework each Verilator build ran two compile jobs of its own
 beside the two make jobs, so up to six processes ran at once on the
 eight cores. After it the compiles stay within the two make jobs, and the
 load was lower during the second run, so the wall times of the two runs
 are not comparable and the CPU times are the better measure. Both runs
 passed every target, and every figure that a case or bench prints was the
 same in both, from the 49 small-build cases and ``unicast_short_large`` to
-the matching ratio of ``test-sched`` and the counts of the unit benches. Ten minutes on two cores has not been
-reached. The cases and their 996 CPU seconds alone fill 8.3 minutes of two
-cores, and shortening them would change the figures that they report.
+the matching ratio of ``test-sched`` and the counts of the unit benches.
 
-The figures above were taken before the models of ``make test`` carried
-coverage counters, which more than double the run time of the top-level
-cases (Coverage).
+``make test`` has not been brought within ten minutes on two cores. In the CI
+run the 55 small-build cases alone took 1,810 s wall on two workers with
+coverage counters (CI run), and shortening them would change the figures
+that they report.
 
 CI run
 ~~~~~~
@@ -1933,14 +1940,16 @@ cycles after the first beat of the cell that the pointer reuse order names.
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
 
-The small cases were measured by ``make test-top`` (run with
-``TOPDV_JOBS=1``), the large ones by ``dv/run_tests.py --builds large
---only NAME`` on the model of ``make topdv-large``, both with the
-cycle-by-cycle ``xoff`` checks of the Reference model section. The large
-cases ran beside other jobs on a loaded machine, so their wall times are
-long. ``flow_lossy_lossless_large`` was measured earlier, on a large model
-that lacked the ``delay_cycles`` and ``pool`` options and the rise and pause
-counts and counted ``xoff`` input slots during the flood only.
+Every figure of this section was measured on the design before ``xoff``
+rose in the cycle after the admission decision, with the cycle-by-cycle
+``xoff`` checks of the Reference model section. The small cases were run by
+``make test-top`` (with ``TOPDV_JOBS=1``), the large ones by
+``dv/run_tests.py --builds large --only NAME`` on the model of ``make
+topdv-large``. ``flow_lossy_lossless_large`` was measured before that, on a
+large model that lacked the ``delay_cycles`` and ``pool`` options and the
+rise and pause counts and counted ``xoff`` input slots during the flood
+only. The small-build target rows of the current design are in Results,
+and the large cases are in Large-build results.
 
 .. list-table::
    :header-rows: 1
@@ -1959,7 +1968,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 4,830, none
      - 62,313 of 93,733
      - 62,595, not reported
-     - passes, 2,478 s
+     - passes
    * - ``target_lossless_small``
      - 7,972, none
      - 61,306 of 74,479
@@ -1969,7 +1978,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 6,293, none
      - 279,525 of 317,159
      - 1,093,331, 222, 12
-     - passes, 1,636 s
+     - passes
    * - ``flow_reaction_max_small``
      - 14,379, none
      - 34,924 of 41,204
@@ -1979,7 +1988,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 14,258, 99 (80 after the flood stopped)
      - 82,843 of 88,335
      - 280,913, 163, 32
-     - fails (known issue), 1,444 s
+     - failed on that design, passes on the current design
    * - ``flow_reaction_alpha6_small``
      - 14,366, none
      - 36,986 of 45,356
@@ -1994,7 +2003,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 14,350, 83 (70 after the flood stopped)
      - 79,993 of 85,348
      - 280,058, 162, 32
-     - fails (known issue), 680 s
+     - failed on that design, passes on the current design
 
 The ``xoff`` checks of the same runs, as counted on their ``RESULT``
 lines (class cycles are input and class pairs times cycles):
@@ -2061,14 +2070,13 @@ lines (class cycles are input and class pairs times cycles):
 No ``xoff`` check failed in any of these runs. In ``flow_xoff_lone_large``
 the ``xoff`` of input 1 was high whenever its class was certainly at the
 limit, yet 83 lossless cells were lost, the ten that the test prints all on
-inputs that also carry the flood, as in ``flow_reaction_max_large``. The
-loss is therefore not shown to come from an ``xoff`` later than the one
-slot that the specification allows.
+inputs that also carry the flood, as in ``flow_reaction_max_large``. Both
+cases pass on the current design, in which ``xoff`` rises in the cycle
+after the admission that reaches the limit.
 
 In ``flow_fenced`` the fence was read 53 cycles (small) and 41 cycles
 (large) after the injection, ``xoff`` of the input read 0x28 with classes 3
-and 5 lossless, and 0x48, 0, 0x80 and 0x28 after the four applies. The large
-case took 811 s.
+and 5 lossless, and 0x48, 0, 0x80 and 0x28 after the four applies.
 
 .. list-table::
    :header-rows: 1
@@ -2082,19 +2090,19 @@ case took 811 s.
    * - ``flow_alpha_large``
      - lossy class at its limit exactly (60 cells at ALPHA 0, 1,821 at
        ALPHA 15), lossless class at 69 (limit 60) and 1,798 (limit 1,789)
-       cells while paused, 869 s
+       cells while paused
    * - ``flow_fanout8_small``
      - ``BUF_USED`` 456 when ``xoff`` rose, the limit of the Admission
        rules
    * - ``flow_fanout8_large``
      - ``BUF_USED`` 913 when ``xoff`` rose against the limit of 912, within
-       the two cells allowed, 1,230 s
+       the two cells allowed
    * - ``flow_drain_xon_small``
      - ``BUF_USED`` 911 while paused, ``xoff`` fell after the drain, no
        lossless cell lost
    * - ``flow_drain_xon_large``
      - ``BUF_USED`` 1,821 while paused, ``xoff`` fell after the drain, no
-       lossless cell lost, 816 s
+       lossless cell lost
 
 Mutants
 -------
