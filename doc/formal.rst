@@ -259,8 +259,12 @@ cycle after ``PhEnqueue`` or ``PhDequeue``. The checker also asserts in
 simulation that a service decrement to zero frees its cell three cycles
 later. A flush decrement can wait in the hold for two cycles in the large
 build, where a flush in the last phase of one slot and one in the first
-phase of the next meet the hold in turn, so its free is covered by the
-invariants only.
+phase of the next meet the hold in turn. The invariants that would cover
+its free are built only for up to 64 cells per input, which is the formal
+build, so in the large build no assertion checks that such a free comes.
+There ``a_free_once`` checks only that every free was expected, and a free
+that never came would show in the top-level cases as ``BUF_USED`` above
+zero after the drain.
 
 Scheduler
 ---------
@@ -722,18 +726,16 @@ attempt beside one other run on the same machine.
        not
 
 ``make formal-deep`` was not run on the current design. Its admission check
-passed to depth 48 in 1,171 s in an earlier run on an admission unit and
-harness that have not changed since, and the order check at depth 36 has not
+passed to depth 48 in 1,171 s in an earlier run, and it was not run on the
+current admission unit, which has changed since (the per-memory double-bit
+mask among the changes). The order check at depth 36 has not
 been run to its end (an earlier run, before the harness held its invariants,
 passed every step up to 36 before it was stopped). The bounded free list,
 scheduler and ingress checks of that target were last run before their full
 proofs, at depths 23, 96 and 24, and the bounded count check (depth 24) has
 not been run.
 
-The unit testbenches ran with the new checkers bound: ``make test-admission``
-(large and formal builds), ``make test-voq`` (small and large builds) and
-``make test-sched`` passed, the last with its listed ``share_lag`` case of
-the large build failing as before. Of the small-build top-level cases, 26
-were run with the checkers bound (the flush, flow, error, reset, multicast,
-rewrite and share cases picked with ``dv/run_tests.py --only``) and passed.
-The whole ``make test-top`` was not run.
+In the CI run (doc/verification.rst, section CI run) every unit testbench
+and every small-build top-level case ran with every checker bound. The unit
+testbenches passed, and of the 55 small-build cases 54 passed, with
+``age_bind_voq_small`` failing as listed in ``dv/known_issues.txt``.
