@@ -562,8 +562,9 @@ kept. Every share case states both. With ``drop_free=1`` the test fails
 when any input drops a cell, which keeps a case in the state where every
 queue is past the ceiling and none drops, so that the keys tie. This is the
 state of ``target_share31_large``, whose queues held 250 to 330 cells
-against a class limit of 928 in the run of design review case S6, and
-``share7_nodrop_small`` is its small-build twin.
+against a class limit of 928 in a diagnostic run for design review case
+S6, which was not repeated. ``share7_nodrop_small`` is its small-build
+twin.
 A cell counts for its input when its first beat leaves output 0 inside the
 window, and each input's share of those cells must lie within
 ``tolerance`` (5%) of 1/(N-1).
@@ -666,14 +667,12 @@ queue of the test, and a ceiling exponent w of 0, so that every class 0
 queue has the same key from its first cell on. Inputs 1 and 2 then send a
 class 0 cell to output 0 in the same cycle and input 2 a second one behind
 it. Both heads age in the same slot and their keys tie, so the rotating
-pointer of output 0, which the top level does not show, picks the first
-grant. Output 0 keeps class order, so the transmit order of the class 0
-cells is their commit order. The test fails unless the second head is the
-next cell after the first on output 0 and starts exactly one slot later,
-whichever input wins first. A VOQ that loses a grant keeps its age for the
-next one. The order of the two heads was input 1 first in the runs on the
-scheduler alone and input 2 first on the current design, whose weight lane
-visits served queues first.
+pointer of output 0, which the top level does not show, decides which of
+the two heads is granted first. The case accepts either order. Output 0
+keeps class order, so the transmit order of the class 0 cells is their
+commit order. The test fails unless the second head is the next cell after
+the first on output 0 and starts one slot later. A VOQ that loses a grant
+keeps its age for the next one.
 
 In ``age_accept`` input 3 is the busy input for output 6, and it sends five
 class 0 cells to output 5 (``mode=output``) or to output 6 (``mode=voq``).
@@ -814,7 +813,8 @@ port shows it, so ``delay_cycles=127`` is R = 128, the limit for the reset
 4 cycles inside the limit of 132 in the small build (16 cells, slots of 8).
 Before ``xoff`` rose in the cycle after the admission decision, the large
 case lost one lossless cell in a pause that started 33 cells against the 32
-of the headroom (99 of 14,258 cells in all).
+of the headroom (99 of 14,258 cells in all). On the current design it
+passes.
 
 ``flow_reaction_max`` runs the flood at this limit with ``ALPHA`` 15 on
 the lossless class. Its limit then moves by 512 cells for every cell that
@@ -1107,31 +1107,37 @@ data, when the data file of any counted run is missing or cannot be read,
 or when the merge fails. ``make coverage`` also fails when ``make test``
 fails, and then prints no report.
 
-The counters cost compile and run time in ``make test``. On the small
+The counters cost compile and run time in ``make test``. The cost was
+measured on earlier designs, before the queue manager checker registered
+its order results, and the CI run gives the current time of the small-build
+cases with counters (2,218 CPU seconds for the 55 cases). On the small
 top-level model, built alone with two jobs and without ccache on the shared
 machine, the compile took 205 CPU seconds with the counters against 142
 without, and four cases (``uniform_unicast_small``, ``multicast_small``,
 ``flush_random_small`` and ``target_lossless_small``) took 111.1 CPU
-seconds against 55.9. In ``.ci/run`` the longest cases took 2.4 to 2.6
-times their CPU time without counters (``target_uniform95_small`` 260
-against 106 seconds, ``share124_k12_small`` 167 against 65), and the 50
-small-build cases took 1,967 CPU seconds together, against 996 for the 49
-cases timed without counters (Test time). The unit and scheduler benches
-were not timed both ways. Before this change ``make coverage`` built and
-ran every counted test a second time, which took 50 minutes with two jobs.
+seconds against 55.9. In an earlier ``.ci/run`` the longest cases took 2.4
+to 2.6 times their CPU time without counters (``target_uniform95_small``
+260 against 106 seconds, ``share124_k12_small`` 167 against 65), and the
+50 small-build cases of that design took 1,967 CPU seconds together,
+against 996 for the 49 cases timed without counters (Test time). The unit
+and scheduler benches were not timed both ways. Before coverage was taken
+from the run of ``make test``, ``make coverage`` built and ran every
+counted test a second time, which took 50 minutes with two jobs.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of the earlier ``make coverage`` on
-the current design, which built and ran the same tests a second time with
-the same counters (50 minutes wall with two jobs on the shared machine).
-Every test run passed, apart from the scheduler's ``share_lag`` on the
-large build, its listed known issue. Its report first failed because one
-exclusion row named a line by number and the line had moved, which the
-rows now avoid by naming their text. With the row corrected, ``make
-coverage-report`` on the same data read every expected data file, found no
-line or branch missed, and all 50 cover points hit.
+The CI run gives the current totals: 100.0% of lines and of branches,
+with all 50 cover points hit (CI run). The figures per unit below come from
+one earlier run of ``make coverage``, on an earlier design, when the target
+still built and ran the same tests a second time with the same counters
+(50 minutes wall with two jobs on the shared machine). Every test run
+passed, apart from the scheduler's ``share_lag`` on the large build, its
+listed known issue. Its report first failed because one exclusion row
+named a line by number and the line had moved, which the rows now avoid by
+naming their text. With the row corrected, ``make coverage-report`` on the
+same data read every expected data file, found no line or branch missed,
+and all 50 cover points hit.
 
 .. list-table::
    :header-rows: 1
@@ -1253,7 +1259,9 @@ reports the wall and CPU time of every case and of the whole list.
 
 Each flush, flow-control, counter, error and shadow-register case also has
 a large-build line with the same scenario and fewer cells, run by
-``make test-top-large``.
+``make test-top-large``, except ``counters_mixed``,
+``flow_reaction_alpha6``, ``ecc_double_freelist`` and
+``ecc_double_nextptr``, which run in the small build only.
 
 ``dv/known_issues.txt`` lists failing tests, one line each with the reason.
 A listed test that fails is reported as a known failure and does not fail
@@ -1273,8 +1281,8 @@ a hierarchical block (``dv/tb/hier.vlt``) that every input instances. The
 error-injection select is compared with the input number at the top instead
 of in the admission unit. Read into Yosys, flattened and optimized with
 ``opt -full``, the small build has the same number of cells of every type
-before and after the change, and only the count of named wires grows by the
-tile ports.
+with the tile built flat and as a block, and only the count of named wires
+grows by the tile ports.
 
 The bound checkers run inside the block as in the flat model, under
 ``--assert``. Of the 130 assertion labels in the checker modules, 126 are in
@@ -1307,41 +1315,34 @@ when it runs with more than one job, so ``dv/top.mk`` verilates first and
 then compiles in a recursive make that takes its jobs from the calling make,
 or runs ``TOPDV_JOBS`` jobs when make was started without ``-j``.
 
-The builds below were timed with ``/usr/bin/time -v`` and two build jobs on
-the shared eight-core machine, whose load average stayed between 20 and 27,
-so the wall times are several times what two idle cores would give. CPU is
-user plus system time.
+The sizes and peak memory below were measured with ``/usr/bin/time -v``
+and two build jobs on the shared eight-core machine, when the tile was
+first built as a block. The build times of the block models are given once,
+in Test time. The flat large build, with the compile flags used before
+those of Test time, was stopped after 66.8 minutes wall and 2,370 CPU
+seconds, with its largest output group still compiling after 23 CPU
+minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - C++ generated
-     - wall
-     - CPU
      - peak memory
-   * - large, flat (flags before the change)
+   * - large, flat
      - 349 MB in 1,498 files
-     - stopped after 66.8 minutes, with the largest output group still
-       compiling after 23 CPU minutes
-     - 2,370 s at the stop
-     - 5.7 GB
+     - 5.7 GB at the stop
    * - large, tile as a block (``make topdv-large``)
      - 11.7 MB for the tile, 53.7 MB for the rest
-     - 20.4 minutes
-     - 453 s
      - 0.71 GB
    * - small, tile as a block (``make topdv-small``)
      - 5.6 MB for the tile, 12.0 MB for the rest
-     - 10.0 minutes
-     - 148 s
      - 0.32 GB
 
-On the block build ``uniform_unicast_large``, ``multicast_large``,
+On the first block build ``uniform_unicast_large``, ``multicast_large``,
 ``registers_large``, ``reset_mid_traffic_large`` and ``flush_unicast_large``
-passed, in 73, 77, 111, 154 and 929 s wall on two workers at the same load
-(404 CPU seconds for the five), and the whole small-build list gave 39
-passed and the 3 listed known failures.
+passed, and the small-build list of that design passed apart from its
+listed known failures.
 
 Test time
 ---------
@@ -1374,14 +1375,15 @@ evaluation code, ``OPT_SLOW`` for constructors and initial values,
        than ``-O0``
    * - ingress bench
      - ``-O0``, ``-O0``, ``-O0``
-     - the six runs take 14 CPU seconds together
+     - the six runs took 14 CPU seconds together
    * - weight bench
      - ``-O1``, ``-O0``, ``-O1``
-     - the large run takes over 100 CPU seconds
+     - the large run took over 100 CPU seconds
 
 No Verilator option that controls assertions or initial values was
 changed, and no case, seed or check was removed or shortened. The flags
-were chosen from these measurements on the shared machine:
+were chosen from these measurements on the shared machine, made before the
+models carried coverage counters:
 
 .. list-table::
    :header-rows: 1
@@ -1422,9 +1424,16 @@ reuses the objects of identical files. ``.ci/run`` installs ccache and keeps
 the cache in ``${TMPDIR:-/tmp}/mv-ccache``. Every figure here was taken
 with an empty cache.
 
-Each target was timed alone before the change with ``make -j2 TARGET``,
-one after the other, while other jobs kept the load average of the
-eight-core machine between 11 and 22. CPU is user plus system time in
+The figures below record the build rework of this section, in which the
+compile flags above were chosen and every compile was moved into a
+recursive make that takes its jobs from the calling make. They were
+measured on earlier designs and checkers, before the models of ``make
+test`` carried coverage counters, so they are history. The current times
+are those of the CI run.
+
+Each target was timed alone with ``make -j2 TARGET`` on the build before
+the rework, one after the other, while other jobs kept the load average of
+the eight-core machine between 11 and 22. CPU is user plus system time in
 seconds. Verilation is the CPU time that Verilator reports, and the runs of
 the unit benches were timed again on their own.
 
@@ -1505,8 +1514,8 @@ the unit benches were timed again on their own.
      - 901
 
 Of the 3,231 CPU seconds of the targets timed alone, the 49 small-build
-cases take 996, the large model build 509 and the unit benches 1,190. After
-the change ``test-admission`` took 169 CPU seconds (434 s wall),
+cases took 996, the large model build 509 and the unit benches 1,190. After
+the rework ``test-admission`` took 169 CPU seconds (434 s wall),
 ``test-egress`` 190 (328 s) and ``test-voq`` 123 (271 s), each alone and
 with an empty ccache. ``test-ingress`` kept its flags and ``test-weight``
 changed only ``OPT_GLOBAL`` (``-O1`` against ``-O0``), and neither was
@@ -1519,29 +1528,28 @@ timed alone again.
      - wall
      - CPU
      - load average
-   * - before the change
+   * - before the rework
      - 69.0 minutes
      - 3,151 s (52.5 minutes)
      - 12 to 22 for most of the run
-   * - after the change
+   * - after the rework
      - 20.0 minutes
      - 2,862 s (47.7 minutes)
      - 8 to 11
 
-Before the change each Verilator build ran two compile jobs of its own
+Before the rework each Verilator build ran two compile jobs of its own
 beside the two make jobs, so up to six processes ran at once on the
 eight cores. After it the compiles stay within the two make jobs, and the
 load was lower during the second run, so the wall times of the two runs
 are not comparable and the CPU times are the better measure. Both runs
 passed every target, and every figure that a case or bench prints was the
 same in both, from the 49 small-build cases and ``unicast_short_large`` to
-the matching ratio of ``test-sched`` and the counts of the unit benches. Ten minutes on two cores has not been
-reached. The cases and their 996 CPU seconds alone fill 8.3 minutes of two
-cores, and shortening them would change the figures that they report.
+the matching ratio of ``test-sched`` and the counts of the unit benches.
 
-The figures above were taken before the models of ``make test`` carried
-coverage counters, which more than double the run time of the top-level
-cases (Coverage).
+``make test`` has not been brought within ten minutes on two cores. In the CI
+run the 55 small-build cases alone took 1,810 s wall on two workers with
+coverage counters (CI run), and shortening them would change the figures
+that they report.
 
 CI run
 ~~~~~~
@@ -1912,13 +1920,12 @@ cancelled held enable and ``xoff`` after a ``LOSSLESS`` apply pass in
 ``malformed_small``, ``registers_shadow_small``, ``stat_read_small``,
 ``ecc_single_small``, ``flush_reenable_small`` and ``flow_drain_xon_small``.
 In ``malformed_small`` ``irq`` rose 9 cycles after the last beat of the
-malformed cell. The large cases of these scenarios were not run with the
-checks.
+malformed cell. The large cases of these scenarios are in Large-build
+results.
 
-The stricter forms of these checks pass in the same five small cases, and
-every other small case still passes in ``dv/run_tests.py --builds small``,
-the run of ``make test-top`` without coverage (54 pass and
-``age_bind_voq_small`` is a known failure). In ``flush_reenable_small`` the
+The figures below come from one run of ``dv/run_tests.py --builds small``,
+the run of ``make test-top`` without coverage, in which 54 cases passed and
+``age_bind_voq_small`` failed as listed. In ``flush_reenable_small`` the
 reads around the cancelled enable saw ``FLUSH_BUSY`` high at a slot start
 and low 3 cycles later, with ``irq`` 2 cycles after that slot start. In
 ``registers_shadow_small`` the four cells reached the egress buffer in class
@@ -1929,19 +1936,20 @@ first beat and the held cell 9 cycles after its last beat. In
 ``ecc_single_small`` each of the three free-list words raised ``irq`` 4
 cycles after the first beat of the cell that the pointer reuse order names.
 ``ecc_single_large`` runs one repeat, so only its read at t + 5 runs there.
-None of the large cases was run with these checks.
 
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
 
-The small cases were measured by ``make test-top`` (run with
-``TOPDV_JOBS=1``), the large ones by ``dv/run_tests.py --builds large
---only NAME`` on the model of ``make topdv-large``, both with the
-cycle-by-cycle ``xoff`` checks of the Reference model section. The large
-cases ran beside other jobs on a loaded machine, so their wall times are
-long. ``flow_lossy_lossless_large`` was measured earlier, on a large model
-that lacked the ``delay_cycles`` and ``pool`` options and the rise and pause
-counts and counted ``xoff`` input slots during the flood only.
+Every figure of this section was measured on the design before ``xoff``
+rose in the cycle after the admission decision, with the cycle-by-cycle
+``xoff`` checks of the Reference model section. The small cases were run by
+``make test-top`` (with ``TOPDV_JOBS=1``), the large ones by
+``dv/run_tests.py --builds large --only NAME`` on the model of ``make
+topdv-large``. ``flow_lossy_lossless_large`` was measured before that, on a
+large model that lacked the ``delay_cycles`` and ``pool`` options and the
+rise and pause counts and counted ``xoff`` input slots during the flood
+only. The small-build target rows of the current design are in Results,
+and the large cases are in Large-build results.
 
 .. list-table::
    :header-rows: 1
@@ -1960,7 +1968,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 4,830, none
      - 62,313 of 93,733
      - 62,595, not reported
-     - passes, 2,478 s
+     - passes
    * - ``target_lossless_small``
      - 7,972, none
      - 61,306 of 74,479
@@ -1970,7 +1978,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 6,293, none
      - 279,525 of 317,159
      - 1,093,331, 222, 12
-     - passes, 1,636 s
+     - passes
    * - ``flow_reaction_max_small``
      - 14,379, none
      - 34,924 of 41,204
@@ -1980,7 +1988,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 14,258, 99 (80 after the flood stopped)
      - 82,843 of 88,335
      - 280,913, 163, 32
-     - fails (known issue), 1,444 s
+     - failed on that design, passes on the current design
    * - ``flow_reaction_alpha6_small``
      - 14,366, none
      - 36,986 of 45,356
@@ -1995,7 +2003,7 @@ counts and counted ``xoff`` input slots during the flood only.
      - 14,350, 83 (70 after the flood stopped)
      - 79,993 of 85,348
      - 280,058, 162, 32
-     - fails (known issue), 680 s
+     - failed on that design, passes on the current design
 
 The ``xoff`` checks of the same runs, as counted on their ``RESULT``
 lines (class cycles are input and class pairs times cycles):
@@ -2062,14 +2070,13 @@ lines (class cycles are input and class pairs times cycles):
 No ``xoff`` check failed in any of these runs. In ``flow_xoff_lone_large``
 the ``xoff`` of input 1 was high whenever its class was certainly at the
 limit, yet 83 lossless cells were lost, the ten that the test prints all on
-inputs that also carry the flood, as in ``flow_reaction_max_large``. The
-loss is therefore not shown to come from an ``xoff`` later than the one
-slot that the specification allows.
+inputs that also carry the flood, as in ``flow_reaction_max_large``. Both
+cases pass on the current design, in which ``xoff`` rises in the cycle
+after the admission that reaches the limit.
 
 In ``flow_fenced`` the fence was read 53 cycles (small) and 41 cycles
 (large) after the injection, ``xoff`` of the input read 0x28 with classes 3
-and 5 lossless, and 0x48, 0, 0x80 and 0x28 after the four applies. The large
-case took 811 s.
+and 5 lossless, and 0x48, 0, 0x80 and 0x28 after the four applies.
 
 .. list-table::
    :header-rows: 1
@@ -2083,19 +2090,19 @@ case took 811 s.
    * - ``flow_alpha_large``
      - lossy class at its limit exactly (60 cells at ALPHA 0, 1,821 at
        ALPHA 15), lossless class at 69 (limit 60) and 1,798 (limit 1,789)
-       cells while paused, 869 s
+       cells while paused
    * - ``flow_fanout8_small``
      - ``BUF_USED`` 456 when ``xoff`` rose, the limit of the Admission
        rules
    * - ``flow_fanout8_large``
      - ``BUF_USED`` 913 when ``xoff`` rose against the limit of 912, within
-       the two cells allowed, 1,230 s
+       the two cells allowed
    * - ``flow_drain_xon_small``
      - ``BUF_USED`` 911 while paused, ``xoff`` fell after the drain, no
        lossless cell lost
    * - ``flow_drain_xon_large``
      - ``BUF_USED`` 1,821 while paused, ``xoff`` fell after the drain, no
-       lossless cell lost, 816 s
+       lossless cell lost
 
 Mutants
 -------
@@ -2135,31 +2142,23 @@ its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
 other survivor fails the target. ``--ids`` runs the named rows only.
 
-The table has 52 rows, 26 in control and 26 in data lines. Rows M01 to
-M38 (36 rows then, two earlier rows having lost their lines) gave 26 killed,
-8 proved equivalent and the 2 waived survivors in a whole-table run of
-``make mutants``, before rows M39 to M46 were added. Rows M39 to M46 were
-drawn from the lines changed for the length ceiling, the weight key
-pipeline, the register refusal during an apply, the crossbar slices and
-the ingress retirement, and were run alone with ``dv/mutants/run.py --jobs
-1 --ids M39 M40 M41 M42 M43 M44 M45 M46``, after the three baselines
-passed. They gave 6 killed, 1 proved equivalent and 1 unwaived survivor
-(M42), with none failing to build. The run took 91 minutes wall on a
-loaded machine. A whole-table run of ``make mutants`` inside ``.ci/run``
-then gave 32 killed, 9 proved equivalent, the 2 waived survivors and M42
-as a listed survivor. Once the ingress proof was complete,
-``dv/mutants/run.py --jobs 1 --ids M42`` passed its baseline, and M42
-survived ``test-ingress`` and was proved equivalent (about five minutes
-wall).
-M35 (the extension's free-output mask) was killed in
-that run and has since left the table with its line, when the mask moved
-into a register. M47 was drawn from the changed lines in its place and puts
-the same fault on the new line. Run alone with ``dv/mutants/run.py --jobs 1
---ids M47``, after the ``test-sched`` baseline passed, it was killed.
-Row M02, on the picker's valid flag in
-``mv_egress_drr``, later left the table because its line was rewritten when
-the egress began to choose the next cell when it is due. The table has not
-been run again since that change.
+The table has 53 rows, 28 in control and 25 in data lines. The
+whole-table run of ``make mutants`` in the CI run covered the 51 rows that
+the table then held and gave 38 killed, 11 proved equivalent and the 2
+waived survivors, with no other survivor (CI run). M56 and M57, drawn from the lines
+changed for the per-memory double-bit mask, were added after that run.
+
+Two rows have left the table with their lines. M35 (the extension's
+free-output mask) left when the mask moved into a register, and M47 puts
+the same fault on the new line. M02, on the picker's valid flag in
+``mv_egress_drr``, left when its line was rewritten for the egress choice
+of the next cell when it is due.
+
+Rows M39 to M47 were drawn from the lines changed for the length ceiling,
+the weight key pipeline, the register refusal during an apply, the
+crossbar slices, the ingress retirement and the extension mask, and were
+first run alone with ``dv/mutants/run.py --jobs 1 --ids``, each after the
+baselines of its tests passed. None of them failed to build.
 
 .. list-table::
    :header-rows: 1
@@ -2191,7 +2190,7 @@ been run again since that change.
    * - M44
      - weight, key pipeline loop bound
      - ``test-weight``
-     - survived, proved equivalent by eqy
+     - survived, proved equivalent by the ``equiv`` proof
    * - M45
      - crossbar slice, output valid reset value
      - ``test-ingress``
@@ -2206,9 +2205,9 @@ been run again since that change.
      - killed
 
 M44 writes one entry past the end of the age and tier pipelines, which the
-language ignores. It was proved equivalent on the weight generator, with
+language ignores. It is proved equivalent on the weight generator, with
 ``mv_weight_decay``, ``mv_weight_log`` and ``mv_ram_1r1w`` as black boxes,
-by eqy and later by the ``equiv`` proof (Equivalence proofs).
+by the ``equiv`` proof, and was also proved by eqy (Equivalence proofs).
 
 M42 turns the readiness of the retiring record into ``decided && mapped ||
 ended && drained``. ``retire_ready`` is read only where a due record
@@ -2342,6 +2341,7 @@ show. Black-boxing ``mv_egress_drr`` as well roughly halved its eqy
 proof. The eqy proofs of M21, M36 and M44 were run on the weight lane with
 the served-first visit, and all three were proved (4,009 partitions each).
 The six rows timed with both methods took 2,220 CPU seconds by eqy and
-take 1,060 CPU seconds as listed now. The ten proofs of the table apart
+1,060 CPU seconds by the methods that ``dv/mutants/equivalent.tsv`` gives
+them. The ten proofs of the table apart
 from M42 take 1,096 CPU seconds, of which 934 s go to the three weight
 rows, whose lane keeps about 2,900 register pairs for the solver.
