@@ -1132,8 +1132,9 @@ with all 50 cover points hit (CI run). The figures per unit below come from
 one earlier run of ``make coverage``, on an earlier design, when the target
 still built and ran the same tests a second time with the same counters
 (50 minutes wall with two jobs on the shared machine). Every test run
-passed, apart from the scheduler's ``share_lag`` on the large build, its
-listed known issue. Its report first failed because one exclusion row
+passed, apart from the scheduler's ``share_lag`` on the large build, which
+missed its share rule on that design and passes since the served-queue
+visit. Its report first failed because one exclusion row
 named a line by number and the line had moved, which the rows now avoid by
 naming their text. With the row corrected, ``make coverage-report`` on the
 same data read every expected data file, found no line or branch missed,

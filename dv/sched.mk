@@ -4,7 +4,7 @@ SCHED_MATRICES ?= 10000
 MV_VENV ?= $${TMPDIR:-/tmp}/mv-venv
 SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence disable share share_tie \
   age_claim age_accept age_extend second_bind
-# run and reported, but not counted, because they miss on some seeds (doc/verification_scheduler.rst)
+# equal shares with 64 busy queues in a lane, the longest key lag (doc/verification_scheduler.rst)
 SCHED_TESTS += share_lag
 SCHED_KNOWN := $(filter $(SCHED_TESTS),$(shell sed 's/ .*//' dv/known_issues.txt))
 SCHED_TESTS := $(filter-out $(SCHED_KNOWN),$(SCHED_TESTS))
