@@ -275,11 +275,12 @@ Input tile
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
 the macros listed above. The figures in this section are from ``make
 synth-tile`` on the current design, in which the weight lane visits a queue
-with a recorded head change first in phase 1. The tile holds 462,272 cells
-and 366,232 um2, of which the 144 macros take 310,183 um2 and the logic
-56,049 um2. It meets timing with a worst slack of +192.5 ps, the total
-negative slack is 0 and no endpoint fails. Synthesis took 4,695 s and the
-timing step 108 s on the shared machine under a load of 12 to 23.
+with a recorded head change first in phase 1 and the admission unit reports
+a mask of the memories that found a double-bit error. The tile holds
+461,868 cells and 366,180 um2, of which the 144 macros take 310,183 um2 and
+the logic 55,997 um2. It meets timing with a worst slack of +192.5 ps, the
+total negative slack is 0 and no endpoint fails. Synthesis took 5,058 s on
+the shared machine under a load of 10 to 16.
 
 .. list-table::
    :header-rows: 1
@@ -295,12 +296,12 @@ timing step 108 s on the shared machine under a load of 12 to 23.
        through the 24-by-25-bit product with the decay factor into
        ``backlog_decayed_q``
    * - input to register
-     - +314.2
-     - 29
+     - +211.2
+     - 28
      - ``cfg_active`` (417 ps input delay) to the write data of the
        next-pointer macro of bank 31 in ``u_voq_mgr``
    * - register to output
-     - +970.2
+     - +954.8
      - 11
      - free-list macro read data through the SECDED check to
        ``err_sbe_count``
@@ -317,11 +318,11 @@ products, which had at least +306.6 ps in the run before it, so their loss
 comes from a different mapping of the lane module.
 
 The key outputs ``voq_key``, ``voq_len`` and ``ext_cand`` leave their
-registers directly (+1,557.8 ps or more), ``xbar_data`` has +1,342.4 ps and
+registers directly (+1,557.7 ps or more), ``xbar_data`` has +1,342.4 ps and
 ``rx_tready`` +1,059.5 ps (from ``sweep_done``). Under the base constraints
-the scheduler inputs have +786.4 ps (``commit_bitmap``), +793.0 ps
-(``match_out``), +1,298.3 ps (``match_valid``) and +1,615.7 ps
-(``commit_valid``). The worst slack through the slot inputs is +568.3 ps
+the scheduler inputs have +786.4 ps (``commit_bitmap``), +788.6 ps
+(``match_out``), +1,299.2 ps (``match_valid``) and +1,615.6 ps
+(``commit_valid``). The worst slack through the slot inputs is +465.2 ps
 (``phase``) and +959.2 ps (``slot_count``).
 
 .. list-table:: Tile logic by module, without the RAM views
@@ -331,17 +332,17 @@ the scheduler inputs have +786.4 ps (``commit_bitmap``), +793.0 ps
      - cells
      - area (um2)
    * - ``mv_weight_gen`` (4 lanes)
-     - 231,903
-     - 28,448
+     - 232,183
+     - 28,469
    * - ``mv_voq_mgr``
-     - 185,515
-     - 21,770
+     - 184,640
+     - 21,677
    * - ``mv_fifo`` (ingress elastic buffer)
      - 16,268
      - 2,255
    * - ``mv_admission``
-     - 16,702
-     - 2,096
+     - 16,893
+     - 2,116
    * - ``mv_ingress``
      - 6,097
      - 947
