@@ -491,8 +491,9 @@ refused write (a zero ``DRR_QUANTUM``, or an apply or a ``LOSSLESS`` or
 ``RESERVED_MIN`` write refused under Flow control). Every access completes
 with ``pready`` in the cycle after ``penable`` rises, except the group-table
 accesses and ``STAT_LOW`` reads noted below. Bits outside the listed fields
-read as zero and are ignored on writes. A read of a write-only register
-returns zero without ``pslverr``.
+read as zero and are ignored on writes. A read returns the value that the
+register holds in the cycle in which ``penable`` rises, and a read of a
+write-only register returns zero without ``pslverr``.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the

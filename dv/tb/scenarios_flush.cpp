@@ -356,7 +356,8 @@ int scenario_flush_reenable(Env& env, Options& options) {
       irq_before = irq;
       env.step();
     }
-    busy_reads.push_back({env.last_access().done_cycle, (env.last_access().data & bit(victim)) != 0});
+    // a read returns the register as it was in the cycle in which penable rose, one before pready
+    busy_reads.push_back({env.last_access().done_cycle - 1, (env.last_access().data & bit(victim)) != 0});
   };
   env.poll_flush = false;
   int64_t wait_from = env.cycle();
@@ -378,7 +379,7 @@ int scenario_flush_reenable(Env& env, Options& options) {
     for (int64_t cycle = last_high; cycle < first_low; ++cycle)
       if ((cycle - env.slot_origin()) % kSlot == 0) starts.push_back(cycle);
     if (starts.size() != 1)
-      env.model().error("FLUSH_BUSY reads at %lld and %lld bracket %zu slot starts, so the done slot is unknown",
+      env.model().error("FLUSH_BUSY reads with penable at %lld and %lld bracket %zu slot starts, so the done slot is unknown",
                         static_cast<long long>(last_high), static_cast<long long>(first_low), starts.size());
     else if (starts[0] < env.model().out_periods(victim).back().from_early + 4 * kSlot)
       env.model().error("the flush of output %d was done at slot start %lld, less than 4 slots after it began at %lld",
