@@ -127,10 +127,9 @@ The figures in this section are from ``make synth`` on the current design:
 the claim of the granted pair only, the accept rule on the claim bit, the
 extension rule for pairs held by other engines, and every extension input
 but the lengths, reservations and credits taken from registers loaded in
-``PhBind``. Synthesis took 2,261 s and the timing step 1,485 s on the
-shared machine under a load of 12 to 23. The worst slack is +323.0 ps, the
-total negative slack is 0 and no endpoint fails. The cell count, the area
-and every slack below equal those of the previous run.
+``PhBind``. Synthesis took 2,190 s on the shared machine under a load of
+10 to 16. The worst slack is +323.0 ps, the total negative slack is 0 and
+no endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -443,7 +442,7 @@ netlists of ``synth`` and ``synth-tile`` in three steps:
 Every other port keeps the base input or output delay of 417 ps. The
 figures below are from one run of ``make synth-crossing`` on the netlists of
 ``make synth`` and ``make synth-tile`` on the current design, the runs of the
-two sections above. The three steps took 1,137 s on the shared machine.
+two sections above.
 Every step meets timing, and no endpoint fails. The tile side, from step 1:
 
 .. list-table::
@@ -454,7 +453,7 @@ Every step meets timing, and no endpoint fails. The tile side, from step 1:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.6 after the clock edge
+     - arrives 108.7 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -466,18 +465,18 @@ Every step meets timing, and no endpoint fails. The tile side, from step 1:
      - arrives 129.2
    * - ``match_out``
      - in
-     - needs 873.4 before the next edge
+     - needs 877.8 before the next edge
    * - ``match_valid``
      - in
-     - needs 368.1
+     - needs 367.2
    * - ``commit_bitmap``
      - in
      - needs 880.0
    * - ``commit_valid``
      - in
-     - needs 50.7
+     - needs 50.8
 
-The scheduler must therefore deliver ``match_out`` within 1,209.6 ps of the
+The scheduler must therefore deliver ``match_out`` within 1,205.2 ps of the
 clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
@@ -491,7 +490,7 @@ outputs are registered and leave at least 1,950 ps for the scheduler's side.
      - +192.5
      - the tile's own worst path (decay product of lane 3)
    * - 2, scheduler with the tile's arrivals
-     - +245.9
+     - +241.5
      - ``out_enable`` (417 ps input delay) to ``match_out``, 13 cells.
        Register to output +339.4 ps (credit counters of ``u_reserve`` to
        ``commit_bitmap``), input to register +728.7 ps (``voq_key`` into
@@ -500,13 +499,13 @@ outputs are registered and leave at least 1,950 ps for the scheduler's side.
      - +192.5
      - the tile's own worst path. The worst crossing path runs from
        ``match_out`` through 17 cells to the extension-candidate registers
-       (``ext_q``) of the queue manager, +245.9 ps
+       (``ext_q``) of the queue manager, +241.5 ps
 
-In step 2 the worst slack through each tile output is +388.6 ps
-(``voq_len``), +682.7 ps (``fenced``), +728.7 ps (``voq_key``) and
-+1,886.1 ps (``ext_cand``). Into the tile, ``match_out`` has +245.9 ps and
-``match_valid`` +781.9 ps (both from ``out_enable``), ``commit_bitmap``
-+339.4 ps (from the credit counters) and ``commit_valid`` +1,368.4 ps (from
+In step 2 the worst slack through each tile output is +388.5 ps
+(``voq_len``), +678.3 ps (``fenced``), +728.7 ps (``voq_key``) and
++1,886.1 ps (``ext_cand``). Into the tile, ``match_out`` has +241.5 ps and
+``match_valid`` +782.8 ps (both from ``out_enable``), ``commit_bitmap``
++339.4 ps (from the credit counters) and ``commit_valid`` +1,368.3 ps (from
 ``phase``). Step 3 times the tile with the scheduler's arrivals (933.0 ps
 for ``match_valid``, 963.7 ps for ``match_out``, 663.9 ps for
 ``commit_valid`` and 863.6 ps for ``commit_bitmap``) and gives the same

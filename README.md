@@ -138,7 +138,7 @@ comparison.
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,286,270 input slots, 279,318 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none (7,972 and 14,379 lossless cells) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,037) and 100.0% of branches (732) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.9% and 74.7% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests, from the run of `make test` | `make coverage` (inside `.ci/run`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst (register to register +323.0 ps, inputs to registers +410.1 ps, inputs to outputs +451.9 ps), no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +192.5 ps worst (a decay product of the weight lane), no failing endpoint, 462,272 cells, 366,232 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +245.9 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, no failing endpoint. Egress unit met: +125.3 ps worst (from the class tiers through the picker to the buffer read address), no failing endpoint, 39,833 cells, 9,010 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst (register to register +323.0 ps, inputs to registers +410.1 ps, inputs to outputs +451.9 ps), no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +192.5 ps worst (a decay product of the weight lane), no failing endpoint, 461,868 cells, 366,180 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +241.5 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, no failing endpoint. Egress unit met: +125.3 ps worst (from the class tiers through the picker to the buffer read address), no failing endpoint, 39,833 cells, 9,010 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
 | formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list (depth 2), the reference counts with merged service and flush decrements (depth 2) and scheduler booking (depth 8), beside the proof of ingress record readiness. The queue order of the queue manager is bounded to depth 20 (see Known issues). The whole target took 441 s wall on two cores of the loaded machine | `make formal` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
