@@ -32,12 +32,12 @@ $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 	  $(MAKE) -C $(TOPDV_DIR)/$* -f Vmv_switch_hier.mk $(if $(filter -j%,$(MAKEFLAGS)),,-j $(TOPDV_JOBS)) $(TOPDV_OPT) hier_build; } \
 	  > $(TOPDV_DIR)/$*/verilate.log 2>&1 || { tail -40 $(TOPDV_DIR)/$*/verilate.log; exit 1; }
 
-# The counters slow the longest case to about 260 CPU seconds, and on a loaded
-# machine that took over 1,200 s wall, the runner's default limit.
+# The longest case takes about 300 CPU seconds with the counters, and on a
+# loaded machine up to twice that in wall time, near the runner's default limit.
 test-top: $(TOPDV_DIR)/small/Vmv_switch | $(COVERAGE_DATA)
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small --timeout 3600 $(top_coverage)
 
-# the weighted-share case drains every input from its class limit, which takes about 35 CPU minutes
+# the weighted-share cases run 32,500 slots, about 25 CPU minutes each, and a loaded machine doubles the wall time
 test-top-large: $(TOPDV_DIR)/large/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds large --timeout 5400
 

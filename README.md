@@ -134,12 +134,12 @@ comparison.
 | small build, 95% uniform Bernoulli unicast, 50,000 slots: no drops, every VOQ under 64 cells | met: no drops, longest VOQ 14 cells, largest `BUF_USED` 39 | `make test-top` (`target_uniform95_small`) |
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.94% (worst matrix 81.32%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged, no drops (Bernoulli arrivals at 0.04). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`, `share31_periodic_large`) |
-| large build, 1:2:4 rates within 10% of proportional | met at the reset k = 12 (`target_share124_k12_large`): the groups get 0.161, 0.280 and 0.559 against 0.155, 0.282 and 0.563, worst input error 7.2%, every input backlogged. Not met at k = 10 (`target_share124_large`): 0.182, 0.287 and 0.531, worst 22.8% (see Known issues) | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
+| large build, 1:2:4 rates within 10% of proportional | met at the reset k = 12 (`target_share124_k12_large`): the groups get 0.161, 0.280 and 0.559 against 0.155, 0.282 and 0.563, worst input error 7.2%, every input backlogged. Not met at k = 10 (`target_share124_large`): 0.177, 0.291 and 0.532, worst 22.1% (see Known issues) | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,286,270 input slots, 279,318 of 317,709 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 32 cells. The small-build twins lose none (7,972 and 14,379 lossless cells) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,037) and 100.0% of branches (732) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.9% and 74.7% without exclusions). All 50 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests, from the run of `make test` | `make coverage` (inside `.ci/run`) |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,043) and 100.0% of branches (732) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count (88.9% and 74.7% without exclusions). All 51 cover points hit, the five corner cases of the requirements among them. Unit, scheduler and small-build top-level tests, from the run of `make test` | `make coverage` (inside `.ci/run`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst (register to register +323.0 ps, inputs to registers +410.1 ps, inputs to outputs +451.9 ps), no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +192.5 ps worst (a decay product of the weight lane), no failing endpoint, 461,868 cells, 366,180 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met in all three steps: +241.5 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, no failing endpoint. Egress unit met: +125.3 ps worst (from the class tiers through the picker to the buffer read address), no failing endpoint, 39,833 cells, 9,010 um2 with its beat buffer on ASAP7 macros. Crossbar met: +1,447.6 ps worst, no failing endpoint, 1,396,992 cells, 146,145 um2. Group table met: +889.9 ps worst, no failing endpoint, 20,413 cells, 81,458 um2 of which its 288 macros take 79,254 um2. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
-| formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list (depth 2), the reference counts with merged service and flush decrements (depth 2) and scheduler booking (depth 8), beside the proof of ingress record readiness. The queue order of the queue manager is bounded to depth 20 (see Known issues). The whole target took 441 s wall on two cores of the loaded machine | `make formal` |
+| formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list (depth 2), the reference counts with merged service and flush decrements (depth 2) and scheduler booking (depth 8), beside the proof of ingress record readiness. The queue order of the queue manager is bounded to depth 20 (see Known issues). The whole target took 441 s wall on two cores of the loaded machine (`taskset -c 2-3 make formal`, before the per-memory double-bit mask) | `make formal` |
 
 Small-build twins of the share targets run in `make test-top`. With 7 inputs
 into one output at equal rates the worst share error is 3.4% with Bernoulli
@@ -148,73 +148,36 @@ arrivals (`share7_small`), 2.1% with periodic arrivals
 (`share7_nodrop_small`). The 1:2:4 twin gives a worst input error of 3.4%
 at k = 12 (`share124_k12_small`) and 6.8% at k = 10 (`share124_small`).
 
-The figures above come from runs on the current design. The small-build
-cases, `test-sched` and the coverage figures are from one `.ci/run` on a
-clean clone, in which `test-top` gave 54 passed and 0 failed. The large
-cases `share31_periodic_large`, `target_share124_k12_large`,
-`target_lossless_large`, `flow_reaction_max_large`,
-`flow_lossy_lossless_large`, `flow_xoff_lone_large`,
-`uniform_unicast_large`, `unicast_short_large`, `multicast_large`,
-`reset_mid_traffic_large`, `counters_full_load_large`, `malformed_large`,
-`registers_large`, `group_rewrite_large`, `disable_mid_rx_large`,
-`multicast_same_slot_large`, `tier_apply_ready_large`,
-`tier_arrival_ready_large` and `age_accept_l2_large` passed on the current
-RTL, through `dv/run_tests.py` with the model of `make test-top-large`
-built without the bound checkers added for the proofs, and
-`age_bind_voq_large` failed as listed. `age_claim_l1_large` failed there
-because it expected input 1 to win a tie that the rotating pointer decides,
-and its corrected check was not run on the large build before these
-figures were written. `target_share31_large` passed on the design before
-the last egress change (the egress choice in the cycle the offer moves).
-The other large cases of `make test-top-large` were not run on the current
-design, and `target_share124_large` (k = 10) stopped at the runner's limit
-of 5,400 s wall on the loaded machine, so its figure is from the design
-before the claim and accept rules. Those large runs used the testbench
-before the interface timing checks were added. With the current testbench
-`registers_large`, `malformed_large`, `flush_reenable_large` and
-`unicast_short_large` pass.
-`target_share124_k12_large` and `share124_k12_age_max_large`, run again on
-two cores of their own, had not finished after 79 CPU minutes each when
-these figures were written, and `flow_drain_xon_large` and
-`stat_read_large` were still running, as were `target_share31_large`,
-`share31_periodic_large` and `target_lossless_large` on the earlier
-testbench.
+The small-build rows, `test-sched` and the coverage figures come from the
+two-core `.ci/run` of the current design (`doc/verification.rst`, CI run),
+in which `test-top` gave 54 passed, with `age_bind_voq_small` failing as
+listed. The large-build rows come from one run of the `make test-top-large`
+runner on the current design (`dv/run_tests.py --builds large --jobs 6
+--timeout 5400` on the model of `make topdv-large`, 4,289 s wall and 5.2
+CPU hours on six cores of the shared machine): 43 of the 46 cases passed
+and `target_share124_large` and `age_bind_voq_large` failed as listed.
+`flush_reenable_large` failed there because its new `FLUSH_BUSY` check took
+each read at its `pready` cycle, which in the large build's four-cycle slot
+left no slot start between the last high and the first low read. With the
+reads taken at their `penable` cycles, as the interface states, it passes
+in both builds (383 CPU seconds in the large build). Each large case now
+takes 35 to 1,502 CPU seconds.
 
-`dv/mutants/table.tsv` holds 51 deliberate one-line test faults: the 30
+`dv/mutants/table.tsv` holds 53 deliberate one-line test faults: the 30
 drawn first, less four whose lines are gone, and later draws from the lines
-changed since (the last eight from the claim, accept and extension rules,
-the egress choice and the weight lane). Two are waived with a reason in
-`dv/mutants/waivers.tsv`, and eleven are proved equivalent
-(`dv/mutants/equivalent.tsv`): nine by a yosys `equiv_simple` proof of the
-whole unit, M38 by eqy and M42 by SymbiYosys. A proved row does not run its
-test. Of the eight newest rows, M48 to M53 and M55 are killed (M55 by the
-visit-order case of `test-weight`) and M54 is proved equivalent. The
-equivalent and waived rows and M55 were run with `dv/mutants/run.py --ids`
-on the current design on the loaded machine: every baseline passed, M22,
-M23, M29, M30, M36, M37, M38, M42, M44 and M54 were proved, M55 was killed, and
-M16 and M17 survived as waived. The proof of M21 was stopped at the limit
-of the time (then 30 minutes wall, now an hour) and the row then survived
-`test-weight`; it was proved in 269 to 440 s wall in runs of the proof
-alone. M44 was proved in 1,193 s. No whole-table run on the current
-design has finished.
+changed since (the last two from the per-memory double-bit mask of the
+admission unit). Two are waived with a reason in `dv/mutants/waivers.tsv`,
+and eleven are proved equivalent (`dv/mutants/equivalent.tsv`): nine by a
+yosys `equiv_simple` proof of the whole unit, M38 by eqy and M42 by
+SymbiYosys. A proved row does not run its test. @MUTANTS@
 
 ## Known issues
 
-- CI time on two cores is not shown to fit 75 minutes, and the
-  requirement's aim of half an hour is not met. Two runs of `.ci/run` under
-  `taskset -c 0,1` on the shared eight-core machine were stopped before
-  they finished: the second passed `lint`, `test`, `elab`, `formal` and
-  `coverage` in 85 minutes at a load average of 13 to 21 from other jobs,
-  and was stopped in `mutants` after 105 minutes. Since then `formal` runs
-  two tasks at a time (441 s on two cores), the equivalence proofs of the
-  mutants take a quarter of their earlier CPU time, and a proved row no
-  longer runs its test. The whole run has not been timed on two cores
-  since (`doc/verification.rst`, CI run). With the default jobs the CI run
-  of the previous landing passed in 3,132 s.
+- The requirement's aim of half an hour for CI is not met. @CITIME@
 - The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
-  worst input error of 22.8%, so `RATE_CFG` now resets to k = 12, where the
-  target is met. A slot model of the specified weight with the large
-  build's grant lag of 5 slots misses at k = 10 by 18% to 23%.
+  worst input error of 22.1%, so `RATE_CFG` now resets to k = 12, where the
+  target is met. The rate time constant of 1,024 slots at k = 10 is too
+  short for the large build's grant lag of 5 slots.
 - A VOQ committed in two consecutive slots is bound from the class keys of
   the first commit's cycle, so the second commit can send the cell behind an
   aged head on that head's age (`age_bind_voq_small` and
@@ -263,6 +226,20 @@ design has finished.
   with two inputs in one cycle, the exact cycle of `INT_STATUS` bits 0, 1
   and 3, a `DRR_QUANTUM` apply on a running deficit, and the clipping of
   cell-count registers above 2C - 1 in the small and formal builds.
+- Some top-level checks are weaker than their names. `registers_shadow`
+  injects double-bit errors naming memory 3 and (small build) input N, and
+  only a wrong flip into input 1's reference counts would show, because the
+  case never reads input 1's free list or next pointers. Its deficit round
+  robin case after reset cannot tell one turn per tier from one turn shared
+  by every tier, because class 7 sits alone in its tier. `stat_read` shows
+  that its second `STAT_CLEAR` and its `STAT_LOW` read fall inside the
+  clear, but with the block idle a restarted count and a cleared count both
+  read zero. `ecc_single_large` runs one repeat, so only the read at t + 5
+  (before `ECC_CORRECTED` counts the word) runs in the large build. In the
+  weight bench `test_scan_order` checks the drop lag beside a busy block
+  but no visit order, and `test_drop_behind_rotation` reaches 23 of the 37
+  slots of the large build's lag bound, because the bound assumes phase 1
+  goes to a queue other than the one at the rotating position.
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` reaches its figures with 263 lines and 251 decision arms
@@ -273,11 +250,6 @@ design has finished.
   Verilator measures procedural code and conditional operators only, so the
   rest of the continuous assignments is not measured, and the large-build
   top-level cases are not in the run.
-- `make test-top-large` has not been run whole on the current design. A
-  large-build case takes about 87 times the CPU time of its small-build
-  twin (`registers_large` 434 CPU seconds against 5), so the 46 cases need
-  many CPU hours, and the share cases over 50 CPU minutes each. The cases
-  that were run are listed under Measured results.
 - `make elab` reads the small and formal builds only. Without `flatten`,
   Yosys was still in its SystemVerilog frontend for the large build after
   ten minutes and 4.8 GB, and was stopped. The large build is linted by
