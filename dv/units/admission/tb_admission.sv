@@ -1376,9 +1376,23 @@ module tb_admission;
     flush_count_errors();
   endtask
 
+  // every cell allocated, then every class allowed to take any freed cell
+  task automatic fill_and_open(string label, ref int held[$]);
+    int reserved_all[NumClasses];
+    bit ok;
+    int ptr;
+
+    for (int index = 0; index < Cells; index++) begin
+      allocate(index % NumClasses, ok, ptr);
+      if (!ok) fail({label, ": fill refused"});
+      held.push_back(ptr);
+    end
+    for (int c = 0; c < NumClasses; c++) reserved_all[c] = Cells;
+    set_reserved(reserved_all);
+  endtask
+
   // single and double errors in the free list
   task automatic free_list_errors();
-    int reserved_all[NumClasses];
     int held[$];
     bit ok;
     int ptr;
@@ -1386,14 +1400,7 @@ module tb_admission;
     int used_before;
 
     start_case("free list errors", 1'b1);
-    for (int index = 0; index < Cells; index++) begin
-      allocate(index % NumClasses, ok, ptr);
-      if (!ok) fail("fill refused");
-      held.push_back(ptr);
-    end
-    // every class may take any freed cell
-    for (int c = 0; c < NumClasses; c++) reserved_all[c] = Cells;
-    set_reserved(reserved_all);
+    fill_and_open("free list errors", held);
 
     // an injection for another input leaves this one alone
     release_injected((Index + 1) % NumPorts, 1'b1, held[3]);
@@ -1592,22 +1599,13 @@ module tb_admission;
 
   // double-bit errors found by two memories of the input in one cycle
   task automatic two_memory_errors();
-    int reserved_all[NumClasses];
     int held[$];
     int first;
     int second;
-    bit ok;
-    int ptr;
 
     // a recycled free-list word beside a next-pointer read
     start_case("double-bit errors in two memories", 1'b1);
-    for (int index = 0; index < Cells; index++) begin
-      allocate(index % NumClasses, ok, ptr);
-      if (!ok) fail("two memories: fill refused");
-      held.push_back(ptr);
-    end
-    for (int c = 0; c < NumClasses; c++) reserved_all[c] = Cells;
-    set_reserved(reserved_all);
+    fill_and_open("two memories", held);
     release_injected(Index, 1'b1, held[6]);
     while (cycle - last_request < SlotCycles) tick();
     request(2);
