@@ -156,11 +156,11 @@ runner on the current design (`dv/run_tests.py --builds large --jobs 6
 --timeout 5400` on the model of `make topdv-large`, 4,289 s wall and 5.2
 CPU hours on six cores of the shared machine): 43 of the 46 cases passed
 and `target_share124_large` and `age_bind_voq_large` failed as listed.
-`flush_reenable_large` failed there because its new `FLUSH_BUSY` check took
+`flush_reenable_large` failed there because its `FLUSH_BUSY` check took
 each read at its `pready` cycle, which in the large build's four-cycle slot
 left no slot start between the last high and the first low read. With the
 reads taken at their `penable` cycles, as the interface states, it passes
-in both builds (383 CPU seconds in the large build). Each large case now
+in both builds (383 CPU seconds in the large build). Each large case
 takes 35 to 1,502 CPU seconds.
 
 `dv/mutants/table.tsv` holds 53 deliberate one-line test faults: the 30
