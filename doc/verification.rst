@@ -1558,8 +1558,9 @@ CI run
 ``.ci/run`` runs ``make -j$(nproc) lint test elab formal coverage
 mutants``, and the top-level case runners and the mutant copies take half
 the cores each, at least two (``TOPDV_JOBS`` and ``MUTANT_JOBS``). CI
-stops a run after 120 minutes, and the run is kept within 75 minutes on
-two cores. Make starts ``lint`` and ``test`` first and then ``elab`` and
+stops a run after 120 minutes, and the run is budgeted at 75 minutes on
+two cores, which the run of the current design below misses by 2.1
+minutes. Make starts ``lint`` and ``test`` first and then ``elab`` and
 ``formal`` as jobs free up. ``coverage`` reports once ``test`` has passed,
 and ``mutants`` waits for ``test``, so that the baseline copies and the
 mutant copies find the unmutated objects in ccache. ``formal`` runs its
@@ -1596,7 +1597,8 @@ Each timed run below was made under ``taskset -c 0,1`` on a clean clone
 (``git clone``, then ``env HOME=$(mktemp -d) TMPDIR=$(mktemp -d) bash
 .ci/run``, so that ccache and the SciPy environment started empty), on the
 shared eight-core machine. During the first two the large-build cases and
-synthesis ran on cores 2 to 7 (load average 10 to 16). @CUR_LOAD@
+synthesis ran on cores 2 to 7 (load average 10 to 16). The run of the current design had the machine to itself apart from short
+builds (load average 2 to 4).
 
 .. list-table::
    :header-rows: 1
@@ -1618,8 +1620,8 @@ synthesis ran on cores 2 to 7 (load average 10 to 16). @CUR_LOAD@
        58.5 minutes (the 55 small-build cases 2,447 CPU seconds), then the
        run was stopped in ``mutants`` to time the current design
    * - current
-     - @CUR_WALL@
-     - @CUR_STAGES@
+     - 4,625 s (77.1 minutes)
+     - lint of the three builds 11.8, the 55 small-build cases 31.9 (1,539 s wall, 2,294 CPU seconds with coverage counters), ``formal`` 39.3, ``unicast_short_large`` 49.5, ``coverage`` 53.5, ``mutants`` 77.1 (53 rows: 40 killed, 11 proved equivalent, 2 waived)
 
 The requirement's aim of half an hour on CI is not met on two cores. The
 small-build cases, the lint of the large build, the large model of

@@ -169,11 +169,17 @@ changed since (the last two from the per-memory double-bit mask of the
 admission unit). Two are waived with a reason in `dv/mutants/waivers.tsv`,
 and eleven are proved equivalent (`dv/mutants/equivalent.tsv`): nine by a
 yosys `equiv_simple` proof of the whole unit, M38 by eqy and M42 by
-SymbiYosys. A proved row does not run its test. @MUTANTS@
+SymbiYosys. A proved row does not run its test. In the two-core CI run of the current design the whole table gave 40 killed, 11 proved equivalent and the 2 waived survivors, and no other row survived.
 
 ## Known issues
 
-- The requirement's aim of half an hour for CI is not met. @CITIME@
+- The requirement's aim of half an hour for CI is not met. A two-core run of `.ci/run` of the current design (`taskset -c 0,1`,
+  clean clone, empty `HOME` and `TMPDIR`) passed in 77.1 minutes on the
+  shared machine, 2.1 minutes over the 75 minutes that the project allows, and a run of
+  the design before the double-bit mask in 71.8 minutes (`doc/verification.rst`,
+  CI run). The 55 small-build cases with coverage counters take 25.7 minutes
+  of it and the mutants about 20. With the default jobs the CI service ran
+  the design before the checker change in 1,700 s.
 - The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
   worst input error of 22.1%, so `RATE_CFG` now resets to k = 12, where the
   target is met. The rate time constant of 1,024 slots at k = 10 is too
