@@ -1376,6 +1376,17 @@ module tb_admission;
     flush_count_errors();
   endtask
 
+  // a count written with a double-bit flip, then decremented so that the flip is read
+  task automatic flipped_count_decrement(int ptr);
+    tick();
+    inject(Index, MemRefCount, 1'b1);
+    tick();
+    init_count(ptr, 2);
+    quiet(6);
+    tick();
+    decrement(ptr, 1);
+  endtask
+
   // every cell allocated, then every class allowed to take any freed cell
   task automatic fill_and_open(string label, ref int held[$]);
     int reserved_all[NumClasses];
@@ -1495,13 +1506,7 @@ module tb_admission;
     if (int'(stats.buf_used[Index]) != used_before - 1)
       fail("corrected count did not free its cell");
 
-    tick();
-    inject(Index, MemRefCount, 1'b1);
-    tick();
-    init_count(second, 2);
-    quiet(6);
-    tick();
-    decrement(second, 1);
+    flipped_count_decrement(second);
     quiet(8);
     if (dbe_seen != 1 || dbe_mem_seen != MemRefCount || int'(dbe_addr_seen) != second)
       fail($sformatf(
@@ -1618,13 +1623,7 @@ module tb_admission;
     start_with_two("double-bit errors in two memories, counts", 3, first, second);
     void'(waiting.pop_front());
     void'(waiting.pop_front());
-    tick();
-    inject(Index, MemRefCount, 1'b1);
-    tick();
-    init_count(second, 2);
-    quiet(6);
-    tick();
-    decrement(second, 1);
+    flipped_count_decrement(second);
     link_error_beside(1'b1, Cells - 4);
     quiet(8);
     expect_two_reports("reference counts and next pointers", MemRefCount, MemNextPtr, second);
