@@ -77,6 +77,13 @@ int main(int argc, char** argv) {
       {"latency", scenario_latency},
       {"age_claim", scenario_age_claim},
       {"age_accept", scenario_age_accept},
+      {"shadow_twice", scenario_shadow_twice},
+      {"apply_pending", scenario_apply_pending},
+      {"int_clear_race", scenario_int_clear_race},
+      {"int_cycle", scenario_int_cycle},
+      {"drr_apply", scenario_drr_apply},
+      {"clip_cells", scenario_clip_cells},
+      {"stat_clear_traffic", scenario_stat_clear_traffic},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

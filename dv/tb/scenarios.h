@@ -44,6 +44,14 @@ int scenario_tier_apply_ready(Env& env, Options& options);
 int scenario_tier_arrival_ready(Env& env, Options& options);
 int scenario_reset_flush_xoff(Env& env, Options& options);
 
+int scenario_shadow_twice(Env& env, Options& options);
+int scenario_apply_pending(Env& env, Options& options);
+int scenario_int_clear_race(Env& env, Options& options);
+int scenario_int_cycle(Env& env, Options& options);
+int scenario_drr_apply(Env& env, Options& options);
+int scenario_clip_cells(Env& env, Options& options);
+int scenario_stat_clear_traffic(Env& env, Options& options);
+
 int scenario_age_claim(Env& env, Options& options);
 int scenario_age_accept(Env& env, Options& options);
 
