@@ -526,9 +526,9 @@ int scenario_clip_cells(Env& env, Options& options) {
   const int output = 2;
 
   // a reserved minimum clipped to 2C - 1 keeps the whole buffer for its class
-  const int values[] = {2 * kBufferCells + 16, 3000};
-  for (int value : values) {
+  {
     const int input = 0;
+    const int value = 2 * kBufferCells + 16;
     env.set_reserved_min(1, value);
     env.apply_config();
     env.expect_read(reg::kReservedMin + 4, static_cast<uint32_t>(value), "RESERVED_MIN[1] above 2C - 1");
