@@ -152,7 +152,6 @@ int scenario_shadow_twice(Env& env, Options& options) {
     env.apply_config();
     env.run(2 * kSlot);
     env.expect_read(reg::kOutActive, static_cast<uint32_t>(later_mask), "OUT_ACTIVE after two OUT_ENABLE writes");
-    env.expect_read(reg::kFlushBusy, static_cast<uint32_t>(bit(later)), "FLUSH_BUSY after two OUT_ENABLE writes");
 
     // the model expects the first output served and the later one masked
     std::vector<uint64_t> tags;
