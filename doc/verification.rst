@@ -854,34 +854,66 @@ replicator and group table of one input in the large and formal builds. Its
 expected keys come from the rate and backlog recurrences and the lag bounds
 of Class-queue weights (section Lag and tolerance), never from the design.
 
+A model of the first lane in the testbench gives the visit of every cycle
+from the rules of Class-queue weights, and the scan-order and drop-behind
+cases compare it with the lane's state writes, each eight cycles after its
+visit. Phase 0 visits the refresh queue unless a visit of that queue is in
+flight. Phase 1 visits the first ready queue with a head change at or after
+the rotating position. The other phases, and phase 1 when no such queue is
+ready, visit the first ready queue with events at or after the rotating
+position, which then moves to the next queue. Neither the refresh nor the
+phase-1 visit moves it. An event makes its queue a candidate from the cycle
+after it reaches the lane, and a visit is in flight until its state write.
+A head change in the cycle of its own queue's visit is taken to stay
+pending. The rules do not say whether an arrival in that cycle is folded
+into the visit, so the model counts such cycles and both cases fail on any.
+The refresh position, which the rules do not tie to the slot count, is
+taken from the first refresh write, and one arrival alone sets the
+rotating position before each case.
+
 In the scan-order case (``test_scan_order``) 16 queues of the first lane,
 eight on each side of one queue in index order, get a head change in every
 slot, and each other queue of the lane gets one dropped arrival, one queue
-per slot. The case fails when the drop shows in a queue's key later than the
-event lag of the build (37 slots in the large build, 9 in the formal build).
-On the current design the latest of the 48 queues showed its drop 8 slots
-after the arrival in the large build, and the latest of the 16 queues 4
-slots after it in the formal build. The case does not check the visit
-order itself, and a copy with the mutant M55, whose dirty scan restarts one
-entry before the visited queue, gave the same two figures.
+per slot. The case fails when a visit differs from the model, or when the
+drop shows in a queue's key later than the event lag of the build (37
+slots in the large build, 9 in the formal build). On the current design
+all 897 cycles compared in the large build (874 visits) and all 777 in the
+formal build (743 visits) agreed with the model, and the latest drop showed
+8 slots after its arrival in the large build and 4 in the formal build. A
+copy of the lane whose phase-1 visit also moves the rotating position, run
+with this case and the drop-behind case alone, failed the order check in
+both builds (294 of 897 cycles out of order in the large build, 34 of 777
+in the formal build), while every drop still showed within the event lag
+(7 and 5 slots).
 
-In the case of a drop behind the rotation (``test_drop_behind_rotation``)
-every queue of the first lane but one gets a head change in every slot, so
-every other queue is pending whenever the rotation reaches it. The one
-queue gets a single dropped arrival in the slot after the lane was seen
-visiting a queue at most three entries past it, with the refresh at least
-the event lag plus two entries away. Its visit must then wait for the
-rotation to pass the E - 7 other queues that lie ahead of it, at most S - 1
-of them a slot, and its key follows 14 cycles after the visit, so the case
-fails when the drop shows earlier than 22 slots after the arrival in the
-large build or 4 in the formal build, or later than the event lag. Because
-phase 1 then goes to the queue at the rotating position, the rotation
-advances S - 1 queues a slot, not the S - 2 of the event lag. On the
-current design the drop showed 23 slots after the arrival at all three
-positions in the large build (bound 37) and 5 to 6 slots after it in the
-formal build (bound 9). A copy with M55, run with this case alone, stops on
-the visit-lag assertion of the weight checker in both builds before the
-drop is placed.
+The case of a drop behind the rotation (``test_drop_behind_rotation``)
+searches the model for the placement of one dropped arrival with the
+longest lag and then runs that placement on the lane. In every slot one
+arrival reaches every output of the first lane, the classes in turn, and
+the measured queue gets none before its drop. Where these arrivals bring
+more queues a slot than the rotation takes (the large build), one head
+change a slot goes to the queue 28 entries past the rotating position, so
+that phase 1 serves a queue away from the rotation and the rotation
+advances S - 2 queues a slot, as the event lag assumes. In the formal build
+every queue but the measured one gets a head change in every slot instead.
+The search covers every queue of the lane, the drop slots of one refresh
+period, a head change on the measured queue in the slot before its drop or
+none, and one slot without head changes at the start or none. The case
+fails when the drop shows in another slot than the model gives, later than
+the event lag, or when a visit differs from the model. On the current design
+the search gave 35 slots in the large build and 7 in the formal build, and
+the drop showed exactly then, with every visit as the model gives. Neither
+event lag is reached. Without the exclusion of arrivals in the cycle of
+their queue's visit, the search reached the 37 slots of the large build
+with the drop in the cycle of the measured queue's own phase-1 visit, left
+by the model for the next visit. On the lane the key of that queue showed
+the drop four slots later, so the lane folds such an arrival into the
+visit. A copy of the lane whose key
+is written 12 cycles later (key stage 25 for 13), run with this case alone,
+showed the drop 38 slots after its arrival in the large build, one slot
+beyond the event lag, with every visit in order, and failed. With the key 8
+cycles later (key stage 21) the formal build showed 8 slots against the 7
+of the model and failed, within its bound of 9.
 
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the

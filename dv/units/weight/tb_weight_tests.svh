@@ -1206,6 +1206,181 @@ task automatic test_served_first();
            worst, late);
 endtask
 
+// lane model
+localparam int StateWriteCycles = 8;
+
+class lane_model;
+  bit pending[LaneQueues];
+  bit head[LaneQueues];
+  int busy_until[LaneQueues];
+  int scan;
+  int refresh_offset;
+  int start_slot;
+  int cycle;
+  int coincident;
+
+  function void start(input int offset, input int slot_now);
+    for (int q = 0; q < LaneQueues; q++) begin
+      pending[q] = 1'b0;
+      head[q] = 1'b0;
+      busy_until[q] = -1;
+    end
+    scan = -1;
+    refresh_offset = offset;
+    start_slot = slot_now;
+    cycle = 0;
+    coincident = 0;
+  endfunction
+
+  function lane_model copy();
+    lane_model twin;
+    twin = new();
+    twin.pending = pending;
+    twin.head = head;
+    twin.busy_until = busy_until;
+    twin.scan = scan;
+    twin.refresh_offset = refresh_offset;
+    twin.start_slot = start_slot;
+    twin.cycle = cycle;
+    twin.coincident = coincident;
+    return twin;
+  endfunction
+
+  function int slot_of(input int cycle_value);
+    return start_slot + cycle_value / SlotCycles;
+  endfunction
+
+  function int refresh_entry(input int slot_value);
+    return ((slot_value + refresh_offset) % LaneQueues + LaneQueues) % LaneQueues;
+  endfunction
+
+  // a visit stays in flight up to its state write
+  function bit ready(input int q);
+    return cycle > busy_until[q];
+  endfunction
+
+  // -2 while the rotating position is unknown and more than one queue is ready
+  function int first(input bit heads_only);
+    int found;
+    int count;
+    found = -1;
+    count = 0;
+    for (int step = 0; step < LaneQueues; step++) begin
+      int q;
+      q = (((scan < 0) ? 0 : scan) + step) % LaneQueues;
+      if (ready(q) && (head[q] || (!heads_only && pending[q]))) begin
+        if (found < 0) found = q;
+        count++;
+      end
+    end
+    if (scan < 0 && count > 1) return -2;
+    return found;
+  endfunction
+
+  // visit of this cycle, -1 for none
+  function int choose();
+    int q;
+    q = -1;
+    if (cycle % SlotCycles == 0) begin
+      q = refresh_entry(slot_of(cycle));
+      if (!ready(q)) q = -1;
+    end else begin
+      if (cycle % SlotCycles == 1) q = first(1'b1);
+      if (q == -1) q = first(1'b0);
+    end
+    return q;
+  endfunction
+
+  // A head change in the cycle of its queue's visit stays pending. The rules
+  // leave open whether an arrival in that cycle is folded into the visit, so
+  // such a cycle is counted and the cases keep clear of it.
+  function int step(input bit arrive[LaneQueues], input bit change[LaneQueues]);
+    int q;
+    q = choose();
+    if (q >= 0 && cycle % SlotCycles != 0 && !(cycle % SlotCycles == 1 && head[q])) scan = (q + 1) % LaneQueues;
+    if (q >= 0 && arrive[q]) coincident++;
+    if (q >= 0) begin
+      pending[q] = 1'b0;
+      head[q] = 1'b0;
+      busy_until[q] = cycle + StateWriteCycles;
+    end
+    for (int entry = 0; entry < LaneQueues; entry++) begin
+      if (arrive[entry]) pending[entry] = 1'b1;
+      if (change[entry]) head[entry] = 1'b1;
+    end
+    cycle++;
+    return q;
+  endfunction
+endclass
+
+localparam int ModelRing = 16;
+
+lane_model lane;
+int lane_expected[ModelRing];
+int lane_compared;
+int lane_visits;
+int lane_wrong;
+string lane_first_wrong;
+
+function automatic int lane_written();
+  if (!u_weight.g_lane[0].u_lane.write_enable || u_weight.g_lane[0].u_lane.clearing_q) return -1;
+  return int'(u_weight.g_lane[0].u_lane.write_entry);
+endfunction
+
+// start in phase 0 of a quiet lane; the refresh position is taken from the
+// next refresh write, and the refreshes of the last eight cycles are in flight
+task automatic lane_start();
+  int offset;
+  do begin
+    @(posedge clk);
+    #1;
+  end while (!(int'(slot.phase) == 0 && lane_written() >= 0));
+  offset = lane_written() - (int'(slot.slot_count) - StateWriteCycles / SlotCycles);
+  lane = new();
+  lane.start(offset, int'(slot.slot_count));
+  for (int back = 1; back <= StateWriteCycles / SlotCycles; back++) begin
+    lane.busy_until[lane.refresh_entry(int'(slot.slot_count) - back)] = StateWriteCycles - back * SlotCycles;
+  end
+  for (int index = 0; index < ModelRing; index++) lane_expected[index] = -1;
+  lane_compared = 0;
+  lane_visits = 0;
+  lane_wrong = 0;
+  lane_first_wrong = "";
+endtask
+
+// one clock, with the state write checked against the visit eight cycles back
+task automatic lane_clock();
+  bit arrive[LaneQueues];
+  bit change[LaneQueues];
+  int visit_cycle;
+  int seen;
+  int expected;
+
+  for (int q = 0; q < LaneQueues; q++) begin
+    arrive[q] = arrival.valid && arrival.bitmap[q/NumClasses] && (int'(arrival.cls) == q % NumClasses);
+    change[q] = weight.head_change[q/NumClasses][q%NumClasses];
+  end
+  visit_cycle = lane.cycle;
+  lane_expected[visit_cycle%ModelRing] = lane.step(arrive, change);
+
+  @(posedge clk);
+  #1;
+  visit_cycle = lane.cycle - StateWriteCycles;
+  if (visit_cycle < 0) return;
+  seen = lane_written();
+  expected = lane_expected[visit_cycle%ModelRing];
+  if (expected == -2) return;
+  lane_compared++;
+  if (seen >= 0) lane_visits++;
+  if (seen != expected) begin
+    if (lane_wrong == 0) begin
+      lane_first_wrong = $sformatf("slot %0d phase %0d visited queue %0d, expected %0d",
+                                   lane.slot_of(visit_cycle), visit_cycle % SlotCycles, seen, expected);
+    end
+    lane_wrong++;
+  end
+endtask
+
 // every other queue of the first lane shows one drop within the event lag,
 // while a block of queues around a centre queue has a head change in every slot
 task automatic test_scan_order();
@@ -1246,6 +1421,18 @@ task automatic test_scan_order();
     end
   end
 
+  // quiet lane, then one arrival alone fixes the rotating position
+  repeat (LagSlots + 2) next_slot();
+  lane_start();
+  while (int'(slot.phase) != PhEnqueue) lane_clock();
+  arrival.valid = 1'b1;
+  arrival.dropped = 1'b0;
+  arrival.cls = class_t'((Centre + 1) % NumClasses);
+  arrival.bitmap = port_mask_t'(1) << ((Centre + 1) / NumClasses);
+  lane_clock();
+  arrival.valid = 1'b0;
+  while (int'(slot.phase) != 0) lane_clock();
+
   // head changes in the block only, until every cold key is quiet
   next_event = -SettleSlots;
   while (next_event < cold + LagSlots + 2) begin
@@ -1260,8 +1447,7 @@ task automatic test_scan_order();
       if (int'(slot.phase) == PhDequeue) begin
         for (int q = 0; q < Queues; q++) weight.head_change[q/NumClasses][q%NumClasses] = hot[q];
       end
-      @(posedge clk);
-      #1;
+      lane_clock();
       arrival.valid = 1'b0;
       arrival.dropped = 1'b0;
       weight.head_change = '0;
@@ -1301,124 +1487,237 @@ task automatic test_scan_order();
           LagSlots));
   end
   check(cold > 0, "scan order: no cold queue");
+  check(lane_wrong == 0, $sformatf("scan order: %0d of %0d visits out of order, the first in %s",
+                                   lane_wrong, lane_compared, lane_first_wrong));
+  check(lane.coincident == 0, $sformatf("scan order: %0d arrivals in the cycle of their queue's visit",
+                                        lane.coincident));
+  check(lane_compared >= (SettleSlots + cold) * SlotCycles, $sformatf(
+        "scan order: %0d visits compared", lane_compared));
   $display("scan order: %0d queues with one drop beside %0d with a head change in every slot, latest key %0d slots after the arrival (bound %0d), %0d late",
            cold, 2 * HotSide, worst, LagSlots, late);
+  $display("scan order: %0d cycles against the lane rules with %0d visits, %0d out of order",
+           lane_compared, lane_visits, lane_wrong);
 endtask
 
-// one drop on a queue just behind the rotating position, while every other
-// queue of the first lane has a head change in every slot, shows within the
-// event lag and no earlier than the rotation allows
+// stimulus of the lag case in one cycle: an arrival in every slot by class
+// in turn, with the measured queue left out until its drop, and head changes
+// that keep phase 1 off the queue at the rotating position
+localparam int LaneOutputs = LaneQueues / NumClasses;
+localparam bit ArrivalsKeepUp = (SlotCycles - 2) < LaneOutputs;
+// far enough that the class of the target has had its next arrival when the rotation gets there
+localparam int TargetReach = LaneQueues / 2 - 4;
+
+typedef struct packed {
+  int measured;
+  int drop_slot;
+  logic measured_head;
+  int pause_slot;
+} lag_case_t;
+
+typedef struct packed {
+  logic valid;
+  logic dropped;
+  logic [7:0] cls;
+  logic skip_measured;
+} lag_arrival_t;
+
+function automatic void lag_stimulus(input lane_model model, input lag_case_t lag_case,
+                                     output lag_arrival_t event_arrival, output bit change[LaneQueues]);
+  int slot_value;
+  int phase;
+  int measured;
+  slot_value = model.slot_of(model.cycle);
+  phase = model.cycle % SlotCycles;
+  measured = lag_case.measured;
+  event_arrival = '0;
+  for (int q = 0; q < LaneQueues; q++) change[q] = 1'b0;
+
+  // the class moves on where the queue visited in this cycle would get the arrival
+  if (phase == PhEnqueue) begin
+    event_arrival.valid = 1'b1;
+    if (slot_value == lag_case.drop_slot) begin
+      event_arrival.dropped = 1'b1;
+      event_arrival.cls = 8'(measured % NumClasses);
+    end else begin
+      int visited;
+      int class_index;
+      visited = model.choose();
+      class_index = slot_value % NumClasses;
+      if (visited >= 0 && visited % NumClasses == class_index) class_index = (class_index + 1) % NumClasses;
+      event_arrival.cls = 8'(class_index);
+      event_arrival.skip_measured = class_index == measured % NumClasses;
+    end
+  end
+
+  // one head change far ahead of the rotation where the arrivals keep the
+  // rotation busy, else a head change on every queue; the measured queue can
+  // get one alone in the slot before its drop, and the pause slot gets none
+  if (phase == PhDequeue && slot_value != lag_case.pause_slot) begin
+    if (lag_case.measured_head && slot_value + 1 == lag_case.drop_slot) begin
+      change[measured] = 1'b1;
+    end else if (ArrivalsKeepUp) begin
+      for (int step = TargetReach; step < LaneQueues; step++) begin
+        int q;
+        q = ((model.scan < 0 ? 0 : model.scan) + step) % LaneQueues;
+        if (q != measured) begin
+          change[q] = 1'b1;
+          break;
+        end
+      end
+    end else begin
+      for (int q = 0; q < LaneQueues; q++) change[q] = (q != measured);
+    end
+  end
+endfunction
+
+function automatic void lag_expand(input lag_arrival_t event_arrival, input int measured,
+                                   output bit arrive[LaneQueues]);
+  for (int q = 0; q < LaneQueues; q++) begin
+    arrive[q] = event_arrival.valid && (q % NumClasses == int'(event_arrival.cls))
+        && !(event_arrival.skip_measured && q == measured);
+  end
+endfunction
+
+function automatic int lag_step(input lane_model model, input lag_case_t lag_case);
+  lag_arrival_t event_arrival;
+  bit arrive[LaneQueues];
+  bit change[LaneQueues];
+  lag_stimulus(model, lag_case, event_arrival, change);
+  lag_expand(event_arrival, lag_case.measured, arrive);
+  return model.step(arrive, change);
+endfunction
+
+// slots from the drop to the first cycle whose key can show it, as the rules
+// of the lane place the visit, or -1 when the queue is not visited in time or
+// an arrival meets its queue's visit; the key is written fourteen cycles after
+// the visit and read in the next cycle
+function automatic int lag_predict(input lane_model start, input lag_case_t lag_case);
+  lane_model model;
+  int drop_cycle;
+  model = start.copy();
+  drop_cycle = (lag_case.drop_slot - model.start_slot) * SlotCycles + PhEnqueue;
+  while (model.cycle < drop_cycle + (LagSlots + 4) * SlotCycles) begin
+    int visit_cycle;
+    int visited;
+    visit_cycle = model.cycle;
+    visited = lag_step(model, lag_case);
+    if (model.coincident != start.coincident) return -1;
+    if (visited == lag_case.measured && visit_cycle > drop_cycle) begin
+      return model.slot_of(visit_cycle + KeyCycles + 1) - lag_case.drop_slot;
+    end
+  end
+  return -1;
+endfunction
+
+// the longest lag that the rules of the lane give one drop, searched on the
+// model over every queue, one refresh period of drop slots, with and without a
+// head change before the drop and with and without one pause of the head
+// changes, then run on the lane
 task automatic test_drop_behind_rotation();
-  localparam int Queues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
-  localparam int Cases = 3;
   localparam int SettleSlots = 2 * AgeLagSlots;
-  localparam int StateWriteCycles = 8;
-  localparam int WriteSlots = StateWriteCycles / SlotCycles;
+  localparam int QuietSlots = 64;
   localparam int ShownLog = 2048;
   localparam int QuietLog = 1024;
-  localparam int TriggerSlots = 40 * Queues;
-  // the last visit seen before the drop is at most three entries past the
-  // measured queue, and the cycle the visit signal may trail, the phase 1 of
-  // the drop slot and one refreshed queue skipped by the rotation pass three
-  // more, so the other Queues - 7 are visited first, at most S - 1 a slot,
-  // and the key follows fourteen cycles after the visit
-  localparam int Passed = 6;
-  localparam int LowSlots = (Queues - 1 - Passed) / (SlotCycles - 1) + (KeyCycles + 1) / SlotCycles;
-  int measured_list[Cases];
-  int worst;
-  int least;
-  int bad;
+  int best;
+  lag_case_t chosen;
+  int seen;
 
   cfg.active.rate_shift = 4'd4;
   cfg.active.length_ceiling = 5'd8;
   cfg.active.age_limit = 16'hFFFF;
-  for (int q = 0; q < Queues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+  for (int q = 0; q < LaneQueues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
 
-  measured_list[0] = 5;
-  measured_list[1] = Queues / 2 + 3;
-  measured_list[2] = Queues - 1;
+  // quiet lane, then one arrival alone fixes the rotating position
+  repeat (SettleSlots) next_slot();
+  lane_start();
+  while (int'(slot.phase) != PhEnqueue) lane_clock();
+  arrival.valid = 1'b1;
+  arrival.dropped = 1'b0;
+  arrival.cls = '0;
+  arrival.bitmap = port_mask_t'(1);
+  lane_clock();
+  arrival.valid = 1'b0;
+  while (int'(slot.phase) != 0) lane_clock();
 
-  worst = 0;
-  least = LagSlots + 4;
-  bad = 0;
-  for (int index = 0; index < Cases; index++) begin
-    int measured;
-    int refresh_entry;
-    int last_entry;
-    int seen;
-    int waited;
-    logic triggered;
-    slot_count_t event_slot;
-
-    measured = measured_list[index];
-    refresh_entry = -1;
-    last_entry = -1;
-    seen = -1;
-    waited = 0;
-    triggered = 1'b0;
-    event_slot = '0;
-
-    // head changes everywhere but the measured queue, then the drop once the
-    // last visit of a slot lands just past it with the refresh far ahead of it
-    for (int cycle = 0; seen < 0 && waited < TriggerSlots * SlotCycles; cycle++) begin
-      if (cycle == SettleSlots * SlotCycles) begin
-        check(queue_log(measured) < QuietLog, $sformatf(
-              "drop behind rotation: queue %0d not quiet before its drop", measured));
+  // search
+  best = -1;
+  chosen = '0;
+  for (int pause = 0; pause < 2; pause++) begin
+    for (int q = 0; q < LaneQueues; q++) begin
+      lane_model base;
+      lag_case_t lag_case;
+      base = lane.copy();
+      lag_case.measured = q;
+      lag_case.drop_slot = -1;
+      lag_case.measured_head = 1'b0;
+      lag_case.pause_slot = (pause == 1) ? lane.slot_of(lane.cycle) + 1 : -1;
+      while (base.cycle < lane.cycle + (QuietSlots + LaneQueues) * SlotCycles) begin
+        if (base.cycle % SlotCycles == 0 && base.cycle >= lane.cycle + QuietSlots * SlotCycles) begin
+          for (int with_head = 0; with_head < 2; with_head++) begin
+            lag_case_t trial;
+            int lag;
+            trial = lag_case;
+            trial.drop_slot = base.slot_of(base.cycle) + 1;
+            trial.measured_head = 1'(with_head);
+            lag = lag_predict(base, trial);
+            if (lag > best) begin
+              best = lag;
+              chosen = trial;
+            end
+          end
+        end
+        void'(lag_step(base, lag_case));
       end
-      if (int'(slot.phase) == PhEnqueue && !triggered && cycle >= SettleSlots * SlotCycles
-          && last_entry >= 1 && last_entry <= 3 && refresh_entry >= 0
-          && (measured - refresh_entry + Queues) % Queues >= LagSlots + 2) begin
-        arrival.valid = 1'b1;
-        arrival.dropped = 1'b1;
-        arrival.cls = class_t'(measured % NumClasses);
-        arrival.bitmap = port_mask_t'(1) << (measured / NumClasses);
-        event_slot = slot.slot_count;
-        triggered = 1'b1;
-      end
-      if (int'(slot.phase) == PhDequeue) begin
-        for (int q = 0; q < Queues; q++) weight.head_change[q/NumClasses][q%NumClasses] = (q != measured);
-      end
-      @(posedge clk);
-      #1;
-      arrival.valid = 1'b0;
-      arrival.dropped = 1'b0;
-      weight.head_change = '0;
-      if (!triggered && cycle >= SettleSlots * SlotCycles) waited++;
-
-      // placement from the lane's own visit and state write signals
-      if (int'(slot.phase) == 0 && u_weight.g_lane[0].u_lane.write_enable
-          && !u_weight.g_lane[0].u_lane.clearing_q) begin
-        refresh_entry = (int'(u_weight.g_lane[0].u_lane.write_entry) + WriteSlots) % Queues;
-      end else if (int'(slot.phase) == 0 && refresh_entry >= 0) begin
-        refresh_entry = (refresh_entry + 1) % Queues;
-      end
-      if (int'(slot.phase) == SlotCycles - 1) begin
-        last_entry = u_weight.g_lane[0].u_lane.visit ?
-            (int'(u_weight.g_lane[0].u_lane.visit_entry) - measured + Queues) % Queues : -1;
-      end
-
-      if (triggered && queue_log(measured) >= ShownLog) seen = int'(slot_count_t'(slot.slot_count - event_slot));
-      if (triggered && int'(slot_count_t'(slot.slot_count - event_slot)) > LagSlots + 3) break;
     end
+  end
+  check(best > 0, "drop behind rotation: no placement found");
+  check(best <= LagSlots, $sformatf(
+        "drop behind rotation: the lane rules give queue %0d a lag of %0d slots, bound %0d", chosen.measured,
+        best, LagSlots));
 
-    check(triggered, $sformatf(
-          "drop behind rotation: no placement for queue %0d in %0d slots", measured, TriggerSlots));
-    check(seen >= 0 && seen <= LagSlots, $sformatf(
-          "drop behind rotation: queue %0d showed its drop %0d slots after the arrival, bound %0d",
-          measured, seen, LagSlots));
-    check(seen >= LowSlots, $sformatf(
-          "drop behind rotation: queue %0d showed its drop %0d slots after the arrival, before the rotation can reach it (%0d)",
-          measured, seen, LowSlots));
-    if (seen < LowSlots || seen > LagSlots) bad++;
-    if (seen > worst) worst = seen;
-    if (seen >= 0 && seen < least) least = seen;
-    $display("drop behind rotation: queue %0d after %0d slots of placement, shown %0d slots after the arrival",
-             measured, waited / SlotCycles, seen);
-    for (int cycle = 0; cycle < 2 * AgeLagSlots * SlotCycles; cycle++) @(posedge clk);
+  // the chosen case on the lane
+  seen = -1;
+  while (seen < 0 && lane.slot_of(lane.cycle) < chosen.drop_slot + LagSlots + 4) begin
+    lag_arrival_t event_arrival;
+    bit change[LaneQueues];
+    lag_stimulus(lane, chosen, event_arrival, change);
+    if (lane.slot_of(lane.cycle) == chosen.drop_slot && lane.cycle % SlotCycles == PhEnqueue) begin
+      check(queue_log(chosen.measured) < QuietLog, $sformatf(
+            "drop behind rotation: queue %0d not quiet before its drop", chosen.measured));
+    end
+    arrival.valid = event_arrival.valid;
+    arrival.dropped = event_arrival.dropped;
+    arrival.cls = class_t'(event_arrival.cls);
+    arrival.bitmap = '0;
+    for (int output_index = 0; output_index < LaneOutputs; output_index++) begin
+      arrival.bitmap[output_index] = !(event_arrival.skip_measured && output_index == chosen.measured / NumClasses);
+    end
+    for (int q = 0; q < LaneQueues; q++) weight.head_change[q/NumClasses][q%NumClasses] = change[q];
+    lane_clock();
+    arrival.valid = 1'b0;
+    arrival.dropped = 1'b0;
+    weight.head_change = '0;
+    if (lane.slot_of(lane.cycle) >= chosen.drop_slot && queue_log(chosen.measured) >= ShownLog) begin
+      seen = lane.slot_of(lane.cycle) - chosen.drop_slot;
+    end
   end
 
-  $display("drop behind rotation: %0d cases, keys %0d to %0d slots after the arrival (at least %0d, bound %0d), %0d outside",
-           Cases, least, worst, LowSlots, LagSlots, bad);
+  check(lane_wrong == 0, $sformatf("drop behind rotation: %0d of %0d visits out of order, the first in %s",
+                                   lane_wrong, lane_compared, lane_first_wrong));
+  check(lane.coincident == 0, $sformatf(
+        "drop behind rotation: %0d arrivals in the cycle of their queue's visit", lane.coincident));
+  check(seen == best, $sformatf(
+        "drop behind rotation: queue %0d showed its drop %0d slots after the arrival (-1 for not within %0d), the lane rules give %0d",
+        chosen.measured, seen, LagSlots + 3, best));
+  check(seen >= 0 && seen <= LagSlots, $sformatf(
+        "drop behind rotation: queue %0d showed its drop %0d slots after the arrival (-1 for not within %0d), bound %0d",
+        chosen.measured, seen, LagSlots + 3, LagSlots));
+  $display("drop behind rotation: queue %0d, drop in slot %0d, head change before it %0d, pause %0d, shown %0d slots after it (lane rules %0d, bound %0d)",
+           chosen.measured, chosen.drop_slot, chosen.measured_head, chosen.pause_slot >= 0, seen, best,
+           LagSlots);
+  $display("drop behind rotation: %0d cycles against the lane rules with %0d visits, %0d out of order",
+           lane_compared, lane_visits, lane_wrong);
+  for (int cycle = 0; cycle < 2 * AgeLagSlots * SlotCycles; cycle++) @(posedge clk);
 endtask
 
 // after one queue of the first lane is visited alone, two queues that get a
