@@ -124,6 +124,15 @@ struct ShareRun {
   uint64_t total = 0;
   int64_t window_first = -1;
   bool measured = false;
+
+  // the first window slots after every input is provably backlogged, counted from the first slot of traffic
+  int64_t traffic_start = -1;
+  int64_t early_first = -1;
+  std::vector<uint64_t> early_served;
+  std::vector<int64_t> early_least;
+  uint64_t early_total = 0;
+  bool early_measured = false;
+  std::string early_problem;
 };
 
 // the least number of cells provably queued at each input for the hot output in any slot of the window,
@@ -170,6 +179,74 @@ void backlog_evidence(Env& env, ShareRun& run, int64_t window_start, int64_t win
   }
 }
 
+// Every input counts as backlogged from the slot after the first one at whose end it holds at least one cell beyond
+// the E + L + 2 that may already have left its queues, as in the backlog evidence above.
+void early_window(Env& env, ShareRun& run, int64_t traffic_end) {
+  const int64_t downstream = kEgressCells + kEngines + 2;
+  int64_t slots = (traffic_end - run.traffic_start) / kSlot;
+  int64_t first_slot = slot_of(env, run.traffic_start);
+  std::vector<std::vector<int64_t>> change(kPorts, std::vector<int64_t>(static_cast<size_t>(slots) + 1, 0));
+  for (size_t tag = 0; tag < env.model().record_count(); ++tag) {
+    const CellRecord& cell = env.model().record(tag);
+    if (!(run.inputs & bit(cell.input)) || cell.last_cycle < 0 || cell.kind != CellKind::Good) continue;
+    if (cell.departed == 0) continue;
+    auto add = [&](int64_t cycle, int delta) {
+      int64_t slot = std::max<int64_t>(0, slot_of(env, cycle) - first_slot);
+      if (slot <= slots) change[cell.input][static_cast<size_t>(slot)] += delta;
+    };
+    add(cell.last_cycle, 1);
+    for (const Departure& departure : cell.departures)
+      if (departure.output == run.hot) add(departure.cycle, -1);
+  }
+
+  std::vector<int64_t> count(kPorts, 0);
+  for (int64_t slot = 0; slot < slots && run.early_first < 0; ++slot) {
+    bool every = true;
+    for (int input = 0; input < kPorts; ++input) {
+      if (!(run.inputs & bit(input))) continue;
+      count[input] += change[input][static_cast<size_t>(slot)];
+      every &= count[input] - downstream >= 1;
+    }
+    if (every) run.early_first = slot + 1;
+  }
+  if (run.early_first < 0) {
+    run.early_problem = "not every input was shown backlogged before the traffic stopped";
+    return;
+  }
+  if (run.early_first + run.window > slots) {
+    char text[160];
+    std::snprintf(text, sizeof text, "the inputs were backlogged from slot %lld, too late for %d slots before slot %lld",
+                  static_cast<long long>(run.early_first), run.window, static_cast<long long>(slots));
+    run.early_problem = text;
+    return;
+  }
+
+  int64_t from = run.traffic_start + run.early_first * kSlot;
+  int64_t to = from + static_cast<int64_t>(run.window) * kSlot;
+  run.early_served.assign(kPorts, 0);
+  run.early_least.assign(kPorts, 0);
+  for (size_t tag = 0; tag < env.model().record_count(); ++tag) {
+    const CellRecord& cell = env.model().record(tag);
+    if (!(run.inputs & bit(cell.input)) || cell.kind != CellKind::Good) continue;
+    for (const Departure& departure : cell.departures)
+      if (departure.output == run.hot && departure.cycle >= from && departure.cycle < to) {
+        ++run.early_served[cell.input];
+        ++run.early_total;
+      }
+  }
+  for (int input = 0; input < kPorts; ++input) {
+    if (!(run.inputs & bit(input))) continue;
+    int64_t queued = 0;
+    int64_t least = INT64_MAX;
+    for (int64_t slot = 0; slot < run.early_first + run.window; ++slot) {
+      queued += change[input][static_cast<size_t>(slot)];
+      if (slot >= run.early_first) least = std::min(least, queued);
+    }
+    run.early_least[input] = least - downstream;
+  }
+  run.early_measured = true;
+}
+
 void run_share(Env& env, ShareRun& run) {
   TrafficSpec spec;
   spec.pattern = "hotspot";
@@ -194,6 +271,7 @@ void run_share(Env& env, ShareRun& run) {
 
   // slots count from the first slot of traffic
   int64_t first_slot = env.slot() + 1;
+  run.traffic_start = env.slot_origin() + first_slot * kSlot;
   env.per_slot = [&] {
     int64_t slot = env.slot() - first_slot;
     if (slot == run.warmup) {
@@ -216,6 +294,8 @@ void run_share(Env& env, ShareRun& run) {
   for (uint64_t count : run.served) run.total += count;
   run.measured = window_start >= 0 && window_end > window_start;
   if (run.measured) backlog_evidence(env, run, window_start, window_end);
+  if (window_end >= 0) early_window(env, run, window_end);
+  else run.early_problem = "the traffic did not run to its end";
 }
 
 std::string share_list(const ShareRun& run, const std::vector<double>& values, const char* format) {
@@ -298,6 +378,38 @@ int judge_share(Env& env, ShareRun& run, const std::vector<double>& expected, do
                 name, static_cast<long long>(run.window_first - settled), settled_input,
                 static_cast<long long>(run.window_first), static_cast<long long>(settled), class_limit(env, 0),
                 run.settle);
+
+  // shares from an empty switch, reported beside the measured ones and judged only for being there
+  if (run.early_measured) {
+    std::vector<double> early_share(kPorts, 0);
+    std::vector<double> early_error(kPorts, 0);
+    std::vector<double> early_queued(kPorts, 0);
+    double early_worst = 0;
+    int early_worst_input = -1;
+    int64_t early_least = INT64_MAX;
+    for (int input = 0; input < kPorts; ++input) {
+      if (!(run.inputs & bit(input))) continue;
+      early_share[input] = run.early_total ? static_cast<double>(run.early_served[input]) / run.early_total : 0;
+      early_error[input] = 100 * (early_share[input] - expected[input]) / expected[input];
+      early_queued[input] = static_cast<double>(run.early_least[input]);
+      early_least = std::min(early_least, run.early_least[input]);
+      if (std::fabs(early_error[input]) >= early_worst) {
+        early_worst = std::fabs(early_error[input]);
+        early_worst_input = input;
+      }
+    }
+    std::printf("RESULT %s from_empty backlogged_from_slot=%lld slots=%d served=%llu worst_error=%.1f%% (input %d) "
+                "tolerance=%.0f%% %s least_queued=%lld\n",
+                name, static_cast<long long>(run.early_first), run.window,
+                static_cast<unsigned long long>(run.early_total), early_worst, early_worst_input, 100 * tolerance,
+                early_worst > 100 * tolerance ? "outside" : "within", static_cast<long long>(early_least));
+    std::printf("RESULT %s from_empty_shares %s\n", name, share_list(run, early_share, "%d:%.4f").c_str());
+    std::printf("RESULT %s from_empty_error_percent %s\n", name, share_list(run, early_error, "%d:%+.1f").c_str());
+    std::printf("RESULT %s from_empty_least_queued %s\n", name, share_list(run, early_queued, "%d:%.0f").c_str());
+    if (run.early_total == 0) env.model().error("no cell left output %d in the slots from an empty switch", run.hot);
+  } else {
+    env.model().error("the shares from an empty switch were not measured: %s", run.early_problem.c_str());
+  }
 
   for (int input = 0; input < kPorts; ++input)
     if ((run.inputs & bit(input)) && run.least_queued[input] < 1)
@@ -440,6 +552,19 @@ int scenario_share_weighted(Env& env, Options& options) {
   }
   std::printf("RESULT %s AGE_LIMIT=%u groups%s\n", env.test_name.c_str(), env.read(reg::kAgeLimit) & 0xFFFFu,
               summary.str().c_str());
+  if (run.early_measured) {
+    std::ostringstream early;
+    for (int group = 0; group < groups; ++group) {
+      uint64_t served = 0;
+      for (int input = 0; input < kPorts; ++input)
+        if (group_of[input] == group) served += run.early_served[input];
+      double share = run.early_total ? static_cast<double>(served) / run.early_total : 0;
+      char item[48];
+      std::snprintf(item, sizeof item, " group%d=%.4f", group, share);
+      early << item;
+    }
+    std::printf("RESULT %s from_empty groups%s\n", env.test_name.c_str(), early.str().c_str());
+  }
   return judge_share(env, run, expected, tolerance, "its proportional share");
 }
 
