@@ -62,6 +62,7 @@ int main(int argc, char** argv) {
       {"flow_fanout8", scenario_flow_fanout8},
       {"flow_alpha", scenario_flow_alpha},
       {"flow_fenced", scenario_flow_fenced},
+      {"flow_xoff_exact", scenario_flow_xoff_exact},
       {"counters_mixed", scenario_counters_mixed},
       {"counters_full_load", scenario_counters_full_load},
       {"stat_read", scenario_stat_read},

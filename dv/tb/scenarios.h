@@ -33,6 +33,7 @@ int scenario_flow_drain_xon(Env& env, Options& options);
 int scenario_flow_fanout8(Env& env, Options& options);
 int scenario_flow_alpha(Env& env, Options& options);
 int scenario_flow_fenced(Env& env, Options& options);
+int scenario_flow_xoff_exact(Env& env, Options& options);
 int scenario_counters_mixed(Env& env, Options& options);
 int scenario_counters_full_load(Env& env, Options& options);
 int scenario_stat_read(Env& env, Options& options);

@@ -1,9 +1,11 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <sstream>
 #include <utility>
 #include <vector>
 
+#include "../model/admission.h"
 #include "Vmv_switch.h"
 #include "ports.h"
 #include "regs.h"
@@ -118,6 +120,51 @@ int finish_flow(Env& env, bool no_drops) {
   env.check_int_status(must, may);
   return env.finish(no_drops);
 }
+
+// xoff of one class, sampled in every cycle that the scenario runs
+struct XoffTrace {
+  Env& env;
+  int input;
+  int cls;
+  int64_t start;
+  std::vector<uint8_t> level;
+
+  XoffTrace(Env& environment, int port, int lossless) : env(environment), input(port), cls(lossless), start(environment.cycle()) {}
+  void step() {
+    level.push_back(static_cast<uint8_t>((env.xoff_bits(input) >> cls) & 1));
+    env.step();
+  }
+  void run(int64_t cycles) {
+    for (int64_t index = 0; index < cycles; ++index) step();
+  }
+  bool run_until(const std::function<bool()>& done, int64_t limit, const char* what) {
+    int64_t begin = env.cycle();
+    while (!done()) {
+      if (env.cycle() - begin > limit) {
+        env.model().error("timed out after %lld cycles waiting for %s", static_cast<long long>(limit), what);
+        return false;
+      }
+      step();
+    }
+    return true;
+  }
+  uint32_t read(uint32_t address) {
+    while (env.access_busy()) step();
+    env.start_access(false, address, 0);
+    while (env.access_busy()) step();
+    if (env.last_access().error) env.model().error("read of 0x%03x returned pslverr", address);
+    return env.last_access().data;
+  }
+  bool at(int64_t cycle) const { return level[static_cast<size_t>(cycle - start)] != 0; }
+  int64_t end() const { return start + static_cast<int64_t>(level.size()); }
+};
+
+struct Admission {
+  uint64_t tag;
+  int64_t first;
+  int cls;
+  Charge charge;
+};
 
 }  // namespace
 
@@ -519,6 +566,290 @@ int scenario_flow_fenced(Env& env, Options& options) {
               static_cast<unsigned long long>(env.model().xoff_tally().fenced));
   if (env.model().xoff_tally().fenced == 0) env.model().error("xoff of the fenced input was never checked");
   return env.finish(false);
+}
+
+// xoff of a lossless class sharing its input with a lossy class, against counts kept by the admission rules. Both
+// outputs of the input are held behind egress buffers full of another input's cells, so no cell of the input is freed
+// until the case lets one go.
+
+int scenario_flow_xoff_exact(Env& env, Options& options) {
+  std::string stimulus = options.text("stimulus", "flood");
+  int slots = options.integer("slots", 600);
+  int delay_cycles = options.integer("delay_cycles", 12 * kSlot);
+  int headroom = options.integer("headroom", kBufferCells / 64);
+  int alpha_lossless = options.integer("alpha_lossless", 6);
+  int alpha_lossy = options.integer("alpha_lossy", 15);
+  int hysteresis = options.integer("hysteresis", 8);
+  int pool = options.integer("pool", -1);
+  double lossless_load = options.number("lossless_load", 0.3);
+  int step_slots = options.integer("step_slots", 24);
+  if (!options.all_used()) return 1;
+  bool planned = stimulus == "planned";
+  if (!planned && stimulus != "flood") {
+    env.model().error("stimulus=%s is neither flood nor planned", stimulus.c_str());
+    return env.finish(false);
+  }
+
+  wait_sweep(env);
+  const int input = 0;
+  const int filler = 1;
+  const int lossy_out = 1;
+  const int lossless_out = 2;
+  // tier 0, so the cells of the input pass the filler cells in the egress buffers
+  const int filler_class = 0;
+  if (pool >= 0) shrink_pool(env, pool, headroom);
+  env.set_xon_hyst(hysteresis);
+  configure_lossless(env, headroom, alpha_lossless, alpha_lossy);
+  env.set_rx_gap(0.0);
+  const ActiveConfig config = env.shadow();
+
+  // fill both egress buffers, with spare filler cells to take any room that opens before the case lets a cell go
+  env.tx(lossy_out).ready_probability = 0;
+  env.tx(lossless_out).ready_probability = 0;
+  for (int index = 0; index < kEgressCells + 4; ++index) {
+    env.send(filler, unicast(lossy_out, filler_class));
+    env.send(filler, unicast(lossless_out, filler_class));
+  }
+  wait_received(env, static_cast<int64_t>(2 * kEgressCells + 100) * 2 * kSlot);
+  env.run(100 * kSlot);
+  std::vector<int64_t> leaves;
+  env.on_departure = [&](int output, uint64_t, int64_t) {
+    if (output == lossless_out) leaves.push_back(env.cycle());
+  };
+
+  // stimulus
+  XoffTrace trace(env, input, kLossless);
+  std::vector<uint64_t> sent;
+  bool both_planned = false;
+  if (planned) {
+    // Lossless cells go first until two lossy admissions would reach the limit, so that the admission that reaches it
+    // is lossy and the headroom cells after it leave the class at its XON point once they are freed.
+    AdmissionLedger plan(config);
+    std::vector<int> order(static_cast<size_t>(config.reserved_min[kLossy]), kLossy);
+    for (size_t index = 0; index < order.size(); ++index) plan.offer(kLossy);
+    for (int guard = 0; guard < kBufferCells; ++guard) {
+      AdmissionLedger trial = plan;
+      trial.offer(kLossless);
+      trial.offer(kLossy);
+      trial.offer(kLossy);
+      if (trial.at_limit(kLossless)) break;
+      plan.offer(kLossless);
+      order.push_back(kLossless);
+    }
+    for (int guard = 0; guard < 8 && !plan.at_limit(kLossless); ++guard) {
+      plan.offer(kLossy);
+      order.push_back(kLossy);
+    }
+    both_planned = plan.at_limit(kLossless) && plan.at_xon(kLossless) && order.back() == kLossy;
+    for (int index = 0; index < headroom; ++index) {
+      plan.offer(kLossless);
+      order.push_back(kLossless);
+    }
+    env.rx(input).xoff_delay = -1;
+    for (int cls : order) sent.push_back(env.send(input, unicast(cls == kLossy ? lossy_out : lossless_out, cls)));
+    trace.run_until([&] { return env.sources_idle(); }, static_cast<int64_t>(order.size() + 100) * 2 * kSlot,
+                    "the planned cells");
+  } else {
+    env.rx(input).xoff_delay = delay_cycles;
+    env.per_slot = [&] {
+      if (queued_of_class(env, input, kLossy) < 2) sent.push_back(env.send(input, unicast(lossy_out, kLossy)));
+      if (env.random().chance(lossless_load)) sent.push_back(env.send(input, unicast(lossless_out, kLossless)));
+    };
+    trace.run(static_cast<int64_t>(slots) * kSlot);
+    env.per_slot = nullptr;
+    env.withdraw(input);
+    trace.run_until([&] { return env.sources_idle(); }, 4 * kSlot, "the last started cell");
+  }
+  trace.run(4 * kSlot);
+
+  // the admission rules in first-beat order
+  std::vector<Admission> admissions;
+  for (uint64_t tag : sent) {
+    const CellRecord& cell = env.model().record(tag);
+    if (cell.first_cycle >= 0) admissions.push_back({tag, cell.first_cycle, cell.header.cls, Charge::Drop});
+  }
+  std::sort(admissions.begin(), admissions.end(),
+            [](const Admission& a, const Admission& b) { return a.first < b.first; });
+  AdmissionLedger ledger(config);
+  std::vector<bool> after(admissions.size(), false);
+  int rise = -1;
+  bool both_at_rise = false;
+  int64_t rise_use = 0;
+  int64_t rise_shared = 0;
+  int64_t rise_free = 0;
+  int64_t rise_xon = 0;
+  for (size_t index = 0; index < admissions.size(); ++index) {
+    bool before = ledger.xoff(kLossless);
+    admissions[index].charge = ledger.offer(admissions[index].cls);
+    after[index] = ledger.xoff(kLossless);
+    if (after[index] && !before && rise < 0) {
+      rise = static_cast<int>(index);
+      both_at_rise = ledger.at_xon(kLossless);
+      rise_use = ledger.use(kLossless);
+      rise_shared = ledger.shared(kLossless);
+      rise_free = ledger.free_pool();
+      rise_xon = ledger.xon_point(kLossless);
+    }
+  }
+  uint32_t used = trace.read(reg::kBufUsed + 4 * input) & 0xFFFF;
+  if (used != ledger.total())
+    env.model().error("BUF_USED[%d] reads %u with no cell of the input freed, the admission rules give %lld", input, used,
+                      static_cast<long long>(ledger.total()));
+  if (rise < 0) {
+    env.model().error("class %d never reached its limit, so xoff was not exercised", kLossless);
+    env.tx(lossy_out).ready_probability = 1;
+    env.tx(lossless_out).ready_probability = 1;
+    env.on_departure = nullptr;
+    return finish_flow(env, false);
+  }
+  const Admission& reach = admissions[static_cast<size_t>(rise)];
+  std::printf("RESULT %s build=%s stimulus=%s reached the limit with a class %d admission (first beat at cycle %lld): "
+              "use %lld, shared %lld, free pool %lld, XON point %lld, XON_HYST %d, also at the XON point %s\n",
+              env.test_name.c_str(), kBuildName, stimulus.c_str(), reach.cls, static_cast<long long>(reach.first),
+              static_cast<long long>(rise_use), static_cast<long long>(rise_shared), static_cast<long long>(rise_free),
+              static_cast<long long>(rise_xon), hysteresis, both_at_rise ? "yes" : "no");
+  if (planned && (!both_planned || !both_at_rise || reach.cls != kLossy))
+    env.model().error("the planned cells did not bring class %d to its limit and its XON point with one lossy admission",
+                      kLossless);
+
+  // with no free at the input, xoff changes only at an admission, in the third cycle after its first beat
+  const int64_t admit_end = trace.end();
+  uint64_t mismatches = 0;
+  size_t next = 0;
+  bool expected = false;
+  const Admission* last = nullptr;
+  for (int64_t cycle = trace.start; cycle < admit_end; ++cycle) {
+    while (next < admissions.size() && admissions[next].first + kXoffAdmitLatency <= cycle) {
+      expected = after[next];
+      last = &admissions[next];
+      ++next;
+    }
+    if (trace.at(cycle) == expected) continue;
+    if (++mismatches <= 5)
+      env.model().error("xoff[%d][%d] is %d at cycle %lld with no cell of the input freed, expected %d from the "
+                        "admission of the class %d cell whose first beat was at cycle %lld",
+                        input, kLossless, trace.at(cycle), static_cast<long long>(cycle), expected, last ? last->cls : -1,
+                        last ? static_cast<long long>(last->first) : -1LL);
+  }
+  int64_t headroom_used = ledger.head(kLossless);
+  std::printf("RESULT %s admissions=%zu checked_cycles=%lld mismatches=%llu use=%lld head=%lld lossy_use=%lld "
+              "BUF_USED=%u\n",
+              env.test_name.c_str(), admissions.size(), static_cast<long long>(admit_end - trace.start),
+              static_cast<unsigned long long>(mismatches), static_cast<long long>(ledger.use(kLossless)),
+              static_cast<long long>(headroom_used), static_cast<long long>(ledger.use(kLossy)), used);
+  if (headroom_used == 0)
+    env.model().error("no cell of class %d was charged to the headroom, so no fall could be checked against it",
+                      kLossless);
+
+  // the lossy class drains, and xoff stays high while the headroom holds a cell
+  int64_t drain_start = trace.end();
+  if (!planned) {
+    env.tx(lossy_out).ready_probability = 1;
+    trace.run_until(
+        [&] {
+          for (const Admission& cell : admissions)
+            if (cell.cls == kLossy && cell.charge != Charge::Drop && env.model().record(cell.tag).departed == 0)
+              return false;
+          return true;
+        },
+        static_cast<int64_t>(admissions.size() + 2 * kEgressCells + 200) * 2 * kSlot, "the lossy cells to leave");
+    trace.run(3 * kSlot);
+    for (const Admission& cell : admissions)
+      if (cell.cls == kLossy && cell.charge != Charge::Drop) ledger.release(kLossy);
+    for (int64_t cycle = drain_start; cycle < trace.end(); ++cycle)
+      if (!trace.at(cycle)) {
+        env.model().error("xoff[%d][%d] low at cycle %lld while %lld cells of the class are charged to its headroom",
+                          input, kLossless, static_cast<long long>(cycle), static_cast<long long>(headroom_used));
+        break;
+      }
+  }
+
+  // the lossless cells leave one at a time, and xoff falls after the free that the rules name
+  std::vector<uint64_t> queue;
+  for (const Admission& cell : admissions)
+    if (cell.cls == kLossless && cell.charge != Charge::Drop) queue.push_back(cell.tag);
+  AdmissionLedger drained = ledger;
+  size_t fall = 0;
+  int held_at_xon = 0;
+  for (size_t index = 0; index < queue.size() && fall == 0; ++index) {
+    drained.release(kLossless);
+    held_at_xon += drained.at_limit(kLossless) && drained.at_xon(kLossless);
+    if (!drained.xoff(kLossless)) fall = index + 1;
+  }
+  if (fall == 0) {
+    env.model().error("the admission rules never lower xoff as the class drains");
+    fall = queue.size();
+  }
+  const CellRecord& falling = env.model().record(queue[fall - 1]);
+  int64_t step_start = trace.end();
+  int steps = 0;
+  int64_t step_limit = static_cast<int64_t>(kEgressCells) * 4 * kSlot + 4000;
+  // Once as many cells have left as the free needs, the output runs on, so that the freed cell is presented soon
+  // after its free. Before that, each departure is followed by a pause in which an early fall would show.
+  while (leaves.size() < fall && steps < static_cast<int>(fall) + 2 * kEgressCells + 20) {
+    size_t count = leaves.size();
+    env.tx(lossless_out).ready_probability = 1;
+    bool left = trace.run_until([&] { return leaves.size() > count; }, step_limit, "a cell to leave the held output");
+    ++steps;
+    if (!left || leaves.size() >= fall) break;
+    env.tx(lossless_out).ready_probability = 0;
+    trace.run(static_cast<int64_t>(step_slots) * kSlot);
+  }
+  env.tx(lossless_out).ready_probability = 1;
+  trace.run_until([&] { return !falling.departures.empty(); }, step_limit, "the cell whose free lowers xoff");
+  trace.run(4 * kSlot);
+  int64_t fall_cycle = -1;
+  for (int64_t cycle = step_start; cycle < trace.end() && fall_cycle < 0; ++cycle)
+    if (!trace.at(cycle)) fall_cycle = cycle;
+  int64_t earliest = fall <= leaves.size() ? leaves[fall - 1] : -1;
+  int64_t latest = falling.departures.empty() ? -1 : falling.departures.front().present + 2 * kSlot;
+  std::printf("RESULT %s free %zu of %zu lowers xoff (XON point %lld, at the limit and the XON point at once after %d "
+              "of the frees): the free follows cycle %lld, the cell is presented at cycle %lld, xoff fell at cycle %lld\n",
+              env.test_name.c_str(), fall, queue.size(), static_cast<long long>(drained.xon_point(kLossless)),
+              held_at_xon, static_cast<long long>(earliest), static_cast<long long>(latest - 2 * kSlot),
+              static_cast<long long>(fall_cycle));
+  if (earliest < 0 || latest < 0) {
+    env.model().error("the cell whose free lowers xoff never left the held output");
+  } else if (fall_cycle < 0) {
+    env.model().error("xoff[%d][%d] never fell, the free of lossless cell %zu lowers it by cycle %lld", input,
+                      kLossless, fall, static_cast<long long>(latest));
+  } else if (fall_cycle <= earliest) {
+    env.model().error("xoff[%d][%d] fell at cycle %lld, before the free of lossless cell %zu that the rules need, which "
+                      "can only follow the departure at cycle %lld",
+                      input, kLossless, static_cast<long long>(fall_cycle), fall, static_cast<long long>(earliest));
+  } else if (fall_cycle > latest) {
+    env.model().error("xoff[%d][%d] fell at cycle %lld, more than two slots after lossless cell %zu was freed, which was "
+                      "before its presentation at cycle %lld",
+                      input, kLossless, static_cast<long long>(fall_cycle), fall,
+                      static_cast<long long>(latest - 2 * kSlot));
+  }
+  if (planned && held_at_xon == 0)
+    env.model().error("the class never stood at its limit and its XON point at once while it drained");
+  if (fall_cycle >= 0)
+    for (int64_t cycle = fall_cycle; cycle < trace.end(); ++cycle)
+      if (trace.at(cycle)) {
+        env.model().error("xoff[%d][%d] rose again at cycle %lld with no cell arriving", input, kLossless,
+                          static_cast<long long>(cycle));
+        break;
+      }
+
+  // every decision of the rules against the ports
+  env.tx(lossy_out).ready_probability = 1;
+  env.tx(lossless_out).ready_probability = 1;
+  env.drain(drain_limit());
+  env.on_departure = nullptr;
+  uint64_t wrong = 0;
+  for (const Admission& cell : admissions) {
+    bool departed = env.model().record(cell.tag).departed != 0;
+    if (departed == (cell.charge != Charge::Drop)) continue;
+    if (++wrong <= 5)
+      env.model().error("the class %d cell with its first beat at cycle %lld was %s, the admission rules give %s",
+                        cell.cls, static_cast<long long>(cell.first), departed ? "transmitted" : "not transmitted",
+                        charge_name(cell.charge));
+  }
+  std::printf("RESULT %s decisions checked %zu, wrong %llu, drain steps %d\n", env.test_name.c_str(), admissions.size(),
+              static_cast<unsigned long long>(wrong), steps);
+  return finish_flow(env, false);
 }
 
 }  // namespace mv
