@@ -205,8 +205,14 @@ at-the-limit check is made in ``flow_xoff_lone``, where one input sends the
 lossless class alone to an output that transmits a flood of other inputs
 without stalling. In the other flow cases the class shares its input with
 the flood or waits on a stalled output, and the model does not learn that
-the limit was reached. There a late ``xoff`` still shows only as a lost
-cell.
+the limit was reached. ``flow_xoff_shared`` and ``flow_xoff_both`` hold
+every cell of the input behind full egress buffers instead, so that the
+test knows ``use[c]`` and ``head[c]`` of every class exactly. The test
+applies the Admission rules to the cells in first-beat order
+(``dv/model/admission.h``), checks every decision against the ports and
+``BUF_USED``, and checks ``xoff`` against those counts in every cycle. The free that lowers ``xoff``
+is placed between the departure that makes room for the freed cell in its
+egress buffer and the presentation of that cell on ``tx_tvalid``.
 
 Between a double-bit error and the ``FENCED`` read that shows it, only lossy
 classes are checked, because the fence may already hold ``xoff``. The fenced check is also applied to the
@@ -423,6 +429,25 @@ Tests
        its counts are known closely enough to check ``xoff`` at the limit
      - ``xoff`` high whenever the limit is certainly reached (the
        at-the-limit check), no lossless cell lost
+   * - ``flow_xoff_shared_{small,large}``
+     - input 0 floods class 7 (ALPHA 15) and sends class 3 (ALPHA 6) at
+       30% load for 600 slots, with a pool of 192 (small) or 256 (large)
+       cells and the line card acting on ``xoff`` after 12 slots. Both
+       outputs wait behind egress buffers full of input 1's cells, so no
+       cell of input 0 is freed. The class 7 cells then leave, and the
+       class 3 cells leave one at a time
+     - ``xoff`` in every cycle equal to the level that the Admission and
+       Flow control rules give for the cells admitted so far, changed in
+       the third cycle after the first beat, ``BUF_USED`` equal to the
+       counts, ``xoff`` high while a headroom cell is held, and the fall
+       after the free that the rules name and within two slots of it
+   * - ``flow_xoff_both_{small,large}``
+     - the same counts with ``XON_HYST`` 0 and 6 headroom cells, from a
+       planned sequence in which a class 7 admission brings class 3 to its
+       limit and its XON point at once, followed by 6 headroom cells
+     - ``xoff`` rises at that admission, stays high when the headroom has
+       drained and the class stands at its limit and its XON point again,
+       and falls after the next free
    * - ``flow_fenced_{small,large}``
      - class 3 paused and class 5 idle (both lossless) on input 1, a
        double-bit error in its reference counts, then ``LOSSLESS`` changed
@@ -1739,6 +1764,73 @@ lightest group started dropping by slot 2,230 (k = 10) and 2,189 (k = 12),
 which is 5,770 and 18,811 slots before the window against the 4,096 and
 16,384 that the settle check requires.
 
+Every share case also prints the shares from an empty switch
+(``from_empty`` lines). They count the cells that left output 0 in the
+first 10,000 slots after every input became backlogged, by the slot of
+their first beat on ``tx_tvalid`` as the measured shares do, at the same
+``RATE_CFG``. An input counts as backlogged from the slot after the first
+slot at whose end it holds more cells than the E + L + 2 that may already
+have left its queues, by the count of the backlog check above. The worst
+error is printed against the tolerance of the row and is not judged. The
+case fails only when the figure cannot be formed, because some input was
+never shown backlogged or fewer than 10,000 slots of traffic were left
+after that slot. The measured window of each row starts after its warm-up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - warm-up before the measured window
+     - backlogged from slot
+     - shares from an empty switch
+     - worst error from empty
+   * - ``share7_small``
+     - 2,000 slots at 0.3 cells per slot per input, then 0.17
+     - 470
+     - 0.1392 to 0.1455
+     - 2.6% (input 1), within 5%
+   * - ``share7_periodic_small``
+     - 2,000 slots at 0.3, then 0.17, periodic
+     - 441
+     - 0.1403 to 0.1489
+     - 4.2% (input 2), within 5%
+   * - ``share7_nodrop_small``
+     - 2,000 slots at 0.25, then 0.155
+     - 917
+     - 0.1428 to 0.1429
+     - 0.0% (input 5), within 5%
+   * - ``share124_small``
+     - 8,000 slots at the rates of the window
+     - 607
+     - groups 0.161, 0.251 and 0.588
+     - 21.1% (input 7), outside 10%
+   * - ``share124_k12_small``
+     - 21,000 slots at the rates of the window
+     - 612
+     - groups 0.136, 0.256 and 0.608
+     - 33.2% (input 1), outside 10%
+
+The large rows warm up for 2,000 slots at 0.16 cells per slot per input and
+then run at 0.04 (``target_share31_large``, ``share31_periodic_large``),
+and for 10,500 slots (``target_share124_large``) and 22,500 slots
+(``target_share124_k12_large``, ``share124_k12_age_max_large``) at the
+rates of the window. ``target_share31_large``, run alone on the current
+design (272 CPU seconds), was backlogged from slot 686 and gave shares of
+0.0322 to 0.0324 from an empty switch, worst error 0.4% (input 14), within
+5%, with a least provable queue of 1 cell (input 19). Its measured shares
+were those of Large-build results. The other large rows were not run with
+this figure.
+
+The small figures come from one run of ``dv/run_tests.py --builds small
+--only`` with the five small cases on the current design, which gave the
+same measured shares as the table above. Starting from an empty switch the
+equal-rate shares stay within 5% of the target, and the 1:2:4 shares do
+not, because the lightest group gets too little (0.161 and 0.136 against
+0.200) while the drop backlogs build up. In ``share7_small`` input 3 was
+not provably backlogged in every slot of the window from empty (least
+provable queue 0), and in the other rows the least provable queue of some
+input fell to 1 or 2 cells.
+
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2196,6 +2288,51 @@ and 5 lossless, and 0x48, 0, 0x80 and 0x28 after the four applies.
    * - ``flow_drain_xon_large``
      - ``BUF_USED`` 1,821 while paused, ``xoff`` fell after the drain, no
        lossless cell lost
+
+The exact-count cases were run by ``dv/run_tests.py --only`` on the
+current design. In every one ``BUF_USED`` equalled the counts of the
+Admission rules, every decision agreed with the ports, and ``xoff`` matched
+the rules in every cycle of the admissions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - the admission that reaches the limit
+     - counts at the end of the admissions
+     - fall
+     - CPU
+   * - ``flow_xoff_shared_small``
+     - class 7, class 3 at use 52 with shared use and free pool 36
+     - class 3 use 56 with 4 headroom cells, class 7 use 172, 600 cells
+       decided
+     - after free 4, the first free that brings ``head[c]`` to zero
+     - 12.1 s
+   * - ``flow_xoff_both_small``
+     - class 7, class 3 at use 110 with shared use and free pool 94, also
+       at its XON point of 110
+     - class 3 use 116 with 6 headroom cells, class 7 use 20
+     - after free 7, one after the free that brings ``head[c]`` to zero
+       and leaves the class at its limit and its XON point
+     - 10.2 s
+   * - ``flow_xoff_shared_large``
+     - class 7, class 3 at use 75 with shared use and free pool 43
+     - class 3 use 80 with 5 headroom cells, class 7 use 245, 600 cells
+       decided
+     - after free 5, the first free that brings ``head[c]`` to zero
+     - 160 s
+   * - ``flow_xoff_both_large``
+     - class 7, class 3 at use 158 with shared use and free pool 126, also
+       at its XON point of 158
+     - class 3 use 164 with 6 headroom cells, class 7 use 36
+     - after free 7, as in the small build
+     - 145 s
+
+A copy of the design whose ``xoff`` rose one cycle late (``xoff`` taken as
+the AND of the flop and its value one cycle earlier) failed both small
+cases in the third cycle after the first beat of the admission that reached
+the limit, while ``flow_lossy_lossless_small`` and
+``flow_reaction_max_small`` passed on it.
 
 Mutants
 -------

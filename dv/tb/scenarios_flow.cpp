@@ -129,7 +129,8 @@ struct XoffTrace {
   int64_t start;
   std::vector<uint8_t> level;
 
-  XoffTrace(Env& environment, int port, int lossless) : env(environment), input(port), cls(lossless), start(environment.cycle()) {}
+  XoffTrace(Env& environment, int port, int lossless)
+      : env(environment), input(port), cls(lossless), start(environment.cycle()) {}
   void step() {
     level.push_back(static_cast<uint8_t>((env.xoff_bits(input) >> cls) & 1));
     env.step();
