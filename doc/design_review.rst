@@ -433,3 +433,131 @@ slot s is chosen from the class weights of the commit cycle of slot s-1,
 because reading the keys of the bind's own cycle would put the class order,
 the head compare and the extension candidates in one cycle across the tile
 link. The two cases stay in the suite as listed known issues.
+
+Review of the served-first visit
+--------------------------------
+
+The served-first visit of the weight lanes was reviewed against the
+requirements, the class-queue weights document and the scheduling rules of
+the interface specification and the microarchitecture, without the RTL or
+the testbenches. None of the fixes below has been made yet, and none of the
+tests named has been written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Large build, one weight lane in which every queue has pending
+       arrivals, so phases 2 and 3 move the rotating position two queues
+       per slot. A multicast cell leaves from two queues of the lane, A
+       and B, in slot t. In phase 1 of slot t+1 the rotating position and
+       the refresh pointer are one past A, so A is last in rotation order
+       and phase 1 visits B. In every following slot the input sends one
+       unicast cell from a queue of the lane that lies between the
+       rotating position and A, and each of those head changes takes the
+       next phase 1 ahead of A. A is then reached only by the rotation, 63
+       queues on, in phase 3 of slot t+32, and its VOQ key shows the
+       dequeue in slot t+36, 143 cycles after the head change instead of
+       17. A unicast queue served in slots t and t+2 starts the same
+       backlog, because its second head change outlasts the visit of the
+       first and then competes with the next served queue. The weights
+       document promises the dequeue in the key within a fixed number of
+       cycles however many queues of the lane have events.
+     - high
+     - Proposed. Phase 1 takes the pending head change with the oldest
+       recorded slot, the rotating position breaking ties. A head change
+       leaves the phase 1 choice once a visit in flight samples the class
+       length after it, and its record stays for the rotation. With one
+       head change per slot in a lane every served queue is then visited
+       in the first phase 1 after its head change. A multicast cell adds
+       one slot of wait for each of its other queues in the lane, and the
+       weights document should state that bound, capped by the event lag,
+       instead of a fixed number of cycles.
+     - ``test_served_first_backlog`` in the weight testbench
+       (``dv/units/weight``), a fanout-2 cell followed by one unicast
+       cell per slot ahead of the rotating position, checking the key of
+       every served queue. Not written yet.
+   * - W2
+     - Large build, every queue with pending arrivals. Phase 1 of slot t
+       visits queue Q for its head change while the rotating position is
+       at Q-4, and an arrival for Q follows in slot t. The rotation takes
+       Q-4 to Q-1 in phases 2 and 3 of slots t and t+1, phase 1 of t+1
+       goes to another head change, and the rotation reaches Q in phase 1
+       of slot t+2, the cycle of the state write of that visit. The rules
+       do not say whether the rotation passes over a queue in flight,
+       waits for it or visits it again. Passing over it visits Q in phase
+       2 of slot t+33 and changes its VOQ key in slot t+37, which meets the
+       33-slot visit bound and the 37-slot event lag with no slack. A second
+       visit reads the state before the first write and loses the arrivals
+       that the first visit folded in, and waiting breaks the rule that a
+       lane visits one queue per cycle.
+     - medium
+     - Proposed. State that the rotation passes over a queue from the
+       cycle after its visit through its state write and reaches it again
+       on the next round, use the same span as in flight for the refresh
+       and for phase 1, and give that pass as the reason for the added
+       slot of the bound.
+     - ``test_rotation_passes_in_flight`` in the weight testbench, the
+       sequence above at every alignment of the arrival, checking the
+       visit by slot t+33, the VOQ key by slot t+37 and the rate against
+       the model. Not written yet.
+   * - W3
+     - The rules do not say in which cycle an arrival of slot t first
+       reaches a visit, and give the effective slot e only for phase 0 and
+       for the phases at or after ``PhEnqueue``. An arrival for queue Q is
+       reported in the ``PhEnqueue`` cycle of slot t while the rotation
+       visits Q in that cycle. The visit has e = t, but events are folded
+       in at the next visit, so this one does not take the arrival and the
+       stamp becomes t. At the next visit f = t gives m = e - t + 1 = n + 1,
+       against the rule that m never exceeds n, which the checker asserts.
+       The update itself is still exact with m = n + 1.
+     - medium
+     - Proposed. Define e by the cycle in which a slot's arrivals reach
+       the pending counts. e is the slot count in every phase whose visit
+       sees the arrivals of that slot and the count minus one in every
+       other phase, so f never exceeds e and m never exceeds n.
+     - ``test_visit_at_enqueue`` in the weight testbench, a visit of Q in
+       each phase of the slot of an arrival on Q, checking m against n and
+       the rate against the recurrence. Not written yet.
+   * - W4
+     - The served-queue measurement gives the class key changed at most
+       17 cycles after the head change in the large build and 18 in the
+       formal build, against bounds of 17 and 21. Those bounds are the VOQ
+       key's, one cycle (five in the formal build) to the phase 1 visit and
+       16 cycles to the VOQ key. The class key is written 14 cycles after
+       the visit, which makes its bounds 15 and 19. The lag formula uses 14
+       cycles where the scheduler sees the VOQ key after 16, which gives the
+       same figures for S = 4 and S = 8.
+     - low
+     - Proposed. Name the VOQ key in the measurement, or give the class
+       key bounds of 15 and 19 cycles, and write the lag formula with the
+       16 cycles to the VOQ key.
+     - Wording. ``test_served_first_backlog`` checks both keys.
+
+The lag figures were recomputed from the rules. ceil(E/(S-2)) + 1 +
+ceil(14/S) gives 37, 14 and 9 slots and E + 1 + ceil(14/S) gives 69, 67 and
+35 for the large, small and formal builds. The worst age case in the large
+build, a visit in flight at the refresh just after the wait passes the
+limit, puts the override in the VOQ key 69 slots later. With every queue of
+a lane busy and one arrival per queue per slot, a pending count reaches at
+most 34, and the six-bit slots of a first arrival and of a head change are
+used within 34 slots. One queue served in every slot is visited in every
+second or third slot, and each of its dequeues reaches the key within 17
+cycles, because a visit in flight samples the class length after the
+dequeue. A head change that meets the refresh of its queue in phase 0 is
+left to a later visit, and the refresh writes its key without the override
+and samples the length after the dequeue. A drop and a head change on one
+queue in one cycle are both taken by the next visit. Drops behind the
+rotating position wait for the rotation and stay within the event lag. The
+head change itself clears the override of a served aged head, and a queue
+whose head has aged has no head change to put it in phase 1, so the
+starvation bound does not depend on the served-first visit. The capped keys
+of the share targets do not change on a dequeue, and the backlog over the
+rate that orders them does not depend on the order of visits, so no effect
+on the equal and 1:2:4 shares was found.
