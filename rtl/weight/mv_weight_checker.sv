@@ -3,7 +3,8 @@ module mv_weight_checker
 #(
     parameter int Entries = 64,
     parameter int EntryWidth = 6,
-    parameter int CountWidth = 6
+    parameter int CountWidth = 6,
+    parameter int StampWidth = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,9 @@ module mv_weight_checker
     input slot_count_t interval_full,
     input logic [CountWidth-1:0] arrivals,
     input slot_count_t span_full,
+    input logic served_phase,
+    input logic [Entries-1:0] waiting,
+    input logic [StampWidth-1:0] waiting_since[Entries],
     input logic key_stage_valid,
     input logic [RateWidth-1:0] rate,
     input logic [RateWidth-1:0] rate_floor
@@ -54,6 +58,44 @@ module mv_weight_checker
       visit_read && (arrivals != '0) |-> (span_full != '0) && (span_full <= interval_full))
   else $error("arrival span %0d outside the visit interval %0d", span_full, interval_full);
 
+  // phase 1 goes to the head change that has waited longest
+  logic [Entries-1:0] served_open;
+  logic [StampWidth-1:0] visit_waited;
+
+  assign served_open  = waiting & ~in_flight;
+  assign visit_waited = slot_count[StampWidth-1:0] - waiting_since[visit_entry];
+
+  assert property (@(posedge clk) disable iff (!rst_n || clearing)
+      served_phase && (served_open != '0) |-> visit && served_open[visit_entry])
+  else $error("phase 1 passed over a waiting head change");
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_served
+    assert property (@(posedge clk) disable iff (!rst_n || clearing)
+        served_phase && served_open[entry] |-> (slot_count[StampWidth-1:0] - waiting_since[entry]) <= visit_waited)
+    else $error("phase 1 took a newer head change ahead of entry %0d", entry);
+  end
+
+  // a waiting head change is taken within the scan bound
+  slot_count_t waiting_start_q[Entries];
+  logic [Entries-1:0] waiting_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting;
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (waiting[entry] && !waiting_q[entry]) waiting_start_q[entry] <= slot_count;
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_waiting
+    assert property (@(posedge clk) disable iff (!rst_n || clearing)
+        waiting_q[entry] |-> (slot_count - waiting_start_q[entry]) <= slot_count_t'(ScanSlots))
+    else $error("head change of entry %0d waited beyond %0d slots", entry, ScanSlots);
+  end
+
   // every dirty queue is visited within the scan bound
   slot_count_t dirty_since_q[Entries];
   logic [Entries-1:0] dirty_q;
@@ -80,7 +122,8 @@ endmodule
 bind mv_weight_lane mv_weight_checker #(
     .Entries   (Entries),
     .EntryWidth(EntryWidth),
-    .CountWidth(CountWidth)
+    .CountWidth(CountWidth),
+    .StampWidth(StampWidth)
 ) u_weight_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -96,6 +139,9 @@ bind mv_weight_lane mv_weight_checker #(
     .interval_full  (interval_full),
     .arrivals       (arrivals_1_q),
     .span_full      (span_full),
+    .served_phase   (served_slot),
+    .waiting        (waiting_q),
+    .waiting_since  (waiting_since_q),
     .key_stage_valid(stage_valid_q[WriteStage]),
     .rate           (key_rate_q),
     .rate_floor     (rate_floor)

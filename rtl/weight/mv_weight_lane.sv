@@ -142,7 +142,64 @@ module mv_weight_lane
   end
 
   assign candidates = dirty & ~in_flight;
-  assign served_candidates = candidates & head_pending_q;
+
+  // head changes waiting for phase 1, left once a visit samples the length after them
+  logic [Entries-1:0] waiting_q;
+  stamp_t waiting_since_q[Entries];
+  logic [Entries-1:0] sampled;
+  logic [Entries-1:0] next_waiting;
+  stamp_t waited[Entries];
+  stamp_t longest[2*Entries];
+  logic [Entries-1:0] oldest_q;
+
+  always_comb begin
+    sampled = '0;
+    if (stage_valid_q[WriteStage]) sampled[stage_entry_q[WriteStage]] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if ((visit && (visit_entry == entry_index_t'(entry))) || sampled[entry]) begin
+          waiting_q[entry] <= 1'b0;
+        end else if (head_hit[entry]) begin
+          waiting_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (head_hit[entry] && !waiting_q[entry]) waiting_since_q[entry] <= slot_count[StampWidth-1:0];
+    end
+  end
+
+  // the phase 1 choice is formed in phase 0, where only the refresh visits,
+  // so the queues left for phase 1 are known without the visit search
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      next_waiting[entry] = (waiting_q[entry] || head_hit[entry]) && !in_flight[entry]
+          && (clearing_q || (refresh_q != entry_index_t'(entry)));
+      waited[entry] = (next_waiting[entry] && waiting_q[entry]) ?
+          slot_count[StampWidth-1:0] - waiting_since_q[entry] : '0;
+      longest[Entries+entry] = waited[entry];
+    end
+    longest[0] = '0;
+    for (int node = Entries - 1; node >= 1; node--) begin
+      longest[node] = (longest[2*node] > longest[2*node+1]) ? longest[2*node] : longest[2*node+1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      oldest_q[entry] <= next_waiting[entry] && (waited[entry] == longest[1]);
+    end
+  end
+
+  assign served_candidates = oldest_q;
 
   // first candidate at or after the scan position, wrapping
   always_comb begin
@@ -167,7 +224,7 @@ module mv_weight_lane
   assign refresh_slot = (phase == phase_t'(RefreshPhase));
   assign served_slot  = (phase == phase_t'(ServedPhase));
 
-  // a queue whose head changed takes phase 1 without moving the scan position,
+  // the oldest head change takes phase 1 without moving the scan position,
   // so a served key follows its dequeue and the scan still reaches every queue
   always_comb begin
     if (clearing_q) begin
