@@ -24,7 +24,8 @@ test-weight: weight-models | $(COVERAGE_DATA)
 	  $(WEIGHT_BUILD_DIR)/$$build/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-$$build); \
 	done
 
-$(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh
+$(WEIGHT_BUILD_DIR)/%/Vtb_weight: $(WEIGHT_SOURCES) $(WEIGHT_UNIT)/tb_weight_tests.svh \
+  $(WEIGHT_UNIT)/tb_weight_review.svh
 	@mkdir -p $(WEIGHT_BUILD_DIR)/$*
 	@echo "weight $*: build"
 	@{ $(VERILATOR) $(COVERAGE_FLAGS) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -126,6 +126,7 @@ module tb_weight;
   endfunction
 
   `include "tb_weight_tests.svh"
+  `include "tb_weight_review.svh"
 
   initial begin
     cfg.active = '0;
@@ -173,6 +174,9 @@ module tb_weight;
     test_scan_order();
     test_drop_behind_rotation();
     test_visit_order();
+    test_served_first_backlog();
+    test_rotation_passes_in_flight();
+    test_visit_at_enqueue();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");
