@@ -440,8 +440,8 @@ Review of the served-first visit
 The served-first visit of the weight lanes was reviewed against the
 requirements, the class-queue weights document and the scheduling rules of
 the interface specification and the microarchitecture, without the RTL or
-the testbenches. None of the fixes below has been made yet, and none of the
-tests named has been written.
+the testbenches. The fix and covered-by columns give what was built and run
+after the review.
 
 .. list-table::
    :header-rows: 1
@@ -470,19 +470,32 @@ tests named has been written.
        document promises the dequeue in the key within a fixed number of
        cycles however many queues of the lane have events.
      - high
-     - Proposed. Phase 1 takes the pending head change with the oldest
-       recorded slot, the rotating position breaking ties. A head change
-       leaves the phase 1 choice once a visit in flight samples the class
-       length after it, and its record stays for the rotation. With one
-       head change per slot in a lane every served queue is then visited
-       in the first phase 1 after its head change. A multicast cell adds
-       one slot of wait for each of its other queues in the lane, and the
-       weights document should state that bound, capped by the event lag,
-       instead of a fixed number of cycles.
-     - ``test_served_first_backlog`` in the weight testbench
-       (``dv/units/weight``), a fanout-2 cell followed by one unicast
-       cell per slot ahead of the rotating position, checking the key of
-       every served queue. Not written yet.
+     - Phase 1 takes the waiting head change of the earliest slot, the
+       rotating position breaking ties within a slot. A head change stops
+       waiting once a visit in flight samples the class length after it,
+       and its record stays for the rotation, which still restarts the
+       head wait. The choice is formed in phase 0 as a maximum of the
+       six-bit waits over the queues that will wait and not be in flight
+       in phase 1, and registered, so phase 1 searches one registered mask
+       (``mv_weight_lane``). The checker asserts that phase 1 takes an
+       open head change whenever there is one, that no open head change
+       waited longer, and that none waits beyond the visit bound. The
+       weights document states the bound c + 16 + S x P cycles to the VOQ
+       key with P other waiting queues of the lane, capped by the event
+       lag. In the case as written A does not wait, because the last
+       rotation visit before the head change was A itself, and that visit
+       in flight samples the length after it. The backlog is real once A
+       lies a few queues further behind the rotating position.
+     - ``test_served_first_backlog`` in ``make test-weight``: four trials
+       per build of a fanout-2 cell with one queue behind the rotating
+       position, the second queue again two slots later and one unicast
+       cell per slot ahead of the rotation, checking the class key of all
+       13 served queues of a trial against the bound and the VOQ key one
+       cycle after it. Before the fix the large build failed, 12 of 52
+       late and the latest 36 cycles after its head change against a
+       bound of 20. Since the fix it passes in both builds, with the latest
+       class key 20 cycles after its head change in the large build, at
+       its bound, and 18 cycles in the formal build, 3 under it.
    * - W2
      - Large build, every queue with pending arrivals. Phase 1 of slot t
        visits queue Q for its head change while the rotating position is
@@ -498,15 +511,24 @@ tests named has been written.
        that the first visit folded in, and waiting breaks the rule that a
        lane visits one queue per cycle.
      - medium
-     - Proposed. State that the rotation passes over a queue from the
-       cycle after its visit through its state write and reaches it again
-       on the next round, use the same span as in flight for the refresh
-       and for phase 1, and give that pass as the reason for the added
-       slot of the bound.
-     - ``test_rotation_passes_in_flight`` in the weight testbench, the
-       sequence above at every alignment of the arrival, checking the
-       visit by slot t+33, the VOQ key by slot t+37 and the rate against
-       the model. Not written yet.
+     - The RTL already passed over such a queue. The weights document now
+       states that the refresh, the rotation and phase 1 pass over a queue
+       from the cycle after its visit through its state write, eight
+       cycles after it, that the rotation takes it on its next round, and
+       that this pass is the reason for the added slot of the visit
+       bound. No RTL change.
+     - ``test_rotation_passes_in_flight`` in ``make test-weight``: 24
+       cases per build with the arrival one and two slots after the phase
+       1 visit and the rotating position 2 to 13 queues short of the
+       queue, checking that no second visit comes while the first is in
+       flight, the next visit within 33 slots, the VOQ key within 37
+       slots and every state write against the recurrence. In the large
+       build the rotation passed the queue with the arrival pending in 3
+       cases, the latest visit came 76 cycles after the arrival and the
+       latest VOQ key 23 slots after it. With S = 8 an arrival after a
+       phase 1 visit meets its last cycle in flight, so the case cannot
+       arise in the small and formal builds. Passes before and after the
+       W1 fix.
    * - W3
      - The rules do not say in which cycle an arrival of slot t first
        reaches a visit, and give the effective slot e only for phase 0 and
@@ -518,13 +540,20 @@ tests named has been written.
        against the rule that m never exceeds n, which the checker asserts.
        The update itself is still exact with m = n + 1.
      - medium
-     - Proposed. Define e by the cycle in which a slot's arrivals reach
-       the pending counts. e is the slot count in every phase whose visit
-       sees the arrivals of that slot and the count minus one in every
-       other phase, so f never exceeds e and m never exceeds n.
-     - ``test_visit_at_enqueue`` in the weight testbench, a visit of Q in
-       each phase of the slot of an arrival on Q, checking m against n and
-       the rate against the recurrence. Not written yet.
+     - Not a fault of the RTL. A visit captures the pending counts with
+       the events of its own cycle and clears them, so a visit in the
+       ``PhEnqueue`` cycle takes the arrival with e = t and m = 1. The
+       weights document now states that a visit takes every event up to
+       and including its own cycle, that arrivals reach the lane only in
+       ``PhEnqueue``, and that e is the slot count from that phase on, so
+       f never exceeds e. No RTL change.
+     - ``test_visit_at_enqueue`` in ``make test-weight``: one arrival on a
+       quiet queue with a visit of the queue in each phase of the
+       arrival's slot (4 phases in the large build, 8 in the formal
+       build), checking the arrivals taken (none in phase 0, one from
+       ``PhEnqueue`` on), the stamp e, the span against the interval on
+       every read and every state write against the recurrence. Passes
+       before and after the W1 fix.
    * - W4
      - The served-queue measurement gives the class key changed at most
        17 cycles after the head change in the large build and 18 in the
@@ -535,10 +564,20 @@ tests named has been written.
        cycles where the scheduler sees the VOQ key after 16, which gives the
        same figures for S = 4 and S = 8.
      - low
-     - Proposed. Name the VOQ key in the measurement, or give the class
-       key bounds of 15 and 19 cycles, and write the lag formula with the
-       16 cycles to the VOQ key.
-     - Wording. ``test_served_first_backlog`` checks both keys.
+     - The 17 and 21 cycles of ``test_served_first`` are class-key bounds
+       for a head change presented in the ``PhDequeue`` cycle, one cycle
+       ahead of the queue manager, with the next phase 1 two and six
+       cycles away. With the queue manager's timing the class key holds
+       its new value 16 and 20 cycles after the head change and the VOQ
+       key 17 and 21 (the review's 15 and 19 count the cycle of the
+       write). The weights document gives both keys and the cycles to
+       phase 1 in a table and writes the lag formula with the 16 cycles
+       to the VOQ key, which leaves 37, 14 and 9 slots and 69, 67 and 35
+       slots unchanged.
+     - ``test_served_first`` (latest class key 17 cycles in the large
+       build and 18 in the formal build, bounds 17 and 21) and
+       ``test_served_first_backlog``, which checks the class key and the
+       VOQ key one cycle after it.
 
 The lag figures were recomputed from the rules. ceil(E/(S-2)) + 1 +
 ceil(14/S) gives 37, 14 and 9 slots and E + 1 + ceil(14/S) gives 69, 67 and

@@ -13,13 +13,27 @@ pending events in rotating order. The refresh visit does not move the
 rotating position, and the rotation continues from the last queue visited
 in those S-1 cycles.
 
-In phase 1 a queue with a recorded head change is visited ahead of the
-rotation. The visit goes to the first such queue at or after the rotating
-position, and the rotating position does not move. A served queue therefore
-shows its dequeue in its key within a fixed number of cycles, however many
-queues of the lane have pending events. Without this the key of a served
-queue can be a whole event lag old, and the input keeps winning grants on it
-for that long.
+A visit is in flight from the cycle after it through its state write, eight
+cycles after it. The refresh, the rotation and phase 1 all pass over a queue
+in flight. The rotation takes such a queue on its next round and the refresh
+in its next period, so a queue is never read before its last write.
+
+In phase 1 a queue with a waiting head change is visited ahead of the
+rotation. A head change waits from the cycle after it reaches the lane until
+its queue is visited, or until a visit of the queue that is in flight
+samples the class length, because that visit already sees the new length.
+Phase 1 goes to the queue whose head change has waited since the earliest
+slot, and among the queues of that slot to the first at or after the
+rotating position. The rotating position does not move. Without this the
+key of a served queue can be a whole event lag old, and the input keeps
+winning grants on it for that long. Taking the oldest head change first
+keeps a queue behind the rotating position from being passed over by later
+head changes ahead of it.
+
+The phase 1 choice is formed in phase 0 and registered. In phase 0 only the
+refresh visits, so the queues that will be waiting and not in flight in
+phase 1 are known without the visit search, and the slot of each waiting
+head change is kept in six bits per queue.
 
 Events
 ------
@@ -45,7 +59,9 @@ Events are counted per queue in flops and folded in at the next visit.
 
 Both counts are 6 bits and saturate, which the lag bound below never lets
 happen. A queue with a nonzero count or a recorded head change is visited
-before any queue without events.
+before any queue without events. A visit takes every event that reaches the
+lane up to and including its own cycle. The replicator reports arrivals only
+in ``PhEnqueue``, so a visit in that cycle takes the arrivals of its slot.
 
 Rate and drop backlog
 ---------------------
@@ -62,9 +78,11 @@ in slot t, d_t is 1 when that arrival was dropped at admission, and k is
 ``RATE_CFG[3:0]``. Arrivals are dated by the slot in which the replicator
 reports them.
 
-A visit brings the queue from its stored slot to the effective slot e,
-which is the current slot count in phases at or after ``PhEnqueue`` and the
-count minus one in phase 0. With n = e - stamp slots since the last visit,
+A visit brings the queue from its stored slot to the effective slot e, the
+last slot whose arrivals the visit has taken. It is the current slot count
+in ``PhEnqueue`` and the phases after it, and the count minus one in phase 0,
+before the slot's arrivals. A pending arrival is therefore never later than
+e. With n = e - stamp slots since the last visit,
 f the slot of the first of the p pending arrivals and m = e - f + 1 the
 span of those arrivals,
 
@@ -196,8 +214,11 @@ Lag and tolerance
 -----------------
 
 A queue with pending events is visited within ceil(E/(S-2)) + 1 slots of its
-first event, because phase 1 can go to a queue with a head change, and its
-key reflects every event at most
+first event. The rotation takes at least S-2 queues per slot, because phase
+0 is kept for the refresh and phase 1 can go to a head change, and the added
+slot covers a queue that the rotation passed while its visit was in flight.
+The VOQ key changes 16 cycles after the visit, so it reflects every event at
+most
 
 .. list-table::
    :header-rows: 1
@@ -223,8 +244,8 @@ key reflects every event at most
      - 9
      - 35
 
-slots old (ceil(E/(S-2)) + 1 + ceil(14/S)). The age lag,
-E + 1 + ceil(14/S), bounds how long after w
+slots old (ceil(E/(S-2)) + 1 + ceil(16/S)). The age lag,
+E + 1 + ceil(16/S), bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate
 fanout-N multicast with a head change on every queue in every slot. The
@@ -239,18 +260,77 @@ The queue manager registers the change, so a head left by a dequeue in
 ``PhDequeue`` is stamped in the next slot in the large build (S = 4) and in
 the same slot in the small build.
 
-A head change reaches the lane one cycle after the dequeue and makes the
-queue a candidate from the next cycle. When no other queue with a head
-change lies between the rotating position and the served queue, and the
-queue is not in flight, the visit is made in the first phase 1 after that.
-Its class length is sampled eight cycles after the visit and the VOQ key
-changes sixteen cycles after the visit. For a dequeue in slot t the length
-is sampled in phase 1 of slot t+3 in the large build and of slot t+2 in the
-small build, and the key changes in phase 1 of slot t+5 and of slot t+3.
-``make test-weight`` steps the class length of a served queue while every
-queue of the lane has pending arrivals and finds its class key changed at
-most 17 cycles after the head change in the large build and 18 in the
-formal build, against bounds of 17 and 21 cycles.
+A head change reaches the lane one cycle after the dequeue, in the same
+cycle as the new class length, and makes the queue a candidate for phase 1
+from the next cycle. The class length is sampled eight cycles after the
+visit, the class key holds the new value 15 cycles after the visit and the
+VOQ key 16 cycles after it. When no other head change of the lane waits,
+the visit is made in the first phase 1 after the head change, c cycles
+after it (c is 1 in the large build and 5 in the small and formal builds),
+or earlier by a visit in flight. For a dequeue in slot t the length is then
+sampled in phase 1 of slot t+3 in the large build and of slot t+2 in the
+small build, and the VOQ key changes in phase 1 of slot t+5 and of slot t+3.
+
+Every other queue of the lane whose head change waits from an earlier slot,
+or reaches the lane in the same slot, can take one phase 1 first. With P
+such queues the VOQ key of a served queue changes at most c + 16 + S x P
+cycles after its head change, and the class key one cycle earlier. The
+event lag caps this, because a queue with a waiting head change is also
+pending for the rotation. A multicast cell with F queues in one lane thus
+leaves the last of them up to F - 1 slots later, and a lane that then gets a
+head change in every slot keeps that wait until a slot without one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - c (cycles)
+     - class key, P = 0 (cycles)
+     - VOQ key, P = 0 (cycles)
+     - each further queue (cycles)
+   * - large
+     - 1
+     - 16
+     - 17
+     - 4
+   * - small and formal
+     - 5
+     - 20
+     - 21
+     - 8
+
+``make test-weight`` measures the served keys while every queue of the lane
+has pending arrivals. In the first case a queue is served alone and the
+head change is presented in the ``PhDequeue`` cycle, so c is 2 and 6
+there. In the second a fanout-2 cell leaves one of its queues just behind
+the rotating position, the other queue is served again two slots later,
+and one unicast cell per slot follows from a queue ahead of the rotation.
+Each served queue is checked against its own bound, and the VOQ key one
+cycle after the class key.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - build
+     - latest class key (cycles)
+     - least margin to the bound (cycles)
+   * - queue served alone
+     - large
+     - 17
+     - 0
+   * - queue served alone
+     - formal
+     - 18
+     - 3
+   * - fanout-2 cell, then one unicast cell per slot
+     - large
+     - 20
+     - 0
+   * - fanout-2 cell, then one unicast cell per slot
+     - formal
+     - 18
+     - 3
 
 A model should compare against the recurrences above as follows. For
 arrivals at a steady rate, the rate behind a key lies within 1% (plus 2
