@@ -276,9 +276,11 @@ or reaches the lane in the same slot, can take one phase 1 first. With P
 such queues the VOQ key of a served queue changes at most c + 16 + S x P
 cycles after its head change, and the class key one cycle earlier. The
 event lag caps this, because a queue with a waiting head change is also
-pending for the rotation. A multicast cell with F queues in one lane thus
-leaves the last of them up to F - 1 slots later, and a lane that then gets a
-head change in every slot keeps that wait until a slot without one.
+pending for the rotation. The last of the F queues of a multicast cell in
+one lane is thus visited up to F - 1 slots after the first. While the lane
+then gets a head change in every slot, each of those waits as long, until a
+slot without a head change or a visit by the rotation takes up the
+difference.
 
 .. list-table::
    :header-rows: 1
