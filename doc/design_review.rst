@@ -433,3 +433,170 @@ slot s is chosen from the class weights of the commit cycle of slot s-1,
 because reading the keys of the bind's own cycle would put the class order,
 the head compare and the extension candidates in one cycle across the tile
 link. The two cases stay in the suite as listed known issues.
+
+Review of the served-first visit
+--------------------------------
+
+The served-first visit of the weight lanes was reviewed against the
+requirements, the class-queue weights document and the scheduling rules of
+the interface specification and the microarchitecture, without the RTL or
+the testbenches. The fix and covered-by columns give what was built and run
+after the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - Large build, one weight lane in which every queue has pending
+       arrivals, so phases 2 and 3 move the rotating position two queues
+       per slot. A multicast cell leaves from two queues of the lane, A
+       and B, in slot t. In phase 1 of slot t+1 the rotating position and
+       the refresh pointer are one past A, so A is last in rotation order
+       and phase 1 visits B. In every following slot the input sends one
+       unicast cell from a queue of the lane that lies between the
+       rotating position and A, and each of those head changes takes the
+       next phase 1 ahead of A. A is then reached only by the rotation, 63
+       queues on, in phase 3 of slot t+32, and its VOQ key shows the
+       dequeue in slot t+36, 143 cycles after the head change instead of
+       17. A unicast queue served in slots t and t+2 starts the same
+       backlog, because its second head change outlasts the visit of the
+       first and then competes with the next served queue. The weights
+       document promises the dequeue in the key within a fixed number of
+       cycles however many queues of the lane have events.
+     - high
+     - Phase 1 takes the waiting head change of the earliest slot, the
+       rotating position breaking ties within a slot. A head change stops
+       waiting once a visit in flight samples the class length after it,
+       and its record stays for the rotation, which still restarts the
+       head wait. The choice is formed in phase 0 as a maximum of the
+       six-bit waits over the queues that will wait and not be in flight
+       in phase 1, and registered, so phase 1 searches one registered mask
+       (``mv_weight_lane``). The checker asserts that phase 1 takes an
+       open head change whenever there is one, that no open head change
+       waited longer, and that none waits beyond the visit bound. The
+       weights document states the bound c + 16 + S x P cycles to the VOQ
+       key with P other waiting queues of the lane, capped by the event
+       lag. In the case as written A does not wait, because the last
+       rotation visit before the head change was A itself, and that visit
+       in flight samples the length after it. The backlog is real once A
+       lies a few queues further behind the rotating position.
+     - ``test_served_first_backlog`` in ``make test-weight``: four trials
+       per build of a fanout-2 cell with one queue behind the rotating
+       position, the second queue again two slots later and one unicast
+       cell per slot ahead of the rotation, checking the class key of all
+       13 served queues of a trial against the bound and the VOQ key one
+       cycle after it. Before the fix the large build failed, 12 of 52
+       late and the latest 36 cycles after its head change against a
+       bound of 20. Since the fix it passes in both builds, with the latest
+       class key 20 cycles after its head change in the large build, at
+       its bound, and 18 cycles in the formal build, 3 under it.
+   * - W2
+     - Large build, every queue with pending arrivals. Phase 1 of slot t
+       visits queue Q for its head change while the rotating position is
+       at Q-4, and an arrival for Q follows in slot t. The rotation takes
+       Q-4 to Q-1 in phases 2 and 3 of slots t and t+1, phase 1 of t+1
+       goes to another head change, and the rotation reaches Q in phase 1
+       of slot t+2, the cycle of the state write of that visit. The rules
+       do not say whether the rotation passes over a queue in flight,
+       waits for it or visits it again. Passing over it visits Q in phase
+       2 of slot t+33 and changes its VOQ key in slot t+37, which meets the
+       33-slot visit bound and the 37-slot event lag with no slack. A second
+       visit reads the state before the first write and loses the arrivals
+       that the first visit folded in, and waiting breaks the rule that a
+       lane visits one queue per cycle.
+     - medium
+     - The RTL already passed over such a queue. The weights document now
+       states that the refresh, the rotation and phase 1 pass over a queue
+       from the cycle after its visit through its state write, eight
+       cycles after it, that the rotation takes it on its next round, and
+       that this pass is the reason for the added slot of the visit
+       bound. No RTL change.
+     - ``test_rotation_passes_in_flight`` in ``make test-weight``: 24
+       cases per build with the arrival one and two slots after the phase
+       1 visit and the rotating position 2 to 13 queues short of the
+       queue, checking that no second visit comes while the first is in
+       flight, the next visit within 33 slots, the VOQ key within 37
+       slots and every state write against the recurrence. In the large
+       build the rotation passed the queue with the arrival pending in 3
+       cases, the latest visit came 76 cycles after the arrival and the
+       latest VOQ key 23 slots after it. With S = 8 an arrival after a
+       phase 1 visit meets its last cycle in flight, so the case cannot
+       arise in the small and formal builds. Passes before and after the
+       W1 fix.
+   * - W3
+     - The rules do not say in which cycle an arrival of slot t first
+       reaches a visit, and give the effective slot e only for phase 0 and
+       for the phases at or after ``PhEnqueue``. An arrival for queue Q is
+       reported in the ``PhEnqueue`` cycle of slot t while the rotation
+       visits Q in that cycle. The visit has e = t, but events are folded
+       in at the next visit, so this one does not take the arrival and the
+       stamp becomes t. At the next visit f = t gives m = e - t + 1 = n + 1,
+       against the rule that m never exceeds n, which the checker asserts.
+       The update itself is still exact with m = n + 1.
+     - medium
+     - Not a fault of the RTL. A visit captures the pending counts with
+       the events of its own cycle and clears them, so a visit in the
+       ``PhEnqueue`` cycle takes the arrival with e = t and m = 1. The
+       weights document now states that a visit takes every event up to
+       and including its own cycle, that arrivals reach the lane only in
+       ``PhEnqueue``, and that e is the slot count from that phase on, so
+       f never exceeds e. No RTL change.
+     - ``test_visit_at_enqueue`` in ``make test-weight``: one arrival on a
+       quiet queue with a visit of the queue in each phase of the
+       arrival's slot (4 phases in the large build, 8 in the formal
+       build), checking the arrivals taken (none in phase 0, one from
+       ``PhEnqueue`` on), the stamp e, the span against the interval on
+       every read and every state write against the recurrence. Passes
+       before and after the W1 fix.
+   * - W4
+     - The served-queue measurement gives the class key changed at most
+       17 cycles after the head change in the large build and 18 in the
+       formal build, against bounds of 17 and 21. Those bounds are the VOQ
+       key's, one cycle (five in the formal build) to the phase 1 visit and
+       16 cycles to the VOQ key. The class key is written 14 cycles after
+       the visit, which makes its bounds 15 and 19. The lag formula uses 14
+       cycles where the scheduler sees the VOQ key after 16, which gives the
+       same figures for S = 4 and S = 8.
+     - low
+     - The 17 and 21 cycles of ``test_served_first`` are class-key bounds
+       for a head change presented in the ``PhDequeue`` cycle, one cycle
+       ahead of the queue manager, with the next phase 1 two and six
+       cycles away. With the queue manager's timing the class key holds
+       its new value 16 and 20 cycles after the head change and the VOQ
+       key 17 and 21 (the review's 15 and 19 count the cycle of the
+       write). The weights document gives both keys and the cycles to
+       phase 1 in a table and writes the lag formula with the 16 cycles
+       to the VOQ key, which leaves 37, 14 and 9 slots and 69, 67 and 35
+       slots unchanged.
+     - ``test_served_first`` (latest class key 17 cycles in the large
+       build and 18 in the formal build, bounds 17 and 21) and
+       ``test_served_first_backlog``, which checks the class key and the
+       VOQ key one cycle after it.
+
+The lag figures were recomputed from the rules. ceil(E/(S-2)) + 1 +
+ceil(14/S) gives 37, 14 and 9 slots and E + 1 + ceil(14/S) gives 69, 67 and
+35 for the large, small and formal builds. The worst age case in the large
+build, a visit in flight at the refresh just after the wait passes the
+limit, puts the override in the VOQ key 69 slots later. With every queue of
+a lane busy and one arrival per queue per slot, a pending count reaches at
+most 34, and the six-bit slots of a first arrival and of a head change are
+used within 34 slots. One queue served in every slot is visited in every
+second or third slot, and each of its dequeues reaches the key within 17
+cycles, because a visit in flight samples the class length after the
+dequeue. A head change that meets the refresh of its queue in phase 0 is
+left to a later visit, and the refresh writes its key without the override
+and samples the length after the dequeue. A drop and a head change on one
+queue in one cycle are both taken by the next visit. Drops behind the
+rotating position wait for the rotation and stay within the event lag. The
+head change itself clears the override of a served aged head, and a queue
+whose head has aged has no head change to put it in phase 1, so the
+starvation bound does not depend on the served-first visit. The capped keys
+of the share targets do not change on a dequeue, and the backlog over the
+rate that orders them does not depend on the order of visits, so no effect
+on the equal and 1:2:4 shares was found.
