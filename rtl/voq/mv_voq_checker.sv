@@ -24,6 +24,7 @@ module mv_voq_checker
     input port_t bind_out_q,
     input class_t bind_cls_q,
     input ptr_t bind_ptr_q,
+    input key_t class_key[NumPorts][NumClasses],
 
     input port_mask_t pop,
     input port_mask_t pop_read,
@@ -81,6 +82,61 @@ module mv_voq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       phase == phase_t'(PhCommit) && commit_valid |->
       (commit_bitmap & ~ext_held_q & ~(port_mask_t'(1) << bind_out_q)) == '0);
+
+  // Expected class of every bind, the largest key sampled in the last commit phase among the
+  // classes left after the last dequeue, lower class first on a tie. A class served by that
+  // dequeue is ranked without its age bit.
+  key_t sampled_key_q[NumPorts][NumClasses];
+  port_mask_t served_q;
+  class_t served_cls_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sampled_key_q <= '{default: '0};
+      served_q <= '0;
+      served_cls_q <= '0;
+    end else begin
+      if (phase == phase_t'(PhCommit)) sampled_key_q <= class_key;
+      if (phase == phase_t'(PhDequeue)) begin
+        served_q <= pop;
+        served_cls_q <= bind_cls_q;
+      end
+    end
+  end
+
+  logic   expect_found;
+  class_t expect_cls;
+  key_t   expect_key;
+  logic   other_aged;
+
+  always_comb begin
+    expect_found = 1'b0;
+    expect_cls   = '0;
+    expect_key   = '0;
+    other_aged   = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      key_t rank;
+      rank = sampled_key_q[bind_out_q][c];
+      if (served_q[bind_out_q] && served_cls_q == class_t'(c)) rank[KeyWidth-1] = 1'b0;
+      if (len_q[bind_out_q][c] != '0 && (!expect_found || rank > expect_key)) begin
+        expect_found = 1'b1;
+        expect_cls   = class_t'(c);
+        expect_key   = rank;
+      end
+      if (len_q[bind_out_q][c] != '0 && served_cls_q != class_t'(c) &&
+          sampled_key_q[bind_out_q][c][KeyWidth-1])
+        other_aged = 1'b1;
+    end
+  end
+
+  a_bind_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == phase_t'(PhBind) && bind_valid_q && !frozen |-> expect_found &&
+      bind_cls_q == expect_cls);
+  a_bind_served_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == phase_t'(PhBind) && bind_valid_q && !frozen && served_q[bind_out_q] &&
+      bind_cls_q == served_cls_q |-> !other_aged);
 
   // dequeue outputs
   a_read_phase :
@@ -251,6 +307,7 @@ bind mv_voq_mgr mv_voq_checker #(
     .bind_out_q   (bind_out_q),
     .bind_cls_q   (bind_cls_q),
     .bind_ptr_q   (bind_ptr_q),
+    .class_key    (weight.class_key),
     .pop          (pop),
     .pop_read     (pop_read),
     .refill_q     (refill_q),

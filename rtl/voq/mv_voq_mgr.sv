@@ -71,6 +71,7 @@ module mv_voq_mgr
   class_t best_cls_q[NumPorts];
   ptr_t best_ptr_q[NumPorts];
   logic [NumPairs-1:0] ahead_q[NumPorts];
+  class_mask_t aged_q[NumPorts];
 
   // bind
   logic bind_valid_q;
@@ -269,14 +270,17 @@ module mv_voq_mgr
     end
   end
 
-  // class order from the keys, sampled in the commit phase
+  // class order from the keys, sampled in the commit phase, age bits apart
   logic [NumPairs-1:0] ahead_d[NumPorts];
+  class_mask_t aged_d[NumPorts];
 
   for (genvar j = 0; j < NumPorts; j++) begin : g_order
     for (genvar a = 0; a < NumClasses; a++) begin : g_first
+      assign aged_d[j][a] = weight.class_key[j][a][KeyWidth-1];
       for (genvar b = a + 1; b < NumClasses; b++) begin : g_second
         localparam int Pair = a * NumClasses - a * (a + 1) / 2 + b - a - 1;
-        assign ahead_d[j][Pair] = (weight.class_key[j][a] >= weight.class_key[j][b]);
+        assign ahead_d[j][Pair] =
+            (weight.class_key[j][a][KeyWidth-2:0] >= weight.class_key[j][b][KeyWidth-2:0]);
       end
     end
   end
@@ -284,8 +288,10 @@ module mv_voq_mgr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int j = 0; j < NumPorts; j++) ahead_q[j] <= '0;
+      aged_q <= '{default: '0};
     end else if (in_commit) begin
       ahead_q <= ahead_d;
+      aged_q  <= aged_d;
     end
   end
 
@@ -294,17 +300,23 @@ module mv_voq_mgr
   class_t best_cls_d[NumPorts];
   ptr_t   best_ptr_d[NumPorts];
 
+  // The class served by this dequeue loses its sampled age bit. Its key was taken before the
+  // dequeue and still carries the override of the cell that leaves, while the new head starts
+  // its wait at zero and the lane clears the bit before the next commit phase.
   always_comb begin
     for (int j = 0; j < NumPorts; j++) begin
       class_mask_t occupied;
+      class_mask_t aged;
       class_mask_t wins;
       ptr_t head_next[NumClasses];
+      logic ahead;
       int pair;
 
       for (int c = 0; c < NumClasses; c++) begin
         logic pop_here;
         pop_here = pop[j] && (bind_cls_q == class_t'(c));
         occupied[c] = (len_q[j][c] != '0) && !(pop_here && (len_q[j][c] == len_t'(1)));
+        aged[c] = aged_q[j][c] && !pop_here;
         head_next[c] = pop_here ? second_q[j][c] : head_q[j][c];
       end
 
@@ -312,8 +324,9 @@ module mv_voq_mgr
       pair = 0;
       for (int a = 0; a < NumClasses; a++) begin
         for (int b = a + 1; b < NumClasses; b++) begin
-          if (occupied[b] && !ahead_q[j][pair]) wins[a] = 1'b0;
-          if (occupied[a] && ahead_q[j][pair]) wins[b] = 1'b0;
+          ahead = (aged[a] && !aged[b]) || ((aged[a] == aged[b]) && ahead_q[j][pair]);
+          if (occupied[b] && !ahead) wins[a] = 1'b0;
+          if (occupied[a] && ahead) wins[b] = 1'b0;
           pair++;
         end
       end
