@@ -95,6 +95,10 @@ module mv_voq_tb;
   int expect_head_change[NumPorts][NumClasses];
   int seen_head_change[NumPorts][NumClasses];
 
+  // outputs and class of the last slot's dequeue, ranked without the age bit by the next bind
+  port_mask_t served_last;
+  int served_cls_last;
+
   // corrupted next-pointer words, keyed by bank * CellsPerInput + address
   int corrupt[int];
   logic inject_pending;
@@ -136,6 +140,7 @@ module mv_voq_tb;
   int stat_dbe;
   int stat_r1;
   int stat_class_skip;
+  int stat_served_age;
   int stat_resets;
   int stat_refill_errors;
   int stat_flushes;
@@ -191,6 +196,8 @@ module mv_voq_tb;
         seen_head_change[j][c]   = 0;
       end
     end
+    served_last = '0;
+    served_cls_last = 0;
     pool.delete();
     for (int p = 0; p < CellsPerInput; p++) begin
       refs[p] = 0;
@@ -258,16 +265,30 @@ module mv_voq_tb;
     return total;
   endfunction
 
+  function automatic key_t rank_key(int out, int c);
+    key_t key;
+    key = weight.class_key[out][c];
+    if (served_last[out] && c == served_cls_last) key[KeyWidth-1] = 1'b0;
+    return key;
+  endfunction
+
   // class choice from the specification: exactly non-empty classes, largest key, lower class on ties
   function automatic int pick_class(int out);
     int best;
     best = -1;
     for (int c = 0; c < NumClasses; c++) begin
       if (model_q[out][c].size() != 0) begin
-        if (best < 0 || weight.class_key[out][c] > weight.class_key[out][best]) best = c;
+        if (best < 0 || rank_key(out, c) > rank_key(out, best)) best = c;
       end
     end
     return best;
+  endfunction
+
+  // the served class would have won again on the age bit of the cell that left
+  function automatic logic served_age_decides(int out, int bound_cls);
+    return served_last[out] && served_cls_last != bound_cls &&
+        model_q[out][served_cls_last].size() != 0 &&
+        weight.class_key[out][served_cls_last] > weight.class_key[out][bound_cls];
   endfunction
 
   function automatic void model_enqueue(ptr_t ptr, class_t cls, port_mask_t bitmap);
@@ -583,6 +604,7 @@ module mv_voq_tb;
           if (bind_cls < 0) begin
             fail($sformatf("plan matches empty VOQ %0d", plan.out));
           end else begin
+            if (served_age_decides(int'(plan.out), bind_cls)) stat_served_age++;
             matched  = 1'b1;
             bind_ptr = model_q[plan.out][bind_cls][0];
             for (int j = 0; j < NumPorts; j++) begin
@@ -703,6 +725,8 @@ module mv_voq_tb;
         end else if (read.valid || refcnt.dec_valid) begin
           fail("read or dec without a commit");
         end
+        served_last = matched ? commit : '0;
+        served_cls_last = bind_cls;
         // errors found by this slot's walk step are reported from the next slot
         expect_sbe += walk_sbe_pending;
         walk_sbe_pending = 0;
@@ -1163,6 +1187,8 @@ module mv_voq_tb;
              stat_short_same_slot[1], stat_short_same_slot[2], stat_short_same_slot[3]);
     $display("binds past an empty higher-key class %0d, refill errors %0d, resets %0d",
              stat_class_skip, stat_refill_errors, stat_resets);
+    $display("binds decided by the age bit of the class served in the slot before %0d",
+             stat_served_age);
     $display(
         "flushes %0d, walk steps %0d, walk and service of one cell in a slot %0d, fenced reports %0d",
         stat_flushes, stat_walks, stat_walk_same_slot, stat_fenced_reports);
@@ -1176,7 +1202,7 @@ module mv_voq_tb;
       fail("a flush case did not run");
     end
     if (stat_refill_errors < 3) fail("too few injected errors read back");
-    if (stat_ext_taken == 0 || stat_class_skip == 0 || stat_multicast == 0)
+    if (stat_ext_taken == 0 || stat_class_skip == 0 || stat_multicast == 0 || stat_served_age == 0)
       fail("random mix too narrow");
     for (int k = 1; k < 4; k++) if (stat_short_same_slot[k] == 0) fail("short list case missing");
 
