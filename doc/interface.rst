@@ -380,10 +380,9 @@ served is chosen by the same order: age first, then tier, then normalised
 length, then the lower class number. The class of a cell sent in slot s is
 chosen from the class weights as they stood in the commit cycle of slot s-1
 (phase 2), before the cells of that commit left their queues, and among the
-classes that still hold a cell after they left. When the same input and
-output are matched in two consecutive slots and the first sends an aged head
-cell, the second can therefore choose that class again by the same age
-override and send the next cell of that class.
+classes that still hold a cell after they left. A class of which that commit
+sent a cell from the same input to the same output is ranked without its
+age, because the next cell of that class has only just reached the head.
 
 The age override counts for one grant of its head cell. A matching claims a
 VOQ when one of its outputs grants that VOQ on its aged key, and it claims
@@ -396,9 +395,7 @@ age. The grants of two matchings can overlap in the scheduler pipeline, and
 a grant that starts before the claim of the other is known still ranks the
 VOQ by age, but its input then accepts that VOQ by tier and normalised
 length alone. An aged head cell therefore takes one slot of its output, and
-the cells behind it are served by weight, apart from the one cell that a
-second consecutive commit of the same input and output can send by the
-class choice above.
+the cells behind it are served by weight.
 
 A multicast cell served on one output is also sent, in the same slot, to
 every other unmatched enabled output whose queue has the same cell at its

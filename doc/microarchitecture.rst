@@ -314,6 +314,19 @@ queue of the same class has P at its head. In ``PhDequeue`` it removes P from
 every list in the commit bitmap, sends the decrement and the read, and
 updates the lengths, which are visible from the next ``PhMatch``.
 
+The class order is registered in ``PhCommit`` as two parts per output: the
+age bit of every class key, and the pairwise comparison of the keys below the
+age bit. In ``PhDequeue`` the best class of every output is formed from them
+over the occupancy after the dequeue, and it is ready for the bind of the
+next slot. The class dequeued on an output of the commit bitmap has its age
+bit cleared in that choice. Its key was sampled before the dequeue and still
+carries the override of the cell that left, while the lane clears the bit one
+cycle after the head change reaches it, which is before the next ``PhCommit``
+in every build. Every term of the choice comes from registers in the tile,
+so nothing is added to the paths that start at ``match_out`` or
+``commit_bitmap``. ``mv_voq_checker`` recomputes the bound class from the
+keys sampled in ``PhCommit`` and asserts it.
+
 While an output is flushed its banks see neither enqueues, because the
 replicator masks the destination set with ``cfg.out_active`` in
 ``PhEnqueue``, nor dequeues, because the scheduler drops the output from
@@ -448,7 +461,8 @@ Commit in slot s+L:
   taken in the ``PhMatch`` cycle. No commit is made in slots 0 to L-1;
 * ``PhBind``: the tiles return ``ext_cand``. The class of each matched VOQ
   is ordered by the class keys sampled in ``PhCommit`` of the slot before,
-  over the classes that are non-empty after that slot's dequeue. The
+  over the classes that are non-empty after that slot's dequeue, without the
+  age bit of the class that the dequeue took from the same VOQ. The
   scheduler registers the extension inputs named below;
 * ``PhCommit``: every output j that was enabled in ``PhBind`` and is not
   matched in this commit, with ``credit[j] > pend_out[j] - own_out[j]``, is
@@ -476,13 +490,14 @@ edges into phases 0 and 1 (see the flush controller below) and
 see the same values. ``mv_sched_checker`` asserts both.
 
 A VOQ that two engines hold matched is bound by each commit in turn. When
-the two commits fall in consecutive slots and the first serves an aged head
-cell, the second bind still reads that head's override, because its class
-keys are from the first commit's ``PhCommit`` cycle, before the dequeue. It
-can therefore bind the same class again and serve the cell behind the aged
-head. Reading the keys of the second bind's own ``PhBind`` cycle would put
-the class order, the head compare and ``ext_cand`` in one cycle across the
-tile link, so the earlier keys are kept.
+the two commits fall in consecutive slots, the class keys of the second bind
+are from the first commit's ``PhCommit`` cycle, before the dequeue, so an
+aged head served by the first commit would still carry its override. The
+queue manager clears that age bit in its own choice (see the queue manager
+above), so the cell behind the aged head is bound by tier and normalised
+length. Reading the keys of the second bind's own ``PhBind`` cycle instead
+would put the class order, the head compare and ``ext_cand`` in one cycle
+across the tile link.
 
 Cell read, crossbar and egress
 ------------------------------
