@@ -129,7 +129,10 @@ extension rule for pairs held by other engines, and every extension input
 but the lengths, reservations and credits taken from registers loaded in
 ``PhBind``. Synthesis took 2,190 s on the shared machine under a load of
 10 to 16. The worst slack is +323.0 ps, the total negative slack is 0 and
-no endpoint fails.
+no endpoint fails. The scheduler did not change with the class choice of the
+queue manager, and a second run of ``make synth`` for the crossing below gave
+the same cells, area and slacks (synthesis 2,461 s under a load of 14 to 25,
+peak 2.8 GB in Yosys, report 477 s).
 
 .. list-table::
    :header-rows: 1
@@ -273,13 +276,13 @@ Input tile
 
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
 the macros listed above. The figures in this section are from ``make
-synth-tile`` on the current design, in which the weight lane visits a queue
-with a recorded head change first in phase 1 and the admission unit reports
-a mask of the memories that found a double-bit error. The tile holds
-461,868 cells and 366,180 um2, of which the 144 macros take 310,183 um2 and
-the logic 55,997 um2. It meets timing with a worst slack of +192.5 ps, the
-total negative slack is 0 and no endpoint fails. Synthesis took 5,058 s on
-the shared machine under a load of 10 to 16.
+synth-tile`` on the current design, in which the queue manager ranks the
+class served by a dequeue without its sampled age bit in the next bind. The
+tile holds 466,803 cells and 366,705 um2, of which the 144 macros take
+310,183 um2 and the logic 56,522 um2. It meets timing with a worst slack of
++192.5 ps, the total negative slack is 0 and no endpoint fails. Synthesis
+took 3,772 s on the shared machine under a load of 14 to 25, with a peak of
+2.3 GB in Yosys, and the whole target 3,811 s.
 
 .. list-table::
    :header-rows: 1
@@ -295,34 +298,67 @@ the shared machine under a load of 10 to 16.
        through the 24-by-25-bit product with the decay factor into
        ``backlog_decayed_q``
    * - input to register
-     - +211.2
-     - 28
+     - +262.5
+     - 27
      - ``cfg_active`` (417 ps input delay) to the write data of the
-       next-pointer macro of bank 31 in ``u_voq_mgr``
+       next-pointer macro of bank 30 in ``u_voq_mgr``
    * - register to output
      - +954.8
      - 11
      - free-list macro read data through the SECDED check to
        ``err_sbe_count``
    * - input to output
-     - +881.8
+     - +880.2
      - 8
      - ``cfg_active`` to ``stats_accepted``
 
-The ten worst endpoints are all products of the decay stage in lanes 2 and
-3 (``backlog_decayed_q`` and ``rate_decayed_q``, +192.5 ps to +235.2 ps),
-so every endpoint of the visit selection, the served-first choice included,
-has +235.2 ps or more. The served-first visit did not change the decay
-products, which had at least +306.6 ps in the run before it, so their loss
-comes from a different mapping of the lane module.
+The ten worst endpoints are all in lane 3. Eight are products of the decay
+stage (``backlog_decayed_q`` and ``rate_decayed_q``, +192.5 ps to
++259.8 ps), and the other two are registers loaded from the entry index of
+the visit (``drops_1_q`` +259.4 ps, ``arrival_age_1_q`` +266.9 ps). The
+served-first visit did not change the decay products, which had at least
++306.6 ps in the run before it, so their loss comes from a different mapping
+of the lane module.
+
+The worst endpoints of the bind and class-choice registers of the queue
+manager, with every path class included, are given below. They come from
+``syn/run_sta.sh`` on the tile netlist with ``MV_ENDPOINT_GROUPS`` naming
+these registers, which ``make synth-tile`` does not set. The class choice
+(``aged_q``, ``ahead_q``, ``best_cls_q`` and ``best_ptr_q``) is formed from
+registers of the tile alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - slack (ps)
+     - cells
+   * - extension candidates (``ext_q``), from ``match_out``
+     - +843.4
+     - 17
+   * - bound class (``bind_cls_q``)
+     - +962.7
+     - 15
+   * - pairwise class order below the age bit (``ahead_q``)
+     - +1,011.1
+     - 24
+   * - best head pointer per output (``best_ptr_q``)
+     - +1,217.1
+     - 17
+   * - best class per output (``best_cls_q``)
+     - +1,225.3
+     - 17
+   * - age bits of the class keys (``aged_q``)
+     - +1,341.3
+     - 7
 
 The key outputs ``voq_key``, ``voq_len`` and ``ext_cand`` leave their
-registers directly (+1,557.7 ps or more), ``xbar_data`` has +1,342.4 ps and
+registers directly (+1,557.8 ps or more), ``xbar_data`` has +1,342.4 ps and
 ``rx_tready`` +1,059.5 ps (from ``sweep_done``). Under the base constraints
-the scheduler inputs have +786.4 ps (``commit_bitmap``), +788.6 ps
-(``match_out``), +1,299.2 ps (``match_valid``) and +1,615.6 ps
-(``commit_valid``). The worst slack through the slot inputs is +465.2 ps
-(``phase``) and +959.2 ps (``slot_count``).
+the scheduler inputs have +783.4 ps (``commit_bitmap``), +843.4 ps
+(``match_out``), +1,277.4 ps (``match_valid``) and +1,615.7 ps
+(``commit_valid``). The worst slack through the slot inputs is +518.2 ps
+(``phase``) and +991.3 ps (``slot_count``).
 
 .. list-table:: Tile logic by module, without the RAM views
    :header-rows: 1
@@ -331,11 +367,11 @@ the scheduler inputs have +786.4 ps (``commit_bitmap``), +788.6 ps
      - cells
      - area (um2)
    * - ``mv_weight_gen`` (4 lanes)
-     - 232,183
-     - 28,469
+     - 231,769
+     - 28,397
    * - ``mv_voq_mgr``
-     - 184,640
-     - 21,677
+     - 189,989
+     - 22,274
    * - ``mv_fifo`` (ingress elastic buffer)
      - 16,268
      - 2,255
@@ -350,11 +386,15 @@ the scheduler inputs have +786.4 ps (``commit_bitmap``), +788.6 ps
      - 366
 
 The RAM views hold 1,304 cells and 310,289 um2, nearly all of it in the
-macros. Yosys took 77 minutes for the tile, and 42 minutes of it (2,537 s)
-were in its ``abc`` pass, of which about 30 minutes went to the queue
-manager alone. ABC maps that module as one netlist in one process, so this
-single run sets the time of the pass. The other modules are mapped in
-parallel within it.
+macros. The queue manager has 5,349 cells and 597 um2 more than in the run
+before. Its change adds 256 registers for the age bits and the age gating
+of the class choice, and the weight generator, whose design did not change,
+moved by 414 cells with the mapping.
+Yosys took 61 minutes of wall time for the tile on the loaded machine, and
+1,150 s of its 1,591 CPU seconds were in its ``abc`` pass. In an earlier run
+about 30 minutes of that pass went to the queue manager alone. ABC maps that
+module as one netlist in one process, so this single run sets the time of
+the pass.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -391,9 +431,14 @@ time. Only the last row is the current design.
      - 365,333
      - +289.1
      - none
-   * - served-first visit of the weight lane (current)
+   * - served-first visit of the weight lane
      - 462,272
      - 366,232
+     - +192.5
+     - none
+   * - served class bound without its sampled age bit (current)
+     - 466,803
+     - 366,705
      - +192.5
      - none
 
@@ -453,7 +498,7 @@ Every step meets timing, and no endpoint fails. The tile side, from step 1:
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.7 after the clock edge
+     - arrives 108.6 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -462,22 +507,22 @@ Every step meets timing, and no endpoint fails. The tile side, from step 1:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 129.2
+     - arrives 132.1
    * - ``match_out``
      - in
-     - needs 877.8 before the next edge
+     - needs 823.0 before the next edge
    * - ``match_valid``
      - in
-     - needs 367.2
+     - needs 389.0
    * - ``commit_bitmap``
      - in
-     - needs 880.0
+     - needs 883.0
    * - ``commit_valid``
      - in
-     - needs 50.8
+     - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,205.2 ps of the
-clock edge and ``commit_bitmap`` within 1,203.0 ps, wires included. The tile
+The scheduler must therefore deliver ``match_out`` within 1,260.0 ps of the
+clock edge and ``commit_bitmap`` within 1,200.0 ps, wires included. The tile
 outputs are registered and leave at least 1,950 ps for the scheduler's side.
 
 .. list-table::
@@ -490,26 +535,33 @@ outputs are registered and leave at least 1,950 ps for the scheduler's side.
      - +192.5
      - the tile's own worst path (decay product of lane 3)
    * - 2, scheduler with the tile's arrivals
-     - +241.5
+     - +296.3
      - ``out_enable`` (417 ps input delay) to ``match_out``, 13 cells.
-       Register to output +339.4 ps (credit counters of ``u_reserve`` to
+       Register to output +336.4 ps (credit counters of ``u_reserve`` to
        ``commit_bitmap``), input to register +728.7 ps (``voq_key`` into
        the accept arbiters)
    * - 3, tile with the scheduler's arrivals
      - +192.5
      - the tile's own worst path. The worst crossing path runs from
        ``match_out`` through 17 cells to the extension-candidate registers
-       (``ext_q``) of the queue manager, +241.5 ps
+       (``ext_q``) of the queue manager, +296.3 ps
 
-In step 2 the worst slack through each tile output is +388.5 ps
-(``voq_len``), +678.3 ps (``fenced``), +728.7 ps (``voq_key``) and
-+1,886.1 ps (``ext_cand``). Into the tile, ``match_out`` has +241.5 ps and
-``match_valid`` +782.8 ps (both from ``out_enable``), ``commit_bitmap``
-+339.4 ps (from the credit counters) and ``commit_valid`` +1,368.3 ps (from
+In step 2 the worst slack through each tile output is +385.6 ps
+(``voq_len``), +728.7 ps (``voq_key``), +730.2 ps (``fenced``) and
++1,886.1 ps (``ext_cand``). Into the tile, ``match_out`` has +296.3 ps and
+``match_valid`` +761.0 ps (both from ``out_enable``), ``commit_bitmap``
++336.4 ps (from the credit counters) and ``commit_valid`` +1,368.4 ps (from
 ``phase``). Step 3 times the tile with the scheduler's arrivals (933.0 ps
 for ``match_valid``, 963.7 ps for ``match_out``, 663.9 ps for
 ``commit_valid`` and 863.6 ps for ``commit_bitmap``) and gives the same
-slack on each of these four buses.
+slack on each of these four buses. The whole target took 267 s, with a peak
+of 2.0 GB in OpenSTA.
+
+The class choice of the queue manager is formed in ``PhDequeue`` from
+registers of the tile, so no crossing path reaches it. The crossing gained
+54.8 ps over the run before (+241.5 ps) because the tile's ``match_out``
+path to ``ext_q``, whose logic did not change, needs 823.0 ps instead of
+877.8 ps in this mapping.
 
 ``out_enable`` is ``cfg.out_active``, the active enables and the running
 flushes combined in ``mv_flush_ctrl``, and it fans out to the scheduler and
@@ -542,7 +594,10 @@ The run after that took the current scheduler netlist and the tile netlist
 from before the served-first visit of the weight lane, and met timing with
 +289.1 ps in step 1 and +253.6 ps in steps 2 and 3, on the same
 ``match_out`` paths as above. The tile's ``match_out`` path then needed
-865.7 ps before the edge, against 873.4 ps now.
+865.7 ps before the edge. The run on the served-first visit, before the
+class choice of the queue manager cleared the served age bit, met timing
+with +192.5 ps in steps 1 and 3 and +241.5 ps in step 2, and its
+``match_out`` path needed 877.8 ps.
 
 Crossbar
 --------
