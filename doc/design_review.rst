@@ -432,7 +432,15 @@ The specification now states the rule as built: the class of a cell sent in
 slot s is chosen from the class weights of the commit cycle of slot s-1,
 because reading the keys of the bind's own cycle would put the class order,
 the head compare and the extension candidates in one cycle across the tile
-link. The two cases stay in the suite as listed known issues.
+link. The two cases were kept in the suite as listed known issues.
+
+A later change keeps the link's timing and removes the exception. In the
+bind that follows a commit of the same VOQ, the queue manager ranks the
+class that commit served without its sampled age bit, because that class has
+a new head whose wait starts at zero, and every other term of the choice
+still comes from the keys of the commit cycle. ``age_bind_voq_{small,large}``
+pass with it, and ``make synth-tile`` and ``make synth-crossing`` meet
+timing (``doc/synthesis.rst``).
 
 Review of the served-first visit
 --------------------------------

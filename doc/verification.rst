@@ -2070,9 +2070,10 @@ slots). Waits are in slots after the cell reached the head of its queue.
        left in the four slots after it and output 6 went five slots without
        a cell
    * - ``age_bind_voq_small``
-     - waits 167, 1, 191, 1 and 191 (fails, listed)
+     - waits 167 and four of 192 (waits 167, 1, 191, 1 and 191 before the
+       served class lost its age bit in the next bind)
    * - ``age_bind_voq_large``
-     - waits 170, 1, 191, 1 and 191 (fails, listed)
+     - waits 170 and four of 192 (170, 1, 191, 1 and 191 before)
 
 Flush, flow-control, counter and error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
