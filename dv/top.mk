@@ -6,6 +6,7 @@ TOPDV_RTL := $(wildcard $(TOPDV_RTL_ROOT)/rtl/*.f $(TOPDV_RTL_ROOT)/rtl/*/*.sv $
 TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/scenarios_fair.cpp dv/tb/traffic.cpp \
   dv/model/model.cpp dv/model/cell.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_flush.cpp dv/tb/scenarios_flow.cpp dv/tb/scenarios_stats.cpp)
+TOPDV_CPP += $(abspath dv/tb/scenarios_errors.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_sched.cpp)
 
 # The large model has no coverage counters, because its compile is the longest

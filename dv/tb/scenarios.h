@@ -43,6 +43,9 @@ int scenario_egress_tier_stall(Env& env, Options& options);
 int scenario_tier_apply_ready(Env& env, Options& options);
 int scenario_tier_arrival_ready(Env& env, Options& options);
 int scenario_reset_flush_xoff(Env& env, Options& options);
+int scenario_ecc_same_cycle(Env& env, Options& options);
+int scenario_ecc_inject_twice(Env& env, Options& options);
+int scenario_ecc_first_two(Env& env, Options& options);
 
 int scenario_age_claim(Env& env, Options& options);
 int scenario_age_accept(Env& env, Options& options);
