@@ -179,6 +179,20 @@ uint32_t swapped_tiers() {
   return tiers;
 }
 
+// corrected counters of the input zero, uncorrectable ones zero but for the given memory, which counts one
+void expect_error_counts(Env& env, int input, int memory) {
+  env.run(16 * kSlot);
+  for (int index = 0; index < reg::kMemories; ++index) {
+    uint64_t corrected = env.read_counter(reg::kSetCorrected, input, index);
+    uint64_t uncorrectable = env.read_counter(reg::kSetUncorrectable, input, index);
+    uint64_t expected = index == memory ? 1 : 0;
+    if (corrected != 0 || uncorrectable != expected)
+      env.model().error("input %d memory %d counts %llu corrected and %llu uncorrectable errors, expected 0 and %llu",
+                        input, index, static_cast<unsigned long long>(corrected),
+                        static_cast<unsigned long long>(uncorrectable), static_cast<unsigned long long>(expected));
+  }
+}
+
 }  // namespace
 
 int scenario_counters_mixed(Env& env, Options& options) { return run_counter_traffic(env, options, false); }
@@ -480,46 +494,53 @@ int scenario_registers_shadow(Env& env, Options& options) {
     env.drain(drain_limit());
   }
 
-  // the deficit round robin of a tier starts at class 0 after reset
+  // Classes 2 and 6 share tier 7 and the rest share tier 0. Each tier keeps its own turn, so class 2 served first
+  // moves only the turn of tier 7, and class 7 presented later moves only that of tier 0.
   const int drr_output = 4;
-  uint32_t shared_tier = 7u << (3 * 7);
-  env.write(reg::kClassTier, shared_tier);
+  uint32_t two_tiers = 7u << (3 * 2) | 7u << (3 * 6);
+  env.write(reg::kClassTier, two_tiers);
   env.apply_config();
-  env.tx(drr_output).ready_probability = 0;
-  uint64_t presented = env.send(0, unicast(drr_output, 7));
-  wait_inputs_empty(env, {presented});
-
-  // class c from input 4 - c, so that the cells reach the egress buffer against the expected departure order
   std::string drr_arrivals;
   env.on_crossbar_first = [&](int output, const uint8_t* header, int64_t) {
     if (output == drr_output) drr_arrivals += static_cast<char>('0' + decode_header(header).cls);
   };
-  std::vector<uint64_t> drr_tags;
-  for (int cls = 3; cls >= 0; --cls) drr_tags.push_back(env.send(4 - cls, unicast(drr_output, cls)));
-  wait_inputs_empty(env, drr_tags);
-  env.run(4 * kSlot);
+  auto drr_round = [&](int presented_class, const std::vector<std::pair<int, int>>& senders, const char* expected,
+                       const char* what) {
+    env.tx(drr_output).ready_probability = 0;
+    uint64_t presented = env.send(0, unicast(drr_output, presented_class));
+    wait_inputs_empty(env, {presented});
+    drr_arrivals.clear();
+    std::vector<uint64_t> tags;
+    for (const auto& sender : senders) tags.push_back(env.send(sender.first, unicast(drr_output, sender.second)));
+    wait_inputs_empty(env, tags);
+    env.run(4 * kSlot);
+    std::printf("RESULT %s %s: classes in crossbar arrival order %s\n", env.test_name.c_str(), what,
+                drr_arrivals.c_str());
+    if (drr_arrivals.size() != senders.size())
+      env.model().error("%s: %zu cells reached egress buffer %d from the crossbar, expected %zu", what,
+                        drr_arrivals.size(), drr_output, senders.size());
+    if (drr_arrivals == expected)
+      env.model().error("%s: the cells reached egress buffer %d in the expected departure order %s, so the turn was "
+                        "not exercised",
+                        what, drr_output, expected);
+    env.tx(drr_output).ready_probability = 1;
+    env.drain(drain_limit());
+    std::vector<std::pair<int64_t, int>> order;
+    for (uint64_t tag : tags)
+      for (const Departure& departure : env.model().record(tag).departures)
+        order.emplace_back(departure.cycle, env.model().record(tag).header.cls);
+    std::sort(order.begin(), order.end());
+    std::string classes;
+    for (const auto& entry : order) classes += static_cast<char>('0' + entry.second);
+    std::printf("RESULT %s %s: classes in departure order %s\n", env.test_name.c_str(), what, classes.c_str());
+    if (classes != expected)
+      env.model().error("%s: the cells left in class order %s, expected %s", what, classes.c_str(), expected);
+  };
+
+  // the output grants from input 1 on after the presented cell of input 0, so the cells arrive against the order
+  drr_round(2, {{1, 4}, {2, 3}, {3, 1}, {4, 0}}, "0134", "tier 0 after class 2 of tier 7, the first turns after reset");
+  drr_round(7, {{1, 2}, {2, 6}}, "62", "tier 7 after class 7 of tier 0");
   env.on_crossbar_first = nullptr;
-  std::printf("RESULT %s tier 0 classes in crossbar arrival order: %s\n", env.test_name.c_str(), drr_arrivals.c_str());
-  if (drr_arrivals.size() != 4)
-    env.model().error("%zu cells reached egress buffer %d from the crossbar, expected the 4 of tier 0",
-                      drr_arrivals.size(), drr_output);
-  if (drr_arrivals == "0123")
-    env.model().error("the cells reached egress buffer %d in class order 0123, so the order after reset was not exercised",
-                      drr_output);
-  env.tx(drr_output).ready_probability = 1;
-  env.drain(drain_limit());
-  std::vector<std::pair<int64_t, int>> drr_order;
-  for (uint64_t tag : drr_tags)
-    for (const Departure& departure : env.model().record(tag).departures)
-      drr_order.emplace_back(departure.cycle, env.model().record(tag).header.cls);
-  std::sort(drr_order.begin(), drr_order.end());
-  std::string drr_classes;
-  for (const auto& entry : drr_order) drr_classes += static_cast<char>('0' + entry.second);
-  std::printf("RESULT %s tier 0 classes in departure order after reset: %s\n", env.test_name.c_str(),
-              drr_classes.c_str());
-  if (drr_classes != "0123")
-    env.model().error("one cell each of classes 3, 2, 1 and 0 on one tier left in class order %s, expected 0123",
-                      drr_classes.c_str());
   env.write(reg::kClassTier, reset_tiers());
   env.apply_config();
 
@@ -552,10 +573,6 @@ int scenario_registers_shadow(Env& env, Options& options) {
   if (inject_read.error || inject_read.data != 0)
     env.model().error("ERR_INJECT read returned 0x%08x with pslverr %d, expected zero without pslverr", inject_read.data,
                       inject_read.error);
-
-  // injections that name memory 3 or an input of N or more flip nothing, which the traffic below would find
-  env.write(reg::kErrInject, reg::err_inject(3, 1, true));
-  if (kPorts < 32) env.write(reg::kErrInject, reg::err_inject(reg::kMemRefCount, kPorts + 1, true));
 
   // a refused quantum keeps the old value
   env.write(reg::kDrrQuantum + 4 * 2, 300);
@@ -670,9 +687,80 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.write(reg::kXonHyst, 8);
   env.drain(drain_limit());
   env.check_buffers_free();
-  env.expect_read(reg::kFenced, 0, "FENCED after injections naming memory 3 or an input of N or more");
+  if (env.model().dropped_cells() != 0)
+    env.model().error("%llu cells were dropped before the memory errors",
+                      static_cast<unsigned long long>(env.model().dropped_cells()));
+
+  // Injections that name memory 3 or an input of N or more flip nothing. Input 1, where a truncated field would
+  // point, writes and reads back a word of every memory, its free list beside that of the free-list error below.
+  const int alias_input = 1;
+  const int alias_output = 4;
+  env.write(reg::kErrInject, reg::err_inject(3, alias_input, true));
+  if (kPorts < 32)
+    for (int memory = 0; memory < reg::kMemories; ++memory)
+      env.write(reg::kErrInject, reg::err_inject(memory, kPorts + alias_input, true));
+  env.tx(alias_output).ready_probability = 0;
+  for (int index = 0; index < kEgressCells + 12; ++index) env.send(alias_input, unicast(alias_output, 0));
+  wait_received(env, static_cast<int64_t>(kEgressCells) * 4 * kSlot + 4000);
+  env.run(10 * kSlot);
+  env.tx(alias_output).ready_probability = 1;
+  env.drain(drain_limit());
+
+  // a double-bit error in each memory, each at its own input, fences that input and counts in that memory alone
+  const int count_input = 3;
+  const int link_input = 5;
+  const int list_input = 2;
+  uint64_t fenced = 0;
+  auto fence_found = [&](int input, int memory) {
+    env.run_until([&] { return (env.read(reg::kFenced) & bit(input)) != 0; },
+                  static_cast<int64_t>(kBufferCells) * 4 * kSlot, "FENCED to name the input");
+    env.model().fence_seen(input, env.cycle());
+    env.withdraw(input);
+    env.drain(drain_limit());
+    fenced |= bit(input);
+    env.expect_read(reg::kFenced, static_cast<uint32_t>(fenced), "FENCED");
+    uint32_t first = env.read(reg::kEccFirst);
+    if (!(first & reg::kEccFirstValid) || reg::ecc_first_memory(first) != reg::kMemRefCount ||
+        reg::ecc_first_input(first) != count_input)
+      env.model().error("ECC_FIRST reads 0x%08x after the error in memory %d of input %d, expected the first one, "
+                        "memory %d of input %d",
+                        first, memory, input, reg::kMemRefCount, count_input);
+    expect_error_counts(env, input, memory);
+  };
+
+  env.inject_error(count_input, reg::kMemRefCount, true);
+  env.send(count_input, unicast(0, 1));
+  fence_found(count_input, reg::kMemRefCount);
+
+  env.tx(6).ready_probability = 0;
+  for (int index = 0; index < kEgressCells + 8; ++index) env.send(link_input, unicast(6, 0));
+  wait_received(env, static_cast<int64_t>(kEgressCells) * 4 * kSlot + 4000);
+  env.run(10 * kSlot);
+  env.inject_error(link_input, reg::kMemNextPointer, true);
+  for (int index = 0; index < 8; ++index) env.send(link_input, unicast(6, 0));
+  wait_received(env, 100 * kSlot);
+  env.tx(6).ready_probability = 1;
+  fence_found(link_input, reg::kMemNextPointer);
+
+  env.inject_error(list_input, reg::kMemFreeList, true);
+  for (int index = 0; index < kBufferCells + 16; ++index) {
+    env.send(list_input, unicast(7, 2));
+    env.send(alias_input, unicast(alias_output, index % 4));
+  }
+  fence_found(list_input, reg::kMemFreeList);
+  wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
+  env.drain(drain_limit());
+  env.expect_read(reg::kFenced, static_cast<uint32_t>(fenced),
+                  "FENCED after injections naming memory 3 or an input of N or more");
   env.expect_read(reg::kEccCorrected, 0, "ECC_CORRECTED after injections naming memory 3 or an input of N or more");
-  return env.finish(true);
+  expect_error_counts(env, alias_input, -1);
+  env.check_counters();
+  env.check_int_status(reg::kIntUncorrectable, reg::kIntFlushDone);
+
+  env.reset(3);
+  wait_sweep(env);
+  env.expect_read(reg::kFenced, 0, "FENCED after reset");
+  return env.finish(false);
 }
 
 // a lower-tier cell queued behind the cell held on a stalled port, then higher-tier cells
