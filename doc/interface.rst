@@ -752,6 +752,9 @@ other input and every output go on as before. Cells of the fenced input that
 were queued are never transmitted, except those already committed in the
 slot the error was found. Recovery is by reset.
 
+Two errors are found in the same cycle when, as single-bit errors, both
+would set ``INT_STATUS[1]`` in the same cycle.
+
 When double-bit errors are found in the same cycle at several inputs,
 ``ECC_FIRST`` records the one at the lowest-numbered input, and ``FENCED``
 shows every one of them. When several memories of one input find
