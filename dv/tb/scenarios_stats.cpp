@@ -699,11 +699,24 @@ int scenario_registers_shadow(Env& env, Options& options) {
   if (kPorts < 32)
     for (int memory = 0; memory < reg::kMemories; ++memory)
       env.write(reg::kErrInject, reg::err_inject(memory, kPorts + alias_input, true));
+  // a fence there would hold its cells for good, so it is reported before the drain waits for them
+  auto alias_clean = [&](uint64_t tag) {
+    env.run_until([&] { return env.model().record(tag).departed != 0 || (env.read(reg::kFenced) & bit(alias_input)); },
+                  static_cast<int64_t>(kBufferCells) * 4 * kSlot, "the last cell of input 1 to leave");
+    uint32_t now = env.read(reg::kFenced);
+    if (!(now & bit(alias_input))) return true;
+    env.model().error("FENCED reads 0x%x with ECC_FIRST 0x%08x after injections naming memory 3 or an input of N or "
+                      "more",
+                      now, env.read(reg::kEccFirst));
+    return false;
+  };
   env.tx(alias_output).ready_probability = 0;
-  for (int index = 0; index < kEgressCells + 12; ++index) env.send(alias_input, unicast(alias_output, 0));
+  uint64_t alias_tag = 0;
+  for (int index = 0; index < kEgressCells + 12; ++index) alias_tag = env.send(alias_input, unicast(alias_output, 0));
   wait_received(env, static_cast<int64_t>(kEgressCells) * 4 * kSlot + 4000);
   env.run(10 * kSlot);
   env.tx(alias_output).ready_probability = 1;
+  if (!alias_clean(alias_tag)) return env.finish(false);
   env.drain(drain_limit());
 
   // a double-bit error in each memory, each at its own input, fences that input and counts in that memory alone
@@ -745,8 +758,9 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.inject_error(list_input, reg::kMemFreeList, true);
   for (int index = 0; index < kBufferCells + 16; ++index) {
     env.send(list_input, unicast(7, 2));
-    env.send(alias_input, unicast(alias_output, index % 4));
+    alias_tag = env.send(alias_input, unicast(alias_output, index % 4));
   }
+  if (!alias_clean(alias_tag)) return env.finish(false);
   fence_found(list_input, reg::kMemFreeList);
   wait_received(env, static_cast<int64_t>(kBufferCells) * 3 * kSlot);
   env.drain(drain_limit());
