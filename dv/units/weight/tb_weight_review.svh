@@ -3,7 +3,6 @@ localparam int ReviewQueues = ReviewOutputs * NumClasses;
 localparam int HeadPhase = (PhDequeue + 1) % SlotCycles;
 localparam int ServedPhase = 1;
 localparam int ClassKeyCycles = 15;
-localparam int StateWriteCycles = 8;
 localparam int ScanSlots = (ReviewQueues + SlotCycles - 3) / (SlotCycles - 2) + 1;
 localparam int StoredRateBits = RateWidth + 8;
 
@@ -15,7 +14,7 @@ function automatic logic lane_in_flight(input int q);
   return u_weight.g_lane[0].u_lane.in_flight[q];
 endfunction
 
-function automatic logic lane_visits(input int q);
+function automatic logic lane_visiting(input int q);
   return u_weight.g_lane[0].u_lane.visit && !u_weight.g_lane[0].u_lane.clearing_q
       && (int'(u_weight.g_lane[0].u_lane.visit_entry) == q);
 endfunction
@@ -162,7 +161,7 @@ task automatic test_served_first_backlog();
 
       // waiting head changes, by the lane's visits and length samples
       for (int q = 0; q < ReviewQueues; q++) begin
-        if (lane_visits(q) || lane_writes(q)) waiting[q] = 1'b0;
+        if (lane_visiting(q) || lane_writes(q)) waiting[q] = 1'b0;
       end
 
       // this slot's dequeues: a fanout-2 cell, the second queue again two
@@ -241,7 +240,7 @@ task automatic test_served_first_backlog();
           latest_level[q] = levels[index];
           weight.head_change[q/NumClasses][q%NumClasses] = 1'b1;
           weight.class_len[q/NumClasses][q%NumClasses] = len_t'(Lengths[levels[index]]);
-          if (!lane_visits(q) && !lane_writes(q)) waiting[q] = 1'b1;
+          if (!lane_visiting(q) && !lane_writes(q)) waiting[q] = 1'b1;
         end
         served++;
       end
@@ -402,7 +401,7 @@ task automatic test_rotation_passes_in_flight();
     while (cycle < (ScanSlots + LagSlots + 8) * SlotCycles && key_seen < 0) begin
       int scan_before;
       scan_before = lane_scan();
-      if (lane_visits(q)) begin
+      if (lane_visiting(q)) begin
         if (served_visit < 0) served_visit = cycle;
         else if (next_visit < 0) next_visit = cycle;
       end
@@ -580,7 +579,7 @@ task automatic test_visit_at_enqueue();
         arrival.cls = class_t'(q % NumClasses);
         arrival.bitmap = port_mask_t'(1) << (q / NumClasses);
       end
-      if (lane_visits(q) && slot.slot_count == arrival_slot && int'(slot.phase) == phase) visited = 1'b1;
+      if (lane_visiting(q) && slot.slot_count == arrival_slot && int'(slot.phase) == phase) visited = 1'b1;
 
       // interval and span of every read of q
       if (u_weight.g_lane[0].u_lane.stage_valid_q[0]
