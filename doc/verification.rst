@@ -883,18 +883,20 @@ A model of the first lane in the testbench gives the visit of every cycle
 from the rules of Class-queue weights, and the scan-order and drop-behind
 cases compare it with the lane's state writes, each eight cycles after its
 visit. Phase 0 visits the refresh queue unless a visit of that queue is in
-flight. Phase 1 visits the first ready queue with a head change at or after
-the rotating position. The other phases, and phase 1 when no such queue is
-ready, visit the first ready queue with events at or after the rotating
+flight. Phase 1 visits the ready queue whose head change has waited since
+the earliest slot, and among the queues of that slot the first at or after
+the rotating position. The other phases, and phase 1 when no head change
+waits, visit the first ready queue with events at or after the rotating
 position, which then moves to the next queue. Neither the refresh nor the
-phase-1 visit moves it. An event makes its queue a candidate from the cycle
-after it reaches the lane, and a visit is in flight until its state write.
-A head change in the cycle of its own queue's visit is taken to stay
-pending. The rules do not say whether an arrival in that cycle is folded
-into the visit, so the model counts such cycles and both cases fail on any.
-The refresh position, which the rules do not tie to the slot count, is
-taken from the first refresh write, and one arrival alone sets the
-rotating position before each case.
+phase-1 visit of a head change moves it. A visit takes the events of its own
+cycle and is in flight until its state write. An event in any other cycle
+makes its queue a candidate from the next cycle. A head change that reaches
+the lane while a visit of its queue is in flight is kept for the rotation
+but does not wait for phase 1, because that visit samples the length after
+it. A queue with a head change that still waits keeps the slot of that
+change when a further one comes. The refresh position, which the rules do
+not tie to the slot count, is taken from the first refresh write, and one
+arrival alone sets the rotating position before each case.
 
 In the scan-order case (``test_scan_order``) 16 queues of the first lane,
 eight on each side of one queue in index order, get a head change in every
@@ -902,14 +904,12 @@ slot, and each other queue of the lane gets one dropped arrival, one queue
 per slot. The case fails when a visit differs from the model, or when the
 drop shows in a queue's key later than the event lag of the build (37
 slots in the large build, 9 in the formal build). On the current design
-all 897 cycles compared in the large build (874 visits) and all 777 in the
+all 897 cycles compared in the large build (871 visits) and all 777 in the
 formal build (743 visits) agreed with the model, and the latest drop showed
-8 slots after its arrival in the large build and 4 in the formal build. A
-copy of the lane whose phase-1 visit also moves the rotating position, run
-with this case and the drop-behind case alone, failed the order check in
-both builds (294 of 897 cycles out of order in the large build, 34 of 777
-in the formal build), while every drop still showed within the event lag
-(7 and 5 slots).
+11 slots after its arrival in the large build and 4 in the formal build.
+The model that took the first head change at or after the rotating position
+in phase 1 put 511 of the 897 cycles of the large build out of order on the
+current design.
 
 The case of a drop behind the rotation (``test_drop_behind_rotation``)
 searches the model for the placement of one dropped arrival with the
@@ -922,23 +922,20 @@ that phase 1 serves a queue away from the rotation and the rotation
 advances S - 2 queues a slot, as the event lag assumes. In the formal build
 every queue but the measured one gets a head change in every slot instead.
 The search covers every queue of the lane, the drop slots of one refresh
-period, a head change on the measured queue in the slot before its drop or
-none, and one slot without head changes at the start or none. The case
-fails when the drop shows in another slot than the model gives, later than
-the event lag, or when a visit differs from the model. On the current design
-the search gave 35 slots in the large build and 7 in the formal build, and
-the drop showed exactly then, with every visit as the model gives. Neither
-event lag is reached. Without the exclusion of arrivals in the cycle of
-their queue's visit, the search reached the 37 slots of the large build
-with the drop in the cycle of the measured queue's own phase-1 visit, left
-by the model for the next visit. On the lane the key of that queue showed
-the drop four slots later, so the lane folds such an arrival into the
-visit. A copy of the lane whose key
-is written 12 cycles later (key stage 25 for 13), run with this case alone,
-showed the drop 38 slots after its arrival in the large build, one slot
-beyond the event lag, with every visit in order, and failed. With the key 8
-cycles later (key stage 21) the formal build showed 8 slots against the 7
-of the model and failed, within its bound of 9.
+period, a head change on the measured queue alone one or two slots before
+its drop or none, and one slot without head changes from the slot before
+the drop to the slot after it or none. The case fails when the drop shows
+in another slot than the model gives, later than the event lag, or when a
+visit differs from the model. On the current design the search gave 35
+slots in the large build and 7 in the formal build, and the drop showed
+exactly then, with every visit as the model gives. Neither event lag is
+reached. The longest placements have the rotation just past the measured
+queue when the drop arrives, so the rotation takes the other 63 queues
+first (about 32 slots in the large build) and the class key follows 15
+cycles after the visit. A placement in which the rotation passes the queue while
+its phase-1 visit is in flight would add a slot, but in the search the
+refresh, which takes every queue once in 64 slots, then either visits the
+queue first or leaves queues without events that the rotation skips.
 
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the

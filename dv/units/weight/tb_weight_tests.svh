@@ -1212,24 +1212,26 @@ localparam int StateWriteCycles = 8;
 class lane_model;
   bit pending[LaneQueues];
   bit head[LaneQueues];
+  bit waiting[LaneQueues];
+  int wait_slot[LaneQueues];
   int busy_until[LaneQueues];
   int scan;
   int refresh_offset;
   int start_slot;
   int cycle;
-  int coincident;
 
   function void start(input int offset, input int slot_now);
     for (int q = 0; q < LaneQueues; q++) begin
       pending[q] = 1'b0;
       head[q] = 1'b0;
+      waiting[q] = 1'b0;
+      wait_slot[q] = 0;
       busy_until[q] = -1;
     end
     scan = -1;
     refresh_offset = offset;
     start_slot = slot_now;
     cycle = 0;
-    coincident = 0;
   endfunction
 
   function lane_model copy();
@@ -1237,12 +1239,13 @@ class lane_model;
     twin = new();
     twin.pending = pending;
     twin.head = head;
+    twin.waiting = waiting;
+    twin.wait_slot = wait_slot;
     twin.busy_until = busy_until;
     twin.scan = scan;
     twin.refresh_offset = refresh_offset;
     twin.start_slot = start_slot;
     twin.cycle = cycle;
-    twin.coincident = coincident;
     return twin;
   endfunction
 
@@ -1260,7 +1263,7 @@ class lane_model;
   endfunction
 
   // -2 while the rotating position is unknown and more than one queue is ready
-  function int first(input bit heads_only);
+  function int first_pending();
     int found;
     int count;
     found = -1;
@@ -1268,9 +1271,31 @@ class lane_model;
     for (int step = 0; step < LaneQueues; step++) begin
       int q;
       q = (((scan < 0) ? 0 : scan) + step) % LaneQueues;
-      if (ready(q) && (head[q] || (!heads_only && pending[q]))) begin
+      if (ready(q) && (head[q] || pending[q])) begin
         if (found < 0) found = q;
         count++;
+      end
+    end
+    if (scan < 0 && count > 1) return -2;
+    return found;
+  endfunction
+
+  // oldest waiting head change, the rotating position breaking ties
+  function int oldest_waiting();
+    int found;
+    int count;
+    found = -1;
+    count = 0;
+    for (int step = 0; step < LaneQueues; step++) begin
+      int q;
+      q = (((scan < 0) ? 0 : scan) + step) % LaneQueues;
+      if (ready(q) && waiting[q]) begin
+        if (found < 0 || wait_slot[q] < wait_slot[found]) begin
+          found = q;
+          count = 1;
+        end else if (wait_slot[q] == wait_slot[found]) begin
+          count++;
+        end
       end
     end
     if (scan < 0 && count > 1) return -2;
@@ -1285,28 +1310,37 @@ class lane_model;
       q = refresh_entry(slot_of(cycle));
       if (!ready(q)) q = -1;
     end else begin
-      if (cycle % SlotCycles == 1) q = first(1'b1);
-      if (q == -1) q = first(1'b0);
+      if (cycle % SlotCycles == 1) q = oldest_waiting();
+      if (q == -1) q = first_pending();
     end
     return q;
   endfunction
 
-  // A head change in the cycle of its queue's visit stays pending. The rules
-  // leave open whether an arrival in that cycle is folded into the visit, so
-  // such a cycle is counted and the cases keep clear of it.
+  // A visit takes the events of its own cycle. A head change stays recorded
+  // for the rotation while a visit of its queue is in flight, but does not
+  // wait for phase 1, because that visit samples the length after it.
   function int step(input bit arrive[LaneQueues], input bit change[LaneQueues]);
     int q;
+    bit served;
     q = choose();
-    if (q >= 0 && cycle % SlotCycles != 0 && !(cycle % SlotCycles == 1 && head[q])) scan = (q + 1) % LaneQueues;
-    if (q >= 0 && arrive[q]) coincident++;
+    served = q >= 0 && cycle % SlotCycles == 1 && waiting[q];
+    if (q >= 0 && cycle % SlotCycles != 0 && !served) scan = (q + 1) % LaneQueues;
     if (q >= 0) begin
       pending[q] = 1'b0;
       head[q] = 1'b0;
+      waiting[q] = 1'b0;
       busy_until[q] = cycle + StateWriteCycles;
     end
     for (int entry = 0; entry < LaneQueues; entry++) begin
+      if (entry == q) continue;
       if (arrive[entry]) pending[entry] = 1'b1;
-      if (change[entry]) head[entry] = 1'b1;
+      if (change[entry]) begin
+        head[entry] = 1'b1;
+        if (ready(entry) && !waiting[entry]) begin
+          waiting[entry] = 1'b1;
+          wait_slot[entry] = slot_of(cycle);
+        end
+      end
     end
     cycle++;
     return q;
@@ -1489,8 +1523,6 @@ task automatic test_scan_order();
   check(cold > 0, "scan order: no cold queue");
   check(lane_wrong == 0, $sformatf("scan order: %0d of %0d visits out of order, the first in %s",
                                    lane_wrong, lane_compared, lane_first_wrong));
-  check(lane.coincident == 0, $sformatf("scan order: %0d arrivals in the cycle of their queue's visit",
-                                        lane.coincident));
   check(lane_compared >= (SettleSlots + cold) * SlotCycles, $sformatf(
         "scan order: %0d visits compared", lane_compared));
   $display("scan order: %0d queues with one drop beside %0d with a head change in every slot, latest key %0d slots after the arrival (bound %0d), %0d late",
@@ -1510,7 +1542,7 @@ localparam int TargetReach = LaneQueues / 2 - 4;
 typedef struct packed {
   int measured;
   int drop_slot;
-  logic measured_head;
+  int head_slot;
   int pause_slot;
 } lag_case_t;
 
@@ -1551,9 +1583,9 @@ function automatic void lag_stimulus(input lane_model model, input lag_case_t la
 
   // one head change far ahead of the rotation where the arrivals keep the
   // rotation busy, else a head change on every queue; the measured queue can
-  // get one alone in the slot before its drop, and the pause slot gets none
+  // get one alone in one of the two slots before its drop, and the pause slot gets none
   if (phase == PhDequeue && slot_value != lag_case.pause_slot) begin
-    if (lag_case.measured_head && slot_value + 1 == lag_case.drop_slot) begin
+    if (slot_value == lag_case.head_slot) begin
       change[measured] = 1'b1;
     end else if (ArrivalsKeepUp) begin
       for (int step = TargetReach; step < LaneQueues; step++) begin
@@ -1588,9 +1620,8 @@ function automatic int lag_step(input lane_model model, input lag_case_t lag_cas
 endfunction
 
 // slots from the drop to the first cycle whose key can show it, as the rules
-// of the lane place the visit, or -1 when the queue is not visited in time or
-// an arrival meets its queue's visit; the key is written fourteen cycles after
-// the visit and read in the next cycle
+// of the lane place the visit, or -1 when the queue is not visited in time;
+// the key is written fourteen cycles after the visit and read in the next cycle
 function automatic int lag_predict(input lane_model start, input lag_case_t lag_case);
   lane_model model;
   int drop_cycle;
@@ -1601,8 +1632,7 @@ function automatic int lag_predict(input lane_model start, input lag_case_t lag_
     int visited;
     visit_cycle = model.cycle;
     visited = lag_step(model, lag_case);
-    if (model.coincident != start.coincident) return -1;
-    if (visited == lag_case.measured && visit_cycle > drop_cycle) begin
+    if (visited == lag_case.measured && visit_cycle >= drop_cycle) begin
       return model.slot_of(visit_cycle + KeyCycles + 1) - lag_case.drop_slot;
     end
   end
@@ -1610,9 +1640,9 @@ function automatic int lag_predict(input lane_model start, input lag_case_t lag_
 endfunction
 
 // the longest lag that the rules of the lane give one drop, searched on the
-// model over every queue, one refresh period of drop slots, with and without a
-// head change before the drop and with and without one pause of the head
-// changes, then run on the lane
+// model over every queue and one refresh period of drop slots, with the
+// queue's own head change one or two slots before the drop or none, and the
+// head changes paused for one slot around the drop or not, then run on the lane
 task automatic test_drop_behind_rotation();
   localparam int SettleSlots = 2 * AgeLagSlots;
   localparam int QuietSlots = 64;
@@ -1642,23 +1672,24 @@ task automatic test_drop_behind_rotation();
   // search
   best = -1;
   chosen = '0;
-  for (int pause = 0; pause < 2; pause++) begin
-    for (int q = 0; q < LaneQueues; q++) begin
-      lane_model base;
-      lag_case_t lag_case;
-      base = lane.copy();
-      lag_case.measured = q;
-      lag_case.drop_slot = -1;
-      lag_case.measured_head = 1'b0;
-      lag_case.pause_slot = (pause == 1) ? lane.slot_of(lane.cycle) + 1 : -1;
-      while (base.cycle < lane.cycle + (QuietSlots + LaneQueues) * SlotCycles) begin
-        if (base.cycle % SlotCycles == 0 && base.cycle >= lane.cycle + QuietSlots * SlotCycles) begin
-          for (int with_head = 0; with_head < 2; with_head++) begin
+  for (int q = 0; q < LaneQueues; q++) begin
+    lane_model base;
+    lag_case_t lag_case;
+    base = lane.copy();
+    lag_case.measured = q;
+    lag_case.drop_slot = -1;
+    lag_case.head_slot = -1;
+    lag_case.pause_slot = -1;
+    while (base.cycle < lane.cycle + (QuietSlots + LaneQueues) * SlotCycles) begin
+      if (base.cycle % SlotCycles == 0 && base.cycle >= lane.cycle + QuietSlots * SlotCycles) begin
+        for (int head_lead = 0; head_lead <= 2; head_lead++) begin
+          for (int pause_offset = -2; pause_offset <= 1; pause_offset++) begin
             lag_case_t trial;
             int lag;
             trial = lag_case;
-            trial.drop_slot = base.slot_of(base.cycle) + 1;
-            trial.measured_head = 1'(with_head);
+            trial.drop_slot = base.slot_of(base.cycle) + 2;
+            trial.head_slot = (head_lead == 0) ? -1 : trial.drop_slot - head_lead;
+            trial.pause_slot = (pause_offset < -1) ? -1 : trial.drop_slot + pause_offset;
             lag = lag_predict(base, trial);
             if (lag > best) begin
               best = lag;
@@ -1666,8 +1697,8 @@ task automatic test_drop_behind_rotation();
             end
           end
         end
-        void'(lag_step(base, lag_case));
       end
+      void'(lag_step(base, lag_case));
     end
   end
   check(best > 0, "drop behind rotation: no placement found");
@@ -1704,16 +1735,14 @@ task automatic test_drop_behind_rotation();
 
   check(lane_wrong == 0, $sformatf("drop behind rotation: %0d of %0d visits out of order, the first in %s",
                                    lane_wrong, lane_compared, lane_first_wrong));
-  check(lane.coincident == 0, $sformatf(
-        "drop behind rotation: %0d arrivals in the cycle of their queue's visit", lane.coincident));
   check(seen == best, $sformatf(
         "drop behind rotation: queue %0d showed its drop %0d slots after the arrival (-1 for not within %0d), the lane rules give %0d",
         chosen.measured, seen, LagSlots + 3, best));
   check(seen >= 0 && seen <= LagSlots, $sformatf(
         "drop behind rotation: queue %0d showed its drop %0d slots after the arrival (-1 for not within %0d), bound %0d",
         chosen.measured, seen, LagSlots + 3, LagSlots));
-  $display("drop behind rotation: queue %0d, drop in slot %0d, head change before it %0d, pause %0d, shown %0d slots after it (lane rules %0d, bound %0d)",
-           chosen.measured, chosen.drop_slot, chosen.measured_head, chosen.pause_slot >= 0, seen, best,
+  $display("drop behind rotation: queue %0d, drop in slot %0d, own head change in slot %0d, pause in slot %0d, shown %0d slots after it (lane rules %0d, bound %0d)",
+           chosen.measured, chosen.drop_slot, chosen.head_slot, chosen.pause_slot, seen, best,
            LagSlots);
   $display("drop behind rotation: %0d cycles against the lane rules with %0d visits, %0d out of order",
            lane_compared, lane_visits, lane_wrong);
