@@ -955,6 +955,29 @@ builds, with the queue behind one cycle ahead. M55 fails the four positions
 of the first run in both builds and is killed by
 ``dv/mutants/run.py --jobs 1 --ids M55``.
 
+No arrival reaches the lane before a cell could be queued after reset. A
+cell starts no earlier than the cycle in which the group-table sweep ends
+and is queued in the first slot that starts at least eight cycles after its
+last beat, so the first arrival comes in the ``PhEnqueue`` cycle of the
+first slot that starts S + 7 cycles or more after the end of the sweep. The
+bench counts every arrival before that cycle and fails on any. A case can be
+run alone with ``+only=NAME`` (the task name without ``test_``), and it then
+starts in that cycle. The served-first backlog case started at once after
+reset instead (``+from_reset``) stops on the checker's span assertion in
+cycle 79 of the large build and 42 of the formal build (counted from the
+start of the run), because its arrivals come while the state memory is
+still being cleared. Class-queue weights and the interface specification do
+not say what such arrivals do.
+
+In the arrival-after-reset case (``test_arrival_after_reset``) the bench is
+reset again, and from the first allowed cycle class 0 of every output gets
+an arrival in every slot for twice the event lag. Every state write of
+those queues in the first lane must match the recurrence at its stamp, and
+each queue must be written with a rate within the event lag. The state
+memory of the first lane was cleared 64 cycles after reset in the large
+build and 32 in the formal build, and the first arrival came 4,109 and 33
+cycles after reset. All 240 and 65 state writes matched the recurrence.
+
 Cover points
 ------------
 

@@ -72,6 +72,36 @@ module tb_weight;
       .group_cfg(group_cfg)
   );
 
+  // A cell starts no earlier than the cycle in which the group-table sweep
+  // ends and is queued in the first slot that starts at least eight cycles
+  // after its last beat, so no arrival reaches the lane before that slot.
+  logic arrivals_open = 1'b0;
+  int   early_arrivals = 0;
+
+  initial
+    forever begin
+      arrivals_open = 1'b0;
+      wait (rst_n);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!group_cfg.sweep_done && rst_n);
+      repeat (SlotCycles + 7) @(posedge clk);
+      #1;
+      while (int'(slot.phase) != 0) begin
+        @(posedge clk);
+        #1;
+      end
+      while (int'(slot.phase) != PhEnqueue) begin
+        @(posedge clk);
+        #1;
+      end
+      if (rst_n) arrivals_open = 1'b1;
+      wait (!rst_n);
+    end
+
+  always @(posedge clk) if (rst_n && arrival.valid && !arrivals_open) early_arrivals++;
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -128,7 +158,33 @@ module tb_weight;
   `include "tb_weight_tests.svh"
   `include "tb_weight_review.svh"
 
+  task automatic run_one(input string name);
+    case (name)
+      "group_table": test_group_table();
+      "replicator": test_replicator();
+      "broadcast": test_broadcast();
+      "floor": test_floor();
+      "ceiling": test_ceiling();
+      "decay": test_decay();
+      "bias": test_bias();
+      "climb": test_climb();
+      "age": test_age();
+      "age_sweep": test_age_sweep();
+      "age_clear": test_age_clear();
+      "served_first": test_served_first();
+      "scan_order": test_scan_order();
+      "drop_behind_rotation": test_drop_behind_rotation();
+      "visit_order": test_visit_order();
+      "served_first_backlog": test_served_first_backlog();
+      "rotation_passes_in_flight": test_rotation_passes_in_flight();
+      "visit_at_enqueue": test_visit_at_enqueue();
+      "arrival_after_reset": test_arrival_after_reset();
+      default: check(1'b0, $sformatf("no case named %s", name));
+    endcase
+  endtask
+
   initial begin
+    string only;
     cfg.active = '0;
     cfg.active.out_enable = '1;
     for (int c = 0; c < NumClasses; c++) cfg.active.class_tier[c] = tier_t'(c);
@@ -159,25 +215,35 @@ module tb_weight;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    test_group_table();
-    test_replicator();
-    test_broadcast();
-    test_floor();
-    test_ceiling();
-    test_decay();
-    test_bias();
-    test_climb();
-    test_age();
-    test_age_sweep();
-    test_age_clear();
-    test_served_first();
-    test_scan_order();
-    test_drop_behind_rotation();
-    test_visit_order();
-    test_served_first_backlog();
-    test_rotation_passes_in_flight();
-    test_visit_at_enqueue();
+    // one case alone, from the first cycle in which a cell can arrive; with
+    // +from_reset it starts at once, which breaks that rule on purpose
+    if ($value$plusargs("only=%s", only)) begin
+      if (only != "group_table" && !$test$plusargs("from_reset")) wait (arrivals_open);
+      run_one(only);
+    end else begin
+      test_group_table();
+      test_replicator();
+      test_broadcast();
+      test_floor();
+      test_ceiling();
+      test_decay();
+      test_bias();
+      test_climb();
+      test_age();
+      test_age_sweep();
+      test_age_clear();
+      test_served_first();
+      test_scan_order();
+      test_drop_behind_rotation();
+      test_visit_order();
+      test_served_first_backlog();
+      test_rotation_passes_in_flight();
+      test_visit_at_enqueue();
+      test_arrival_after_reset();
+    end
 
+    check(early_arrivals == 0, $sformatf("%0d arrivals before a cell could be queued after reset",
+                                         early_arrivals));
     $display("%0d checks, %0d errors", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "weight unit test failed");
     $display("PASS");

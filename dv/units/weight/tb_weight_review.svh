@@ -636,3 +636,85 @@ task automatic test_visit_at_enqueue();
   end
   $display("visit at enqueue: %0d phases, %0d wrong", SlotCycles, wrong);
 endtask
+
+// a reset, then an arrival in every slot on class 0 of every output from the
+// first slot in which a cell can be queued; every state write of those
+// queues in the first lane follows the recurrence at its stamp
+task automatic test_arrival_after_reset();
+  localparam int Shift = 4;
+  localparam int ArrivalSlots = 2 * LagSlots;
+  slot_count_t arrival_slots[$];
+  slot_count_t first_slot;
+  int first_write[ReviewOutputs];
+  int writes;
+  int wrong;
+  int open_cycle;
+  int clear_cycle;
+  int latest;
+
+  cfg.active.rate_shift = 4'(Shift);
+  cfg.active.length_ceiling = 5'd16;
+  cfg.active.age_limit = 16'hFFFF;
+  for (int q = 0; q < ReviewQueues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+
+  rst_n = 1'b0;
+  repeat (4) @(posedge clk);
+  #1 rst_n = 1'b1;
+  open_cycle = 0;
+  clear_cycle = -1;
+  fork
+    wait (arrivals_open);
+    forever begin
+      @(posedge clk);
+      open_cycle++;
+      #1 if (clear_cycle < 0 && !u_weight.g_lane[0].u_lane.clearing_q) clear_cycle = open_cycle;
+    end
+  join_any
+  disable fork;
+
+  first_slot = slot.slot_count;
+  for (int output_index = 0; output_index < ReviewOutputs; output_index++) first_write[output_index] = -1;
+  writes = 0;
+  wrong = 0;
+  for (int cycle = 0; cycle < (ArrivalSlots + LagSlots) * SlotCycles; cycle++) begin
+    if (int'(slot.phase) == PhEnqueue && cycle < ArrivalSlots * SlotCycles) begin
+      arrival.valid = 1'b1;
+      arrival.dropped = 1'b0;
+      arrival.cls = '0;
+      arrival.bitmap = '1;
+      arrival_slots.push_back(slot.slot_count);
+    end
+
+    if (u_weight.g_lane[0].u_lane.write_enable && !u_weight.g_lane[0].u_lane.clearing_q
+        && int'(u_weight.g_lane[0].u_lane.write_entry) % NumClasses == 0) begin
+      int output_index;
+      real expected;
+      real written;
+      output_index = int'(u_weight.g_lane[0].u_lane.write_entry) / NumClasses;
+      expected = listed_rate(u_weight.g_lane[0].u_lane.write_data.stamp, arrival_slots, Shift);
+      written = written_rate();
+      if (first_write[output_index] < 0 && written > 0.0) begin
+        first_write[output_index] = int'(slot_count_t'(slot.slot_count - first_slot));
+      end
+      writes++;
+      if (!rate_close(written, expected)) wrong++;
+      check(rate_close(written, expected), $sformatf(
+            "arrival after reset: queue %0d wrote rate %f at stamp %0d, recurrence %f",
+            output_index * NumClasses, written, u_weight.g_lane[0].u_lane.write_data.stamp, expected));
+    end
+
+    @(posedge clk);
+    #1 arrival.valid = 1'b0;
+  end
+
+  latest = 0;
+  for (int output_index = 0; output_index < ReviewOutputs; output_index++) begin
+    check(first_write[output_index] >= 0 && first_write[output_index] <= LagSlots, $sformatf(
+          "arrival after reset: queue %0d first written with a rate %0d slots after the first arrival, bound %0d",
+          output_index * NumClasses, first_write[output_index], LagSlots));
+    if (first_write[output_index] > latest) latest = first_write[output_index];
+  end
+  for (int q = 0; q < ReviewQueues; q++) weight.class_len[q/NumClasses][q%NumClasses] = '0;
+  $display("arrival after reset: state memory cleared %0d cycles after reset (-1 for later), first arrival %0d cycles after reset, %0d state writes, %0d off the recurrence, latest first write %0d slots after it",
+           clear_cycle, open_cycle, writes, wrong, latest);
+endtask
