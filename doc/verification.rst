@@ -472,38 +472,161 @@ Tests
        the clear either the old count or zero and followed by at least one
        ``CTRL.STAT_CLEAR`` read of 1, the clear done within 72 cycles of the
        second write, every counter zero after it
+   * - ``stat_clear_traffic_{small,large}``
+     - Bernoulli unicast of classes 0 and 1 at load 0.5 among up to eight
+       ports, and in each of three rounds ``CTRL.STAT_CLEAR`` written under
+       the traffic, a served counter read through ``STAT_LOW`` and
+       ``STAT_HIGH`` at once after the write, then 60 more slots of traffic
+       and a drain
+     - the read during the clear either the count before it or a count
+       restarted from zero, with ``STAT_HIGH`` zero, the clear done within
+       72 cycles, and after the drain every served and accepted counter of
+       those ports and classes between the events after the clear ended and
+       the events from the write on (Statistics, and Where requests meet,
+       events during a ``STAT_CLEAR``). The round fails when too few events
+       came before the clear, or none after it, to tell the counts apart
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
      - a double-bit error in one memory of one input, with the word brought
        to a read, under traffic on every other input
      - ``FENCED``, ``ECC_FIRST`` memory and input and an address below C,
        ``irq``, later cells of the input dropped and counted, its
        ``BUF_USED`` frozen, recovery after reset
-   * - ``ecc_single_small``
-     - three single-bit errors in each memory, each brought to a read
+   * - ``ecc_single_{small,large}``
+     - rounds of one single-bit error in each memory, each brought to a
+       read, three rounds in the small build and two in the large build
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
        no fence, no cell lost, ``irq`` for a free-list word at t + 4, where
        t is the first beat of the cell that the pointer reuse order names
        (the C-th cell after the injection), ``ECC_CORRECTED`` read with
-       ``penable`` at t + 5 without the word and at t + 6 with it, then after
-       ``STAT_CLEAR`` the corrected counters zero and ``ECC_CORRECTED``
-       unchanged
+       ``penable`` at t + 5 without the word in the first and third rounds
+       and at t + 6 with it in the second, then after ``STAT_CLEAR`` the
+       corrected counters zero and ``ECC_CORRECTED`` unchanged
+   * - ``ecc_same_cycle_{small,large}``
+     - a single-bit error in a free-list word and a double-bit error in a
+       reference count of input 1, with the cell that takes the free-list
+       word started so that both words are read in one cycle. The lag from
+       a first beat to the read of its count is measured first with a
+       single-bit count, and up to three attempts, each after a reset, aim
+       at the lag seen
+     - ``INT_STATUS`` read with ``penable`` at t + 4 shows bit 1 and not
+       bit 0, ``irq`` rises from bit 0 at t + 5, ``FENCED`` names input 1,
+       ``ECC_FIRST`` gives the reference count of pointer C - 1,
+       ``ECC_CORRECTED`` counts the single-bit errors, ``FENCED`` zero
+       after reset (Where requests meet, a double-bit error on an input
+       with a single-bit error in the same cycle). The case fails when the
+       two errors never met in one cycle
+   * - ``ecc_inject_twice_{small,large}``
+     - two ``ERR_INJECT`` writes to the free list of input 3 before the
+       flip is used, first double-bit then single-bit, with C + 2 cells
+       after them, then single-bit then double-bit, with C + 1 cells
+     - one flip each time, of the later kind: ``irq`` at t + 4 from the word
+       that allocation C takes, with ``FENCED`` and ``ECC_FIRST`` zero and
+       ``ECC_CORRECTED`` 1, then ``irq`` at t + 5 from the word that
+       allocation 2C + 2 takes, with ``FENCED`` naming input 3,
+       ``ECC_FIRST`` at free-list position 2 and ``ECC_CORRECTED`` still 1
+       (Where requests meet, a second ``ERR_INJECT`` write to one memory
+       and input before its flip is used)
+   * - ``ecc_first_two_{small,large}``
+     - double-bit errors in the free-list words freed sixth at input 2 and
+       tenth at input N - 3, then one cell on each input in the same
+       slot-start cycle, both taking the flipped words
+     - ``FENCED`` zero before, and read with ``penable`` at t + 5 naming
+       both inputs, ``irq`` at t + 5, ``ECC_FIRST`` giving input 2 at
+       position 5 (Where requests meet, double-bit errors at several inputs
+       in one cycle)
    * - ``registers_shadow_{small,large}``
-     - ``BUF_USED`` read two and three cycles after a first beat, one cell
-       of class c from input 4 - c on one tier behind a presented class 7
-       cell, reset values of the new registers, unaligned addresses, an
-       ``ERR_INJECT`` read and injections naming memory 3 or an input of N
-       or more, refused ``DRR_QUANTUM`` write and refused apply,
-       ``OUT_ENABLE`` with and without apply, an ``OUT_ENABLE`` write with
-       ``pready`` in the slot-start cycle of a pending copy and one a cycle
-       earlier, tiers swapped in the shadow and then applied, quanta, rate
-       and age changed under traffic, back-to-back accesses
-     - ``BUF_USED`` 0 then 1, the classes reach the egress buffer in an
-       order other than 0 to 3 and leave in the order 0 to 3,
-       unaligned accesses refused, no fence and no corrected error from
-       those injections, strict priority follows the active tiers only (see
-       Tier order), a refused apply changes nothing, ``OUT_ACTIVE`` does not
-       change before the slot start, and the write in the slot-start cycle
-       waits for the next apply while the earlier one is copied
+     - ``BUF_USED`` read two and three cycles after a first beat, classes 2
+       and 6 on tier 7 and the others on tier 0 with cells sent behind a
+       presented cell of either tier (see Tier order), reset values of the
+       new registers, unaligned addresses, an ``ERR_INJECT`` read, refused
+       ``DRR_QUANTUM`` write and refused apply, ``OUT_ENABLE`` with and
+       without apply, an ``OUT_ENABLE`` write with ``pready`` in the
+       slot-start cycle of a pending copy and one a cycle earlier, tiers
+       swapped in the shadow and then applied, quanta, rate and age changed
+       under traffic, back-to-back accesses. Then double-bit injections
+       naming memory 3 of input 1 and every memory of input N + 1, where a
+       truncated field would point at input 1, with traffic that writes and
+       reads back a word of every memory of input 1, and real double-bit
+       errors in the reference counts of input 3, the next pointers of
+       input 5 and the free list of input 2
+     - ``BUF_USED`` 0 then 1, departure orders 0134 and 62 from arrival
+       orders other than those, unaligned accesses refused, strict priority
+       follows the active tiers only, a refused apply changes nothing,
+       ``OUT_ACTIVE`` does not change before the slot start, and the write
+       in the slot-start cycle waits for the next apply while the earlier
+       one is copied. Input 1 is never fenced and its error counters and
+       ``ECC_CORRECTED`` stay zero (Registers, a write naming memory 3 or an
+       input of N or more flips nothing). Each real error adds its input to
+       ``FENCED``, leaves ``ECC_FIRST`` at the first one (reference counts
+       of input 3) and counts one uncorrectable error in its own memory
+       only
+   * - ``shadow_twice_{small,large}``
+     - two ``OUT_ENABLE`` writes before one apply, each taking another
+       output out of service, back to back or with an ``XON_HYST`` write
+       between them, in three rounds with cells for both outputs. Then
+       swapped ``CLASS_TIER`` values overwritten before the apply by tiers
+       that keep class 7 above class 0, with 12 cells of each class for
+       stalled output 3
+     - ``OUT_ACTIVE`` equal to the later write, the cells for the output of
+       the first write leave and those for the output of the later write do
+       not, and after the first cell presented every class 7 cell leaves
+       before any class 0 cell (Where requests meet, two writes to one
+       shadow register before an apply)
+   * - ``apply_pending_{small,large}``
+     - ``CTRL.APPLY`` written, written again 1 to S - 3 cycles before the
+       slot start of the copy, and followed by an ``OUT_ENABLE`` write that
+       takes output 5 out of service with ``pready`` in that slot-start cycle
+       or two cycles after it, six rounds with cells for output 5
+     - ``CTRL.APPLY`` 0 after the copy, ``STATUS[1]`` 0 two slots after it,
+       ``OUT_ACTIVE`` as the one copy left it two and six slots after it,
+       the cells for output 5 leave on it (Where requests meet,
+       ``CTRL.APPLY`` written while an apply is pending, and a shadow write
+       whose ``pready`` is in the slot-start cycle of the copy)
+   * - ``drr_apply_{small,large}``
+     - classes 0 and 1 on tier 0 with quanta of 650 and 350 bytes, after a
+       flush of output 3, 20 cells of each with 100-byte payloads held in
+       its egress buffer behind a class 7 cell on the stalled port, quanta
+       of 150 and 250 written, and the copy landing two to five slots after
+       the port starts, inside the first turn of class 0, with the apply
+       completing in another phase in each of four rounds
+     - the departure order of the two classes equal to a deficit round
+       robin reference in which the first turn of class 0 adds the old
+       quantum, every later turn adds the new one, and every deficit is
+       kept across the copy (Transmit, an apply of ``DRR_QUANTUM``)
+   * - ``clip_cells_small``
+     - ``RESERVED_MIN[1]`` and then ``HEADROOM[3]`` written as 2C + 16, each
+       class sent from one input into a stalled output until the buffer is
+       full (class 3 lossless, its line card ignoring ``xoff``), then
+       ``XON_HYST`` 3000 with class 3 at ``RESERVED_MIN`` 8, ``HEADROOM`` 16
+       and ``ALPHA`` 9, paused behind the stalled output and released
+     - each register reads back as written, ``BUF_USED`` of the input equal
+       to C in the first two steps, and ``xoff`` falls at the XON point
+       computed with the hysteresis taken as 2C - 1, less up to three cells
+       freed since (Registers, a value above 2C - 1 takes effect as
+       2C - 1). There is no large case, because 2C - 1 fills the large
+       build's 12-bit fields
+   * - ``int_clear_race_{small,large}``
+     - a write that clears ``INT_STATUS[2]`` with ``pready`` one cycle
+       before, in, or one cycle after the cycle in which a malformed cell
+       sets the bit, then the same for bit 3 and a lossless cell refused at
+       a full input, each twice
+     - the bit set after the write when ``pready`` came no later than the
+       set cycle and clear otherwise, ``irq`` high in the set cycle and in
+       the cycle after it only when the bit was kept (Where requests meet,
+       a write to ``INT_STATUS`` in the cycle an event sets the same bit)
+   * - ``int_cycle_{small,large}``
+     - lossless cells refused at a full input (bit 3, four times), then a
+       single-bit and a double-bit error in a free-list word of input 0
+       (bits 1 and 0, twice each, with a reset between the double-bit
+       rounds), with ``INT_STATUS``, or ``FENCED`` for bit 0, read with
+       ``penable`` one cycle before the expected cycle in alternate rounds
+       and in it in the others
+     - ``irq`` low in the cycle before and high in the cycle that the
+       ``INT_STATUS`` table gives (t + 5 for bits 3 and 0, t + 4 for bit 1,
+       t the first beat of the cell that sets it), the read clear before
+       that cycle and set in it, ``ECC_FIRST`` valid with memory 0, input 0
+       and the free-list position of the flipped word (Registers, and
+       Memory errors)
    * - ``egress_tier_stall_{small,large}``
      - output 3 stalled, a class 0 cell presented, a second class 0 cell
        and then three class 7 cells brought into the egress buffer, the
@@ -705,9 +828,11 @@ Each of them can only leave on its own age, because the class 6 queue
 outweighs it at input 3 and inside the VOQ until then. With
 ``mode=output`` the test also fails when output 6 goes more than one slot
 without a cell within 30 slots of any of the five departures. With
-``mode=voq`` every engine holds VOQ (3, 6) matched, and each bind chooses
-the class again from the class keys of its own ``PhBind`` cycle, after the
-head change of the served head has cleared its override.
+``mode=voq`` every engine holds VOQ (3, 6) matched, so the VOQ is
+committed in consecutive slots. The class of each bind comes from the keys
+of the previous commit cycle, in which the class that commit served is
+ranked without its age (Queues and service), so a class 0 cell must not
+follow the head ahead of it on that head's age.
 
 In both scenarios a head must leave after it has waited ``AGE_LIMIT``
 slots and no later than ``AGE_LIMIT`` + 80 slots after it reached the head
@@ -758,6 +883,20 @@ The check was run against a reversed expectation (class 0 first at the
 reset tiers and class 7 first after the swap) on ``registers_shadow_small``
 and failed in both phases, with class 7 and then class 0 reported as the
 lower tier that left first.
+
+``registers_shadow`` also checks that every tier keeps its own deficit
+round robin turn. Classes 2 and 6 are placed on tier 7 and the others on
+tier 0, and cells are sent to output 4 while a cell of input 0 is presented
+on its stalled port. With a class 2 cell presented, inputs 1 to 4 send
+classes 4, 3, 1 and 0. The output grants them in input order, so they reach
+the egress buffer against class order, and since the class 2 cell moved only
+the turn of tier 7 they must leave as 0134, the first turn of tier 0 after
+reset. With a class 7 cell presented, which is on tier 0, inputs 1 and 2
+then send classes 2 and 6, which must leave as 62, because class 2 was
+served last on tier 7.
+The arrival order is taken from the crossbar into the egress unit, and a
+round whose cells arrive in the expected departure order fails, because the
+turn was not exercised.
 
 Multicast latency
 -----------------
@@ -1338,8 +1477,9 @@ reports the wall and CPU time of every case and of the whole list.
 Each flush, flow-control, counter, error and shadow-register case also has
 a large-build line with the same scenario and fewer cells, run by
 ``make test-top-large``, except ``counters_mixed``,
-``flow_reaction_alpha6``, ``ecc_double_freelist`` and
-``ecc_double_nextptr``, which run in the small build only.
+``flow_reaction_alpha6``, ``ecc_double_freelist``,
+``ecc_double_nextptr`` and ``clip_cells``, which run in the small build
+only.
 
 ``dv/known_issues.txt`` lists failing tests, one line each with the reason.
 A listed test that fails is reported as a known failure and does not fail
@@ -1712,10 +1852,12 @@ Results
 -------
 
 The small-build figures below come from the ``test-top`` run of the
-two-core ``.ci/run`` of the current design (two workers, models with
-coverage counters), in which 54 small-build cases passed and
-``age_bind_voq_small`` failed as listed. The
-large-build target rows are in Large-build results.
+two-core ``.ci/run`` of the design before the bind change of the queue
+manager (two workers, models with coverage counters), in which 54
+small-build cases passed and ``age_bind_voq_small`` failed, as then listed.
+With the bind change, in which the class served by the previous commit of
+the same VOQ is ranked without its age bit, both bind cases pass (Aged-head
+results). The large-build target rows are in Large-build results.
 
 .. list-table::
    :header-rows: 1
@@ -1886,13 +2028,13 @@ input fell to 1 or 2 cells.
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-The large-build cases were run once on the current design by the runner of
-``make test-top-large`` (``dv/run_tests.py --builds large --jobs 6
---timeout 5400`` on the model of ``make topdv-large``), with every bound
-checker in the model, on six cores of the shared machine: 46 cases in
+The large-build cases were run once, on the design before the bind change,
+by the runner of ``make test-top-large`` (``dv/run_tests.py --builds large
+--jobs 6 --timeout 5400`` on the model of ``make topdv-large``), with every
+bound checker in the model, on six cores of the shared machine: 46 cases in
 4,289 s wall and 18,853 CPU seconds. 43 passed, ``target_share124_large``
-and ``age_bind_voq_large`` failed as listed, and ``flush_reenable_large``
-failed on its new ``FLUSH_BUSY`` bracket, which took each read at its
+and ``age_bind_voq_large`` failed, as then listed, and
+``flush_reenable_large`` failed on its new ``FLUSH_BUSY`` bracket, which took each read at its
 ``pready`` cycle and so found no slot start between the last high and the
 first low read in the four-cycle slot. The check now takes each read at
 its ``penable`` cycle, as Registers states, and the case passes in both
@@ -1927,7 +2069,7 @@ The target rows gave:
      - pass
      - 61
    * - ``age_bind_voq_large``
-     - fails, listed
+     - failed, as then listed. Passes with the bind change
      - 54
    * - ``age_claim_l1_large``
      - pass
@@ -1942,7 +2084,7 @@ The target rows gave:
      - pass
      - 695
    * - ``ecc_single_large``
-     - pass
+     - pass, with one repeat
      - 450
    * - ``egress_tier_stall_large``
      - pass
@@ -2014,7 +2156,7 @@ The target rows gave:
      - pass
      - 56
    * - ``registers_shadow_large``
-     - pass
+     - pass, before the memory-error and turn checks
      - 67
    * - ``reset_flush_xoff_large``
      - pass
@@ -2062,12 +2204,70 @@ The target rows gave:
      - pass
      - 61
 
+The cases added after that run, and ``registers_shadow`` and
+``ecc_single`` in their current form, took the CPU times below on the
+loaded machine. The small cases ran in models with coverage counters and
+the large cases with one job. The small times of the two exact-count cases
+differ from those in Flow-control results, which come from other runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - small build (CPU s)
+     - large build (CPU s)
+   * - ``shadow_twice``
+     - 2.2
+     - 16.4
+   * - ``apply_pending``
+     - 2.8
+     - 17.4
+   * - ``int_clear_race``
+     - 8.8
+     - 53.6
+   * - ``int_cycle``
+     - 35.7
+     - 208.8
+   * - ``drr_apply``
+     - 3.7
+     - 23.6
+   * - ``clip_cells``
+     - 24.7
+     - no large case
+   * - ``stat_clear_traffic``
+     - 8.9
+     - 50.5
+   * - ``ecc_same_cycle``
+     - 11.1
+     - 182.9
+   * - ``ecc_inject_twice``
+     - 20.2
+     - 333.7
+   * - ``ecc_first_two``
+     - 11.5
+     - 160.0
+   * - ``registers_shadow``
+     - 22.1
+     - 221.1
+   * - ``ecc_single``
+     - 28.2
+     - 233.5
+   * - ``flow_xoff_shared``
+     - 11.2
+     - 160
+   * - ``flow_xoff_both``
+     - 9.1
+     - 145
+
 Aged-head results
 ~~~~~~~~~~~~~~~~~
 
-Measured on the current design, the small rows in the CI run and the large
-rows in the run of Large-build results, at ``AGE_LIMIT`` 150 (bound 230
-slots). Waits are in slots after the cell reached the head of its queue.
+The small rows come from the CI run and the large rows from the run of
+Large-build results, except the first waits of the ``age_bind_voq`` rows,
+which were measured with the bind change. The waits in parentheses are
+those of the two runs, in which both bind cases failed. Every case runs at
+``AGE_LIMIT`` 150 (bound 230 slots), and waits are in slots after the cell
+reached the head of its queue.
 
 .. list-table::
    :header-rows: 1
@@ -2099,7 +2299,10 @@ Flush, flow-control, counter and error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every flush, flow-control, counter, error and shadow-register case of the
-small build passes. Measured by ``make test-top``:
+small build that existed then passed in the ``make test-top`` run that gave
+the figures below. The run came before the cases of the time table in
+Large-build results and before the memory-error and turn checks of
+``registers_shadow``.
 
 .. list-table::
    :header-rows: 1
@@ -2154,7 +2357,7 @@ high during reset.
 
 The cycle checks of the interrupt bits, ``irq``, ``BUF_USED``, the shadow
 write in the slot-start cycle of a copy, the double ``STAT_CLEAR``, the
-cancelled held enable and ``xoff`` after a ``LOSSLESS`` apply pass in
+cancelled held enable and ``xoff`` after a ``LOSSLESS`` apply passed in
 ``malformed_small``, ``registers_shadow_small``, ``stat_read_small``,
 ``ecc_single_small``, ``flush_reenable_small`` and ``flow_drain_xon_small``.
 In ``malformed_small`` ``irq`` rose 9 cycles after the last beat of the
@@ -2162,18 +2365,22 @@ malformed cell. The large cases of these scenarios are in Large-build
 results.
 
 The figures below come from one run of ``dv/run_tests.py --builds small``,
-the run of ``make test-top`` without coverage, in which 54 cases passed and
-``age_bind_voq_small`` failed as listed. In ``flush_reenable_small`` the
-reads around the cancelled enable saw ``FLUSH_BUSY`` high at a slot start
-and low 3 cycles later, with ``irq`` 2 cycles after that slot start. In
-``registers_shadow_small`` the four cells reached the egress buffer in class
-order 3, 2, 1, 0 and left as 0, 1, 2, 3. In ``stat_read_small``
-``CTRL.STAT_CLEAR`` read 1 eight times after the read during the clear. In
-``malformed_small`` the one-beat cell raised ``irq`` S + 8 cycles after its
-first beat and the held cell 9 cycles after its last beat. In
+the run of ``make test-top`` without coverage, made before the bind change,
+in which 54 cases passed and ``age_bind_voq_small`` failed, as then listed.
+In ``flush_reenable_small`` the reads around the cancelled enable saw
+``FLUSH_BUSY`` high at a slot start and low 3 cycles later, with ``irq`` 2
+cycles after that slot start. In ``registers_shadow_small``, which then sent
+one cell of class c from input 4 - c on one tier behind a presented class 7
+cell, the four cells reached the egress buffer in class order 3, 2, 1, 0 and
+left as 0, 1, 2, 3. In ``stat_read_small`` ``CTRL.STAT_CLEAR`` read 1
+eight times after the read during the clear. In ``malformed_small`` the
+one-beat cell raised ``irq`` S + 8 cycles after its first beat and the held
+cell 9 cycles after its last beat. In
 ``ecc_single_small`` each of the three free-list words raised ``irq`` 4
 cycles after the first beat of the cell that the pointer reuse order names.
-``ecc_single_large`` runs one repeat, so only its read at t + 5 runs there.
+``ecc_single_large`` now runs two repeats, so its reads at t + 5 and t + 6
+both run. It ran one repeat, with the read at t + 5 alone, in the run of
+Large-build results.
 
 Flow-control results
 ~~~~~~~~~~~~~~~~~~~~
@@ -2381,11 +2588,98 @@ the rules in every cycle of the admissions.
      - after free 7, as in the small build
      - 145 s
 
-A copy of the design whose ``xoff`` rose one cycle late (``xoff`` taken as
-the AND of the flop and its value one cycle earlier) failed both small
-cases in the third cycle after the first beat of the admission that reached
-the limit, while ``flow_lossy_lossless_small`` and
-``flow_reaction_max_small`` passed on it.
+Checks against planted faults
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault below was planted in a scratch copy of the RTL, never in the
+design, and the case named failed on that copy with the message shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - fault (file and change)
+     - failing message
+   * - ``shadow_twice_small``
+     - ``rtl/csr/mv_csr.sv``, the ``OUT_ENABLE`` shadow write ANDed with
+       the old value
+     - OUT_ACTIVE after two OUT_ENABLE writes reads 0x000000f9, expected
+       0x000000fb
+   * - ``apply_pending_small``
+     - ``rtl/csr/mv_csr.sv``, the apply-pending flag toggled by every
+       write of 1
+     - round 0: OUT_ACTIVE reads 0xff, expected 0xfd from the one copy
+   * - ``int_clear_race_small``
+     - ``rtl/csr/mv_csr.sv``, ``INT_STATUS`` updated as
+       ``(status | event) & ~clear`` instead of
+       ``(status & ~clear) | event``
+     - INT_STATUS reads 0x00 after a clear with pready +0 cycles from the
+       set, expected the bit set
+   * - ``drr_apply_small``
+     - ``rtl/csr/mv_csr.sv``, the ``DRR_QUANTUM`` shadow copied from the
+       active value
+     - classes 0 and 1 left in order 0011000111..., expected
+       0000001100111011...
+   * - ``drr_apply_small``
+     - ``rtl/egress/mv_egress_drr.sv``, the deficit term removed from the
+       spare sum
+     - classes 0 and 1 left in order 0000001101101101..., expected
+       0000001100111011...
+   * - ``clip_cells_small``
+     - ``rtl/csr/mv_csr.sv``, the XON hysteresis not clipped
+     - xoff[2][3] fell with BUF_USED 691, expected at 569 cells
+   * - ``stat_clear_traffic_small``
+     - ``rtl/csr/mv_stats_bank.sv``, the clear writing the drained value
+       instead of zero
+     - served counter of output 5 class 1 reads 17 after the clear,
+       expected 14 to 16
+   * - ``registers_shadow_small``
+     - ``rtl/csr/mv_csr.sv``, the memory field of an injection XOR 1
+     - FENCED reads 0x2 with ECC_FIRST 0xa01001a0 after injections naming
+       memory 3 or an input of N or more
+   * - ``registers_shadow_small``
+     - ``rtl/csr/mv_csr.sv``, the input range check of an injection
+       dropped
+     - the same message with ECC_FIRST 0x9010019f
+   * - ``registers_shadow_small``
+     - ``rtl/top/mv_switch.sv``, the input index of the injection select
+       XOR 1
+     - FENCED reads 0x00000004, expected 0x0000002c
+   * - ``registers_shadow_small``
+     - ``rtl/egress/mv_egress_drr.sv``, the last class of every tier
+       written on a charge
+     - the cells left in class order 3401, expected 0134, and in class
+       order 26, expected 62
+   * - ``ecc_single_small``, ``ecc_single_large``
+     - ``ECC_CORRECTED`` counting a corrected word one cycle early
+     - ECC_CORRECTED read with penable at t + 5 returned 3, expected 2
+   * - ``ecc_single_small``, ``ecc_single_large``
+     - ``ECC_CORRECTED`` counting a corrected word one cycle late
+     - ECC_CORRECTED read with penable at t + 6 returned 5, expected 6
+   * - ``ecc_first_two_small``
+     - ``rtl/csr/mv_csr.sv``, the priority loop of ``ECC_FIRST`` reversed
+     - ECC_FIRST (0x094) reads 0x80500009, expected 0x80200005
+   * - ``ecc_inject_twice_small``
+     - ``rtl/admission/mv_free_list.sv``, the double-bit flag of an
+       injection made sticky
+     - irq rose at cycle 9246, expected 9245
+   * - ``flow_xoff_shared_small``, ``flow_xoff_both_small``
+     - ``rtl/admission/mv_admission.sv``, ``xoff`` delayed by one cycle
+     - xoff[0][3] is 0 at cycle 4475 with no cell of the input freed,
+       expected 1 from the admission of the class 7 cell whose first beat
+       was at cycle 4472
+
+Only the t + 6 read of the second repeat of ``ecc_single`` catches the late
+count, which the large case has run since it was given two repeats.
+``flow_lossy_lossless_small`` and ``flow_reaction_max_small`` pass on the
+delayed ``xoff``. They also passed on a copy whose ``xoff`` rose one cycle
+late (``xoff`` taken as the AND of the flop and its value one cycle
+earlier), which failed both exact-count cases in the third cycle after the
+first beat of the admission that reached the limit.
+
+A third fault in the deficit round robin, in which the topped deficit was
+the quantum alone and so dropped the deficit carried into the turn, was not
+caught by ``drr_apply_small``.
 
 Mutants
 -------
