@@ -2,12 +2,15 @@
 """Apply each mutant of the table to a copy of the repository and run its test."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -224,46 +227,100 @@ def mutated_copy(folder, row):
     return copy
 
 
-def run_stages(copy, test, timeout):
-    plan = stages(test)
+def run_timed(command, cwd, timeout):
+    # the whole process group is killed at the deadline, and wait4 gives the CPU time of the command and its children
+    with tempfile.TemporaryFile() as output:
+        process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(max(1.0, timeout), kill)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        output.seek(0)
+        text = output.read().decode(errors="replace")
+    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    return code, text, usage.ru_utime + usage.ru_stime
+
+
+def describe(stage):
+    return " ".join(f"{name}={value}" for name, value in stage[1].items())
+
+
+def run_stages(copy, test, timeout, plan=None):
+    # the status, the last stage run, its output, and the CPU seconds of all stages
+    cpu = 0.0
+    if plan is None:
+        plan = stages(test)
     if plan is None:
         for build in ("small", "formal"):
-            lint = subprocess.run(["verilator", "--lint-only", "-Wno-lint", "-Wno-style", "-F", f"rtl/{build}.f",
-                                   "--top-module", "mv_switch"], cwd=copy, capture_output=True)
-            if lint.returncode != 0:
-                return "unbuilt", "", ""
+            code, _text, seconds = run_timed(["verilator", "--lint-only", "-Wno-lint", "-Wno-style", "-F",
+                                              f"rtl/{build}.f", "--top-module", "mv_switch"], copy, timeout)
+            cpu += seconds
+            if code != 0:
+                return "unbuilt", (None, {}), "", cpu
         plan = [(None, {})]
     deadline = time.time() + timeout
-    for models, variables in plan:
+    for stage in plan:
+        models, variables = stage
         settings = [f"{name}={value}" for name, value in variables.items()]
-        try:
-            if models:
-                build = subprocess.run(["make", "-C", str(copy), models, *settings], capture_output=True, text=True,
-                                       timeout=max(1, deadline - time.time()))
-                if build.returncode != 0:
-                    return "unbuilt", " ".join(settings), build.stdout + build.stderr
-            result = subprocess.run(["make", "-C", str(copy), test, *settings], capture_output=True, text=True,
-                                    timeout=max(1, deadline - time.time()))
-        except subprocess.TimeoutExpired:
-            return "timeout", " ".join(settings), ""
-        if result.returncode != 0:
-            return "fail", " ".join(settings), result.stdout + result.stderr
-    return "pass", "", ""
+        if models:
+            code, text, seconds = run_timed(["make", "-C", str(copy), models, *settings], copy, deadline - time.time())
+            cpu += seconds
+            if code is None:
+                return "timeout", stage, "", cpu
+            if code != 0:
+                return "unbuilt", stage, text, cpu
+        code, text, seconds = run_timed(["make", "-C", str(copy), test, *settings], copy, deadline - time.time())
+        cpu += seconds
+        if code is None:
+            return "timeout", stage, "", cpu
+        if code != 0:
+            return "fail", stage, text, cpu
+    return "pass", None, "", cpu
 
 
-def baseline(test, timeout):
-    with tempfile.TemporaryDirectory(prefix="mv-base-") as folder:
-        copy = repository_copy(folder)
-        status, settings, output = run_stages(copy, test, timeout)
-        if status == "timeout":
-            return f"FAIL, timed out after {timeout} s"
-        if status != "pass":
-            tail = "\n".join(output.splitlines()[-20:])
-            return f"FAIL ({status}, {settings})\n{tail}"
-        return "pass"
+class Baselines:
+    # A kill counts only where the unmutated design passes the stage that
+    # failed. Each such stage runs once, in one unmutated copy per test, so
+    # the stages that killed nothing are not run twice.
+
+    def __init__(self, folder, timeout):
+        self.folder = pathlib.Path(folder)
+        self.timeout = timeout
+        self.lock = threading.Lock()
+        self.test_locks = {}
+        self.copies = {}
+        self.results = {}
+
+    def passes(self, test, stage):
+        key = (test, tuple(sorted(stage[1].items())))
+        with self.lock:
+            test_lock = self.test_locks.setdefault(test, threading.Lock())
+        with test_lock:
+            if key not in self.results:
+                if test not in self.copies:
+                    folder = self.folder / test
+                    folder.mkdir()
+                    self.copies[test] = repository_copy(folder)
+                start = time.time()
+                plan = None if stage[0] is None else [stage]
+                status, _stage, output, cpu = run_stages(self.copies[test], test, self.timeout, plan)
+                label = f"baseline {test}" + (f" ({describe(stage)})" if stage[1] else "")
+                if status == "pass":
+                    print(f"{label}: pass, {time.time() - start:.0f} s wall, {cpu:.0f} s CPU", flush=True)
+                else:
+                    tail = "\n".join(output.splitlines()[-20:])
+                    print(f"{label}: FAIL ({status})\n{tail}", flush=True)
+                self.results[key] = status == "pass"
+            return self.results[key]
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, baselines):
     with tempfile.TemporaryDirectory(prefix="mv-mut-") as folder:
         copy = mutated_copy(folder, row)
         if copy is None:
@@ -285,17 +342,23 @@ def run_one(row, timeout):
                   flush=True)
 
         # a mutant that does not build is no kill, and a failing stage ends the run
-        status, settings, _output = run_stages(copy, row["test"], timeout)
+        start = time.time()
+        status, stage, _output, cpu = run_stages(copy, row["test"], timeout)
+        settings = f" ({describe(stage)})" if stage and stage[1] else ""
+        spent = f"{time.time() - start:.0f} s wall, {cpu:.0f} s CPU"
         if status == "unbuilt":
-            print(f"{row['id']} does not build" + (f" ({settings})" if settings else ""), flush=True)
+            print(f"{row['id']} does not build{settings}, {spent}", flush=True)
             return "unbuilt"
         if status == "timeout":
-            print(f"{row['id']} timed out in {row['test']}", flush=True)
+            print(f"{row['id']} timed out in {row['test']}{settings}, {spent}", flush=True)
             return "timeout"
         if status == "pass":
-            print(f"{row['id']} survived {row['test']}", flush=True)
+            print(f"{row['id']} survived {row['test']}, {spent}", flush=True)
             return "survived"
-        print(f"{row['id']} killed by {row['test']}" + (f" ({settings})" if settings else ""), flush=True)
+        if not baselines.passes(row["test"], stage):
+            print(f"{row['id']} failed {row['test']}{settings}, which fails on the design too, {spent}", flush=True)
+            return "baseline"
+        print(f"{row['id']} killed by {row['test']}{settings}, {spent}", flush=True)
         return "killed"
 
 
@@ -342,22 +405,16 @@ def main():
             return 1
         results = [prove_only(row, arguments.timeout) for row in rows]
         return 0 if all(results) else 1
-    # every test must pass on the unmutated design first
-    tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        passing = dict(zip(tests, pool.map(lambda test: baseline(test, arguments.timeout), tests)))
-    for test, status in passing.items():
-        print(f"baseline {test}: {status}", flush=True)
-    if any(status != "pass" for status in passing.values()):
-        print("0 killed, 0 survived: a baseline test fails, so no mutant can be judged")
-        return 1
     # the rows that are expected to survive run their whole test and often a
     # proof, so they start first to keep the end of the run short
     waived = load_waivers()
     slow = set(load_equivalent()) | set(waived)
     order = sorted(rows, key=lambda row: row["id"] not in slow)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        finished = dict(zip((row["id"] for row in order), pool.map(lambda row: run_one(row, arguments.timeout), order)))
+    with tempfile.TemporaryDirectory(prefix="mv-base-") as folder:
+        baselines = Baselines(folder, arguments.timeout)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+            results = pool.map(lambda row: run_one(row, arguments.timeout, baselines), order)
+            finished = dict(zip((row["id"] for row in order), results))
     outcomes = [finished[row["id"]] for row in rows]
     if len(waived) > MAX_WAIVERS:
         print(f"{len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
@@ -379,7 +436,7 @@ def main():
     equivalent = sum(1 for outcome in outcomes if outcome == "equivalent")
     killed = sum(1 for outcome in outcomes if outcome == "killed")
     print(f"{killed} killed, {equivalent} proved equivalent, {listed} survived and listed in known issues, "
-          f"{survivors} survived unwaived, {failures} not built, timed out or gone")
+          f"{survivors} survived unwaived, {failures} not built, timed out, gone or failing on the design")
     return 1 if survivors or failures else 0
 
 
