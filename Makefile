@@ -8,17 +8,19 @@ YOSYS ?= yosys
 # case runners and mutant copies each take half the cores, and at least two
 HALF_JOBS := $(shell n=$$(nproc); echo $$(( n / 2 > 2 ? n / 2 : 2 )))
 
-.PHONY: all lint elab test coverage formal mutants synth pnr clean
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+
+.PHONY: all lint $(LINT_TARGETS) elab test coverage formal mutants synth pnr clean
 
 all: lint test elab
 
-lint:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint $$build: verilator"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -F rtl/$$build.f --top-module mv_switch; \
-	  echo "lint $$build: slang"; \
-	  $(SLANG) -q -F rtl/$$build.f --top mv_switch; \
-	done
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) --lint-only -Wall rtl/lint.vlt -F rtl/$*.f --top-module mv_switch
+	@echo "lint $*: slang"
+	@$(SLANG) -q -F rtl/$*.f --top mv_switch
 
 elab:
 	@set -e; mkdir -p $(BUILD_DIR)/elab; for build in $(ELAB_BUILDS); do \
@@ -30,23 +32,27 @@ include $(wildcard dv/*.mk)
 include syn/synth.mk
 include formal/formal.mk
 
-# The small top-level cases are the longest chain of the run, so their model is
-# built first on every job. The other targets then share the jobs with the
-# cases, and the longest of them start first.
+# The small top-level cases are the longest chain of the run, so they come
+# first, then the large model and the longest benches. Every test target is a
+# prerequisite of this make, so that one job server shares the jobs among all
+# the targets of the run.
 TEST_FIRST := test-top test-top-large-short test-sched test-weight
 TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) \
   $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
-test:
-	@rm -rf $(COVERAGE_DATA); mkdir -p $(COVERAGE_DATA)
-	$(if $(filter test-top,$(TEST_TARGETS)),@$(MAKE) --no-print-directory $(TOPDV_DIR)/small/Vmv_switch)
-	@$(MAKE) --no-print-directory $(TEST_ORDER)
+test: $(TEST_ORDER)
+
+# The lint of the large build and the large model need about 7 GB each in
+# Verilator, so the model waits for the lint where both run.
+$(TOPDV_DIR)/large/Vmv_switch: | $(if $(filter lint,$(MAKECMDGOALS)),$(filter lint-large,$(LINT_TARGETS)))
 
 # deliberate one-line faults, each applied to a copy of the repository
 MUTANT_UNITS ?= ingress admission replicator voq weight sched xbar egress csr
 MUTANT_JOBS ?= $(HALF_JOBS)
-# Where make test runs in the same make, the mutants wait for it, so that the
-# copies find every unmutated object in ccache.
-mutants: $(filter test,$(MAKECMDGOALS))
+# Where make test runs in the same make, the mutants start once the unit and
+# scheduler models are built, so that the copies find every unmutated object
+# in ccache.
+MUTANT_MODELS := admission-models egress-models ingress-models voq-models weight-models sched-build
+mutants: $(if $(filter test coverage,$(MAKECMDGOALS)),$(MUTANT_MODELS))
 	+python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 formal: formal-proofs

@@ -21,10 +21,11 @@ COVERAGE_EXPECTED = \
   sched-large-target \
   $(foreach build,$(SCHED_BUILDS),$(foreach test,$(SCHED_TESTS) $(SCHED_KNOWN),sched-$(build)-$(test)))
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report coverage-data
 
-$(COVERAGE_DATA):
-	@mkdir -p $@
+# make test starts from empty data, and every run of a test target waits for this
+coverage-data:
+	@$(if $(filter test coverage,$(MAKECMDGOALS)),rm -rf $(COVERAGE_DATA);) mkdir -p $(COVERAGE_DATA)
 
 # the report reads the data of the make test run in the same make
 coverage: test

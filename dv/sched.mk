@@ -40,7 +40,7 @@ $(SCHED_BUILD)/%/Vsched: $(SCHED_SOURCES)
 	  { tail -n 30 $(SCHED_BUILD)/$*.build.log; echo "FAIL test-sched: $* build"; exit 1; }
 
 # the target run goes beside the other tests
-test-sched: sched-venv sched-build | $(COVERAGE_DATA)
+test-sched: sched-venv sched-build | coverage-data
 	@rm -f $(SCHED_BUILD)/mismatches.log
 	@run() { build=$$1; shift; test=$$1; shift; \
 	  $(SCHED_BUILD)/$$build/Vsched --test $$test --seed $(SCHED_SEED) \

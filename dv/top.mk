@@ -34,7 +34,7 @@ $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 
 # The longest case takes about 300 CPU seconds with the counters, and on a
 # loaded machine up to twice that in wall time, near the runner's default limit.
-test-top: $(TOPDV_DIR)/small/Vmv_switch | $(COVERAGE_DATA)
+test-top: $(TOPDV_DIR)/small/Vmv_switch | coverage-data
 	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small --timeout 3600 $(top_coverage)
 
 # the weighted-share cases run 32,500 slots, about 25 CPU minutes each, and a loaded machine doubles the wall time

@@ -38,7 +38,7 @@ $(ADMISSION_DIR)/%/tb_admission: $(ADMISSION_SOURCES) rtl/%.f
 
 admission-models: $(foreach build,$(ADMISSION_BUILDS),$(ADMISSION_DIR)/$(build)/tb_admission)
 
-test-admission: admission-models | $(COVERAGE_DATA)
+test-admission: admission-models | coverage-data
 	@set -e; for build in $(ADMISSION_BUILDS); do \
 	  for seed in $(ADMISSION_SEEDS); do \
 	    echo "admission $$build: seed $$seed"; \

@@ -37,7 +37,7 @@ $(EGRESS_UNIT_DIR)/units-%/tb_egress_units: $(EGRESS_UNIT_SOURCES)
 
 egress-models: $(foreach build,$(EGRESS_UNIT_BUILDS),$(EGRESS_UNIT_DIR)/units-$(build)/tb_egress_units)
 
-test-egress: egress-models | $(COVERAGE_DATA)
+test-egress: egress-models | coverage-data
 	@set -e; for build in $(EGRESS_UNIT_BUILDS); do \
 	  dir=$(EGRESS_UNIT_DIR)/units-$$build; \
 	  echo "test-egress $$build"; \

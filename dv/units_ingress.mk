@@ -20,7 +20,7 @@ $(INGRESS_DIR)/%/Vmv_ingress_tb: $(INGRESS_SOURCES) dv/units/ingress/sources.f
 
 ingress-models: $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb)
 
-test-ingress: ingress-models | $(COVERAGE_DATA)
+test-ingress: ingress-models | coverage-data
 	@set -e; for build in $(INGRESS_BUILDS); do for seed in $(INGRESS_SEEDS); do \
 	  log=$(INGRESS_DIR)/$$build.seed$$seed.log; \
 	  $(INGRESS_DIR)/$$build/Vmv_ingress_tb +seed=$$seed +cells=$(INGRESS_CELLS) $(call coverage_file,ingress-$$build-$$seed) >$$log 2>&1 \

@@ -18,7 +18,7 @@ $(VOQ_DIR)/%/Vmv_voq_tb: $(VOQ_SOURCES) dv/units/voq/sources.f
 
 voq-models: $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/Vmv_voq_tb)
 
-test-voq: voq-models | $(COVERAGE_DATA)
+test-voq: voq-models | coverage-data
 	@set -e; for build in $(VOQ_BUILDS); do for seed in $(VOQ_SEEDS); do \
 	  echo "voq $$build seed $$seed"; \
 	  $(VOQ_DIR)/$$build/Vmv_voq_tb +seed=$$seed +slots=$(VOQ_SLOTS) $(call coverage_file,voq-$$build-$$seed) >$(VOQ_DIR)/$$build.seed$$seed.log 2>&1 \

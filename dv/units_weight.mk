@@ -18,7 +18,7 @@ WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
 
 weight-models: $(foreach build,$(WEIGHT_BUILDS),$(WEIGHT_BUILD_DIR)/$(build)/Vtb_weight)
 
-test-weight: weight-models | $(COVERAGE_DATA)
+test-weight: weight-models | coverage-data
 	@set -e; for build in $(WEIGHT_BUILDS); do \
 	  echo "weight $$build"; \
 	  $(WEIGHT_BUILD_DIR)/$$build/Vtb_weight +verilator+seed+7 +verilator+rand+reset+2 $(call coverage_file,weight-$$build); \
