@@ -10,6 +10,13 @@ HALF_JOBS := $(shell n=$$(nproc); echo $$(( n / 2 > 2 ? n / 2 : 2 )))
 
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
 
+# Verilator takes about 7 GB for the large build, so on a shared machine its
+# lint and its model wait up to half an hour for that much free memory.
+LARGE_MEMORY_KB ?= 8000000
+wait_for_memory = for attempt in $$(seq 180); do \
+  [ $$(awk '/^MemAvailable/ {print $$2}' /proc/meminfo) -ge $(LARGE_MEMORY_KB) ] && break; \
+  [ $$attempt -eq 1 ] && echo "$@: waiting for $(LARGE_MEMORY_KB) kB of free memory"; sleep 10; done
+
 .PHONY: all lint $(LINT_TARGETS) elab test coverage formal mutants synth pnr clean
 
 all: lint test elab
@@ -18,7 +25,7 @@ lint: $(LINT_TARGETS)
 
 $(LINT_TARGETS): lint-%:
 	@echo "lint $*: verilator"
-	@$(VERILATOR) --lint-only -Wall rtl/lint.vlt -F rtl/$*.f --top-module mv_switch
+	@$(if $(filter large,$*),$(wait_for_memory);) $(VERILATOR) --lint-only -Wall rtl/lint.vlt -F rtl/$*.f --top-module mv_switch
 	@echo "lint $*: slang"
 	@$(SLANG) -q -F rtl/$*.f --top mv_switch
 

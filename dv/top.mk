@@ -26,6 +26,7 @@ topdv-large: $(TOPDV_DIR)/large/Vmv_switch
 $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 	@mkdir -p $(TOPDV_DIR)/$*
 	@echo "topdv: building the $* build"
+	@$(if $(filter large,$*),$(wait_for_memory))
 	@{ $(VERILATOR) $(TOPDV_VFLAGS) $(if $(filter small,$*),$(COVERAGE_FLAGS)) -Mdir $(TOPDV_DIR)/$* -o Vmv_switch \
 	  -CFLAGS -DMV_BUILD_$(shell echo $* | tr a-z A-Z) \
 	  $(TOPDV_RTL_ROOT)/rtl/lint.vlt dv/tb/hier.vlt -F $(TOPDV_RTL_ROOT)/rtl/$*.f $(TOPDV_CPP) && \
