@@ -241,9 +241,10 @@ def run_timed(command, cwd, timeout):
         timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
         output.seek(0)
         text = output.read().decode(errors="replace")
-    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    code = None if expired.is_set() else process.returncode
     return code, text, usage.ru_utime + usage.ru_stime
 
 
