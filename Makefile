@@ -48,11 +48,11 @@ TEST_ORDER := $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))
   $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 test: $(TEST_ORDER)
 
-# Make starts jobs in the order in which it walks the goals and only walks
-# again once every runnable target of a walk has started, so the small
+# Make starts jobs in the order in which it walks the goals and walks again
+# only once every runnable target of a walk has started, so the small
 # top-level cases would wait for every other model and for formal. Where make
-# test runs, the other models, elab and formal therefore wait for the small
-# model, and its cases start first.
+# test runs, every target that the walk reaches after the cases and that
+# could start at once therefore waits for the small model.
 SMALL_MODEL_FIRST := $(if $(filter test coverage,$(MAKECMDGOALS)),$(if $(filter test-top,$(TEST_TARGETS)),$(TOPDV_DIR)/small/Vmv_switch))
 ifneq ($(SMALL_MODEL_FIRST),)
 $(TOPDV_DIR)/large/Vmv_switch \
@@ -62,7 +62,7 @@ $(TOPDV_DIR)/large/Vmv_switch \
   $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb) \
   $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/Vmv_voq_tb) \
   $(foreach build,$(WEIGHT_BUILDS),$(WEIGHT_BUILD_DIR)/$(build)/Vtb_weight) \
-  elab formal-proofs: | $(SMALL_MODEL_FIRST)
+  sched-venv elab formal-proofs: | $(SMALL_MODEL_FIRST)
 endif
 
 # The lint of the large build and the large model need about 7 GB each in
