@@ -51,10 +51,14 @@ test: $(TEST_ORDER)
 # Make starts jobs in the order in which it walks the goals and walks again
 # only once every runnable target of a walk has started, so the small
 # top-level cases would wait for every other model and for formal. Where make
-# test runs, every target that the walk reaches after the cases and that
-# could start at once therefore waits for the small model.
-SMALL_MODEL_FIRST := $(if $(filter test coverage,$(MAKECMDGOALS)),$(if $(filter test-top,$(TEST_TARGETS)),$(TOPDV_DIR)/small/Vmv_switch))
-ifneq ($(SMALL_MODEL_FIRST),)
+# test runs, every target that the walk reaches after the cases therefore
+# waits for the small model, and for the large lint where lint runs, and the
+# coverage data folder is made before the small model so that nothing holds
+# the walk ahead of the cases.
+SMALL_MODEL := $(if $(filter test coverage,$(MAKECMDGOALS)),$(if $(filter test-top,$(TEST_TARGETS)),$(TOPDV_DIR)/small/Vmv_switch))
+FIRST_JOBS := $(if $(SMALL_MODEL),$(SMALL_MODEL) $(if $(filter lint,$(MAKECMDGOALS)),$(filter lint-large,$(LINT_TARGETS))))
+ifneq ($(SMALL_MODEL),)
+$(SMALL_MODEL): | coverage-data
 $(TOPDV_DIR)/large/Vmv_switch \
   $(foreach build,$(sort $(SCHED_BUILDS) $(SCHED_TARGET)),$(SCHED_BUILD)/$(build)/Vsched) \
   $(foreach build,$(ADMISSION_BUILDS),$(ADMISSION_DIR)/$(build)/tb_admission) \
@@ -62,7 +66,7 @@ $(TOPDV_DIR)/large/Vmv_switch \
   $(foreach build,$(INGRESS_BUILDS),$(INGRESS_DIR)/$(build)/Vmv_ingress_tb) \
   $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/Vmv_voq_tb) \
   $(foreach build,$(WEIGHT_BUILDS),$(WEIGHT_BUILD_DIR)/$(build)/Vtb_weight) \
-  sched-venv elab formal-proofs: | $(SMALL_MODEL_FIRST)
+  sched-venv elab formal-proofs: | $(FIRST_JOBS)
 endif
 
 # The lint of the large build and the large model need about 7 GB each in
