@@ -66,6 +66,16 @@ equiv_status -assert
 EQUIV_DEPTH = 2
 
 
+REPORT_LOCK = threading.Lock()
+
+
+def report(message):
+    # one write per line, so that the lines of the two workers never run together
+    with REPORT_LOCK:
+        sys.stdout.write(message + "\n")
+        sys.stdout.flush()
+
+
 def load_equivalent():
     # method, then the unit or the SymbiYosys file, then the modules the
     # mutant leaves alone, which both sides keep as the same black boxes, or
@@ -222,7 +232,7 @@ def repository_copy(folder):
 def mutated_copy(folder, row):
     copy = repository_copy(folder)
     if not apply(copy, row):
-        print(f"{row['id']} line gone: {row['file']}:{row['line']}", flush=True)
+        report(f"{row['id']} line gone: {row['file']}:{row['line']}")
         return None
     return copy
 
@@ -313,10 +323,10 @@ class Baselines:
                 status, _stage, output, cpu = run_stages(self.copies[test], test, self.timeout, plan)
                 label = f"baseline {test}" + (f" ({describe(stage)})" if stage[1] else "")
                 if status == "pass":
-                    print(f"{label}: pass, {time.time() - start:.0f} s wall, {cpu:.0f} s CPU", flush=True)
+                    report(f"{label}: pass, {time.time() - start:.0f} s wall, {cpu:.0f} s CPU")
                 else:
                     tail = "\n".join(output.splitlines()[-20:])
-                    print(f"{label}: FAIL ({status})\n{tail}", flush=True)
+                    report(f"{label}: FAIL ({status})\n{tail}")
                 self.results[key] = status == "pass"
             return self.results[key]
 
@@ -336,11 +346,10 @@ def run_one(row, timeout, baselines):
             names = {"sby": "SymbiYosys", "eqy": "eqy", "equiv": "yosys equiv_simple"}
             how = f"{target} {' '.join(extra)}" if method == "sby" else f"on {target}"
             if prove_equivalent(copy, row, method, target, extra, timeout):
-                print(f"{row['id']} proved equivalent by {names[method]} {how} in {time.time() - start:.0f} s, "
-                      f"{row['test']} not run", flush=True)
+                report(f"{row['id']} proved equivalent by {names[method]} {how} in {time.time() - start:.0f} s, "
+                       f"{row['test']} not run")
                 return "equivalent"
-            print(f"{row['id']} equivalence by {names[method]} {how} not proved after {time.time() - start:.0f} s",
-                  flush=True)
+            report(f"{row['id']} equivalence by {names[method]} {how} not proved after {time.time() - start:.0f} s")
 
         # a mutant that does not build is no kill, and a failing stage ends the run
         start = time.time()
@@ -348,18 +357,18 @@ def run_one(row, timeout, baselines):
         settings = f" ({describe(stage)})" if stage and stage[1] else ""
         spent = f"{time.time() - start:.0f} s wall, {cpu:.0f} s CPU"
         if status == "unbuilt":
-            print(f"{row['id']} does not build{settings}, {spent}", flush=True)
+            report(f"{row['id']} does not build{settings}, {spent}")
             return "unbuilt"
         if status == "timeout":
-            print(f"{row['id']} timed out in {row['test']}{settings}, {spent}", flush=True)
+            report(f"{row['id']} timed out in {row['test']}{settings}, {spent}")
             return "timeout"
         if status == "pass":
-            print(f"{row['id']} survived {row['test']}, {spent}", flush=True)
+            report(f"{row['id']} survived {row['test']}, {spent}")
             return "survived"
         if not baselines.passes(row["test"], stage):
-            print(f"{row['id']} failed {row['test']}{settings}, which fails on the design too, {spent}", flush=True)
+            report(f"{row['id']} failed {row['test']}{settings}, which fails on the design too, {spent}")
             return "baseline"
-        print(f"{row['id']} killed by {row['test']}{settings}, {spent}", flush=True)
+        report(f"{row['id']} killed by {row['test']}{settings}, {spent}")
         return "killed"
 
 
@@ -376,8 +385,7 @@ def prove_only(row, timeout):
         after = resource.getrusage(resource.RUSAGE_CHILDREN)
         cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
         outcome = "proved equivalent" if proved else "not proved"
-        print(f"{row['id']} {outcome} by {method} on {target}, {time.time() - start:.0f} s wall, {cpu:.0f} s CPU",
-              flush=True)
+        report(f"{row['id']} {outcome} by {method} on {target}, {time.time() - start:.0f} s wall, {cpu:.0f} s CPU")
         return proved
 
 
