@@ -1348,10 +1348,10 @@ listed known failures.
 Test time
 ---------
 
-``make test`` first builds the small top-level model on every job, because
-its cases are the longest chain of the run. It then runs ``test-top``,
+``make test`` has every test target as a prerequisite, the small
+top-level cases first because they are the longest chain of the run, then
 ``test-top-large-short``, ``test-sched``, ``test-weight`` and the other unit
-targets side by side. Every model is verilated on its own and compiled by a
+targets, and make runs them side by side as jobs free up. Every model is verilated on its own and compiled by a
 recursive make that takes its jobs from the calling make, so ``make -j2``
 compiles at most two files at once, and a model is rebuilt only when one of
 its sources changes. The runner of the top-level cases takes one job and
@@ -1556,15 +1556,23 @@ CI run
 ~~~~~~
 
 ``.ci/run`` runs ``make -j$(nproc) lint test elab formal coverage
-mutants``, and the top-level case runners and the mutant copies take half
-the cores each, at least two (``TOPDV_JOBS`` and ``MUTANT_JOBS``). CI
-stops a run after 120 minutes, and the run is budgeted at 75 minutes on
-two cores, which the run of the current design below misses by 2.1
-minutes. Make starts ``lint`` and ``test`` first and then ``elab`` and
-``formal`` as jobs free up. ``coverage`` reports once ``test`` has passed,
-and ``mutants`` waits for ``test``, so that the baseline copies and the
-mutant copies find the unmutated objects in ccache. ``formal`` runs its
-tasks two at a time, the longest first.
+mutants``. The lint of each build and every test target are prerequisites
+of this one make, so one job server shares the jobs among all of them.
+Make starts the three lints and the small top-level model first, then the
+small cases, and once the lint of the large build is done the large model,
+``test-sched``, ``test-weight`` and the other benches, ``elab``,
+``formal`` and ``mutants``, in that order. The case runners and the mutant copies take half the cores
+each, at least two (``TOPDV_JOBS`` and ``MUTANT_JOBS``), and ``formal``
+runs its tasks two at a time, the longest first. ``coverage`` reports once
+``test`` has passed. The mutants start once the unit and scheduler models
+are built, so that their copies find the unmutated objects in ccache. CI
+stops a run after 120 minutes, and the run is budgeted at 60 minutes on
+two cores.
+
+Verilator needs about 7 GB for the large build, in its lint as in its
+model. The model therefore waits for the lint where both run, and each of
+them waits up to half an hour until 8 GB are free (``LARGE_MEMORY_KB``),
+which on a machine of its own never happens.
 
 These choices shorten the run without changing what it checks:
 
@@ -1578,7 +1586,12 @@ These choices shorten the run without changing what it checks:
   test that the design passes (every such row survived its whole test in
   earlier runs before it was listed). A row whose proof fails runs its
   test like any other row;
-* the copies and the baselines compile through the ccache of the run;
+* a killed row's failing stage is run on an unmutated copy once, instead
+  of every stage of every test before the first row. In a run of ``make
+  mutants`` alone, every killed row stopped at the first stage of its test
+  (the formal build, or the small build with its first seed or test), so
+  the design ran six short stages;
+* the mutant and baseline copies compile through the ccache of the run;
 * the queue manager checker registers its two order results, so that
   Verilator samples two flags rather than the ring of every list at each
   evaluation (``unicast_short_large`` fell from 291 to 24 CPU seconds).
@@ -1593,12 +1606,71 @@ shortened. ``make elab`` leaves out the large build. Read without
 still in its SystemVerilog frontend after ten minutes wall and 3.2 CPU
 minutes, with 4.8 GB resident, and was stopped.
 
+The schedule was measured piece by piece on cores 0 and 1 while the rest
+of the machine carried a layout and synthesis runs (load average 13 to
+27), so CPU seconds (user and system) are the measure there and wall times
+are not comparable between rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - measured
+     - outcome
+   * - lint of the large build
+     - 317 to 336 CPU seconds and 7.08 GB. Verilator 5.052 runs its whole
+       pipeline up to the C++ emit under ``--lint-only`` (185 of 1,119 s
+       wall in the emit stage)
+     - kept, no cheaper check with the same warnings was found
+   * - top-level models verilated with ``-Wall`` in place of the lint
+     - the hierarchical small model stopped on nine ``UNUSEDSIGNAL``
+       warnings for interface members inside the tile block (such as
+       ``slot_start`` of ``mv_slot_if``), which the flat lint does not
+       report. The lint takes 25 CPU seconds for the small build and 10 for
+       the formal build
+     - not taken, the warnings differ
+   * - small top-level model at ``-O2`` with counters
+     - compile 479 CPU seconds against 205 at ``-O1`` (Test time).
+       ``uniform_unicast_small``, ``share7_small`` and
+       ``flow_reaction_max_small`` together 158.5 CPU seconds against 166.0
+     - not taken, the compile costs more than the cases save
+   * - mutant baselines
+     - six first stages (one per test) on the design, 93 CPU seconds, in
+       place of the six tests in full. The whole table then took 880 CPU
+       seconds for the killed rows, the two waived survivors and the
+       baselines, besides the proofs
+     - taken
+   * - stage order of a row
+     - each of the 40 killed rows stopped at the first stage of its test
+     - nothing to gain
+   * - proofs of M21, M36 and M44 on ``mv_weight_gen``
+     - 177 CPU seconds for M21, 90% of it in ``equiv_simple``. The design
+       side reads in 2.5 s
+     - nothing to share between the rows
+   * - ``make elab``
+     - 51 CPU seconds for both builds
+     -
+   * - ccache in a mutant copy
+     - the small scheduler model hit 33 of 33 objects, 4.6 CPU seconds
+       against 47 for the first build
+     - already shared
+   * - make's walk order
+     - with every target in one make but no rule for the order, the small
+       cases started 15.4 minutes into the run, after every unit model,
+       ``elab`` and ``formal``, because make starts the runnable targets of
+       one walk before it walks again
+     - the other models, ``elab`` and ``formal`` wait for the small model
+       and the large lint
+
 Each timed run below was made under ``taskset -c 0,1`` on a clean clone
 (``git clone``, then ``env HOME=$(mktemp -d) TMPDIR=$(mktemp -d) bash
 .ci/run``, so that ccache and the SciPy environment started empty), on the
 shared eight-core machine. During the first two the large-build cases and
-synthesis ran on cores 2 to 7 (load average 10 to 16). The run of the current design had the machine to itself apart from short
-builds (load average 2 to 4).
+synthesis ran on cores 2 to 7 (load average 10 to 16). The third had the
+machine to itself apart from short builds (load average 2 to 4). During the
+fourth a layout, synthesis runs and other builds ran on the machine (load
+average 6.7 to 17.1), and its whole run took 5,621 CPU seconds (user and
+system).
 
 .. list-table::
    :header-rows: 1
@@ -1619,13 +1691,22 @@ builds (load average 2 to 4).
      - ``lint``, ``test``, ``elab``, ``formal`` and ``coverage`` passed in
        58.5 minutes (the 55 small-build cases 2,447 CPU seconds), then the
        run was stopped in ``mutants`` to time the current design
-   * - current
+   * - current, before the schedule below
      - 4,625 s (77.1 minutes)
      - lint of the three builds 11.8, the 55 small-build cases 31.9 (1,539 s wall, 2,294 CPU seconds with coverage counters), ``formal`` 39.3, ``unicast_short_large`` 49.5, ``coverage`` 53.5, ``mutants`` 77.1 (53 rows: 40 killed, 11 proved equivalent, 2 waived)
+   * - current, one make for the whole run and mutant baselines of the
+       failing stages only
+     - 3,172 s (52.9 minutes)
+     - lint of the three builds 6.9 (the large build 330 CPU seconds in
+       Verilator), the 55 small-build cases 27.1 (1,373 s wall, 1,693 CPU
+       seconds with coverage counters), ``unicast_short_large`` 37.4,
+       ``formal`` 40.5, ``coverage`` 43.4, ``mutants`` from 41.9 to 52.9
+       (53 rows: 40 killed, 11 proved equivalent, 2 waived)
 
-The requirement's aim of half an hour on CI is not met on two cores. The
-small-build cases, the lint of the large build, the large model of
-``test-top-large-short`` and the mutant rows are the largest parts.
+The run meets its budget of 60 minutes on two cores, but not the
+requirement's aim of half an hour. The small-build cases, the lint of the
+large build, the large model of ``test-top-large-short`` and the three
+proofs on ``mv_weight_gen`` are the largest parts.
 
 With the default jobs, the CI service ran ``.ci/run`` on the design before
 the checker change in 1,700 s, on a machine whose core count is not known
@@ -2216,14 +2297,16 @@ build and one seed at a time for the unit testbenches and one build and
 one test at a time for the scheduler testbench, whose target run on 10,000
 matrices is a stage of its own and whose known-issue case is left out. The
 formal build comes first, then the small build and then the large one. The
-stages of a test together run exactly what its make target runs. Each
-selected test first runs all its stages on an unmutated copy, and the run
-stops if a stage fails. Every row is then applied to its own copy of the
-repository and run stage by stage. A stage builds only the model it runs,
-and the row is killed at the first stage whose test fails, so only a
-survivor runs the whole test. A row whose model does not build, that times
-out (an hour for all its stages, ``--timeout``) or that has lost its line is a failure
-of the run, never a kill. The copies compile through the same ccache as
+stages of a test together run exactly what its make target runs. Every
+row is applied to its own copy of the repository and run stage by stage. A
+stage builds only the model it runs, and the row stops at the first stage
+whose test fails, so only a survivor runs the whole test. That stage is
+then run on an unmutated copy of the repository, once for all the rows
+that stop there, and the row counts as killed only when the design passes
+it. A row whose model does not build, that times out (an hour for all its
+stages, ``--timeout``), that has lost its line or whose stage also fails
+on the design is a failure of the run, never a kill. Each row prints its
+wall and CPU time. The copies compile through the same ccache as
 the worktree and recompile only the generated files that differ. Verilator
 numbers its temporaries over the whole model, so one changed line still
 changes about half of them (25 of 52 files for each of two egress rows on
