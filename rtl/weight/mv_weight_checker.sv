@@ -22,7 +22,8 @@ module mv_weight_checker
     input slot_count_t span_full,
     input logic served_phase,
     input logic [Entries-1:0] waiting,
-    input logic [StampWidth-1:0] waiting_since[Entries],
+    input logic [Entries-1:0] wait_start,
+    input logic [StampWidth-1:0] wait_slots[Entries],
     input logic key_stage_valid,
     input logic [RateWidth-1:0] rate,
     input logic [RateWidth-1:0] rate_floor
@@ -57,6 +58,21 @@ module mv_weight_checker
   assert property (@(posedge clk) disable iff (!rst_n || clearing)
       visit_read && (arrivals != '0) |-> (span_full != '0) && (span_full <= interval_full))
   else $error("arrival span %0d outside the visit interval %0d", span_full, interval_full);
+
+  // the wait counter matches the slot count since the head change
+  logic [StampWidth-1:0] waiting_since[Entries];
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (wait_start[entry]) waiting_since[entry] <= slot_count[StampWidth-1:0];
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_wait
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[entry] |-> wait_slots[entry] == slot_count[StampWidth-1:0] - waiting_since[entry])
+    else $error("wait count of entry %0d off the slot count", entry);
+  end
 
   // phase 1 goes to the head change that has waited longest
   logic [Entries-1:0] served_open;
@@ -141,7 +157,8 @@ bind mv_weight_lane mv_weight_checker #(
     .span_full      (span_full),
     .served_phase   (served_slot),
     .waiting        (waiting_q),
-    .waiting_since  (waiting_since_q),
+    .wait_start     (wait_start),
+    .wait_slots     (wait_q),
     .key_stage_valid(stage_valid_q[WriteStage]),
     .rate           (key_rate_q),
     .rate_floor     (rate_floor)

@@ -145,7 +145,9 @@ module mv_weight_lane
 
   // head changes waiting for phase 1, left once a visit samples the length after them
   logic [Entries-1:0] waiting_q;
-  stamp_t waiting_since_q[Entries];
+  logic [Entries-1:0] wait_start;
+  logic slot_end;
+  stamp_t wait_q[Entries];
   logic [Entries-1:0] sampled;
   logic [Entries-1:0] next_waiting;
   stamp_t waited[Entries];
@@ -171,9 +173,18 @@ module mv_weight_lane
     end
   end
 
+  // wait in slots, counted at the slot's last phase so that no subtraction
+  // of the slot count lies in front of the oldest-pick tree
+  assign wait_start = head_hit & ~waiting_q;
+  assign slot_end   = (phase == phase_t'(SlotCycles - 1));
+
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < Entries; entry++) begin
-      if (head_hit[entry] && !waiting_q[entry]) waiting_since_q[entry] <= slot_count[StampWidth-1:0];
+      if (wait_start[entry]) begin
+        wait_q[entry] <= slot_end ? stamp_t'(1) : '0;
+      end else if (slot_end) begin
+        wait_q[entry] <= wait_q[entry] + stamp_t'(1);
+      end
     end
   end
 
@@ -183,8 +194,7 @@ module mv_weight_lane
     for (int entry = 0; entry < Entries; entry++) begin
       next_waiting[entry] = (waiting_q[entry] || head_hit[entry]) && !in_flight[entry]
           && (clearing_q || (refresh_q != entry_index_t'(entry)));
-      waited[entry] = (next_waiting[entry] && waiting_q[entry]) ?
-          slot_count[StampWidth-1:0] - waiting_since_q[entry] : '0;
+      waited[entry] = (next_waiting[entry] && waiting_q[entry]) ? wait_q[entry] : '0;
       longest[Entries+entry] = waited[entry];
     end
     longest[0] = '0;
