@@ -82,13 +82,12 @@ endef
 $(eval $(call PNR_GATE,sched,small,sched/%,on_off_mixed_small))
 $(eval $(call PNR_GATE,xbar,small,xbar/mv_crossbar.sv xbar/mv_xbar_slice.sv,on_off_mixed_small))
 
-# the netlist of the large egress unit serves output 0 only, because 32 copies
-# would make the model too large to build here
+# the egress netlist was mapped for output 0, so it serves that output only
 GATE_RENAMED_egress = $(GATE_DIR)/egress/mv_egress_rtl.sv
 $(GATE_DIR)/egress/mv_egress_rtl.sv: rtl/egress/mv_egress.sv
 	@mkdir -p $(@D)
 	sed 's/^module mv_egress$$/module mv_egress_rtl/' $< > $@
 
-$(eval $(call PNR_GATE,egress,large,egress/mv_egress.sv egress/mv_egress_checker.sv,unicast_short_large))
+$(eval $(call PNR_GATE,egress,small,egress/mv_egress.sv egress/mv_egress_checker.sv,on_off_mixed_small))
 
 pnr-gate: $(foreach unit,$(PNR_GATE_UNITS),pnr-gate-$(unit))

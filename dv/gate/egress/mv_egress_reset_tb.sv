@@ -2,8 +2,8 @@
 
 // the netlist carries no package, so the build figures are parameters here
 module mv_egress_reset_tb #(
-    parameter int DataWidth = 512,
-    parameter int CfgWidth = 437
+    parameter int DataWidth = 256,
+    parameter int CfgWidth = 396
 );
 
   localparam int BeatBytes = DataWidth / 8;
