@@ -11,6 +11,7 @@ NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"cells (\d+) macros (\d+)$")
 AREA = re.compile(r"Design area (-?[0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?$")
+RESOURCES = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 
 
 class ReportError(Exception):
@@ -58,6 +59,18 @@ def last_match(path, pattern, what):
     return found
 
 
+def step_resources(logs):
+    steps = sorted(entry for entry in os.listdir(logs) if entry.endswith(".log") and not entry.endswith(".tmp.log"))
+    if not steps:
+        raise ReportError(f"no step logs in {logs}")
+    seconds, peak = 0.0, 0
+    for step in steps:
+        found = last_match(os.path.join(logs, step), RESOURCES, "elapsed time and peak memory")
+        seconds += int(found[1] or 0) * 3600 + int(found[2]) * 60 + float(found[3])
+        peak = max(peak, int(found[4]))
+    return seconds, peak
+
+
 def check_block(name, work):
     logs = os.path.join(work, "logs", "asap7", name, "base")
     reports = os.path.join(work, "reports", "asap7", name, "base")
@@ -66,6 +79,7 @@ def check_block(name, work):
     figures["area"], figures["utilization"] = float(area[1]), float(area[2])
     drc = last_match(os.path.join(logs, "5_2_route.log"), VIOLATIONS, "router violation count")
     figures["drc"] = int(drc[1])
+    figures["seconds"], figures["peak"] = step_resources(logs)
     return figures
 
 
@@ -76,7 +90,7 @@ def main():
 
     failed = False
     print(f"{'block':8} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} {'nets':>7} {'unrouted':>8} "
-          f"{'drc':>4} {'setup WC':>9} {'fail':>5} {'hold BC':>8} {'fail':>5}  result")
+          f"{'drc':>4} {'setup WC':>9} {'fail':>5} {'hold BC':>8} {'fail':>5} {'hours':>5} {'GB':>5}  result")
     for run in arguments.runs:
         name, _, work = run.partition("=")
         try:
@@ -92,7 +106,8 @@ def main():
         failed |= not passed
         print(f"{name:8} {figures['cells']:7d} {figures['macros']:6d} {figures['area']:9.0f} "
               f"{figures['utilization']:4.0f}% {figures['nets']:7d} {figures['unrouted']:8d} {figures['drc']:4d} "
-              f"{setup[0]:9.1f} {setup[1]:5d} {hold[0]:8.1f} {hold[1]:5d}  {'PASS' if passed else 'FAIL'}")
+              f"{setup[0]:9.1f} {setup[1]:5d} {hold[0]:8.1f} {hold[1]:5d} {figures['seconds'] / 3600:5.2f} "
+              f"{figures['peak'] / 1024 ** 2:5.1f}  {'PASS' if passed else 'FAIL'}")
     return 1 if failed else 0
 
 
