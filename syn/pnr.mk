@@ -1,5 +1,7 @@
 PNR_DIR = $(BUILD_DIR)/pnr
-PNR_BLOCKS ?= egress sched xbar
+# the input tile is laid out unit by unit, because it is far above 40,000 cells
+PNR_TILE_UNITS = ingress admission voq weight cellread
+PNR_BLOCKS ?= egress sched xbar $(PNR_TILE_UNITS)
 GATE_DIR = $(BUILD_DIR)/gate
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -14,7 +16,7 @@ GATE_VERILATOR_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate
 # the cell models warn on their timing checks, so warnings do not stop the build
 GATE_VFLAGS = $(TOPDV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 
-.PHONY: pnr pnr-layout pnr-check pnr-gate pnr-synth-switch
+.PHONY: pnr pnr-layout pnr-check pnr-gate pnr-synth-switch pnr-synth-tile
 
 # the gate checks use the netlists of the layout runs, so they start after them
 pnr:
@@ -38,6 +40,9 @@ pnr-check:
 # too large to lay out on this machine
 pnr-synth-switch:
 	syn/pnr/run_pnr.sh switch $(PNR_DIR)/switch synth
+
+pnr-synth-tile:
+	syn/pnr/run_pnr.sh tile $(PNR_DIR)/tile synth
 
 # A unit's synthesized netlist takes the place of its rtl in the switch, which
 # then runs one top-level case. The netlist also goes through reset in Icarus

@@ -1,0 +1,11 @@
+MV_ROOT ?= $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+
+export DESIGN_NAME = mv_weight_pnr_top
+export DESIGN_NICKNAME = weight
+
+include $(MV_ROOT)/syn/pnr/tile.mk
+
+export VERILOG_FILES = $(MV_TILE_SOURCES) $(MV_ROOT)/syn/pnr/weight/mv_weight_pnr_top.sv
+export SDC_FILE = $(MV_ROOT)/syn/pnr/weight/constraints.sdc
+
+include $(MV_ROOT)/syn/pnr/layout.mk
