@@ -18,4 +18,9 @@ export VERILOG_FILES = \
 export VERILOG_DEFINES = -DMV_BUILD_PNR -DMV_RAM_SP_64X256
 export SDC_FILE = $(MV_ROOT)/syn/pnr/switch/constraints.sdc
 
+# every unit keeps its own module, so the synthesis report counts cells by
+# unit, and identical instances are mapped once
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(MV_ROOT)/syn/pnr/switch/fold.tcl
+
 include $(MV_ROOT)/syn/pnr/layout.mk
