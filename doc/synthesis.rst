@@ -705,12 +705,15 @@ module (``SYNTH_HIERARCHICAL`` with a minimum keep size of 0).
 Layout
 ------
 
-``make pnr`` lays out three units with the stock OpenROAD flow on ASAP7 and
+``make pnr`` lays out eight blocks with the stock OpenROAD flow on ASAP7 and
 checks each result. Every block has its own directory under ``syn/pnr/``
-with a ``config.mk`` and an SDC, and uses the wrapper of its synthesis run.
-The blocks run one after the other (``make pnr-layout``), each with 3 threads,
-and ``make pnr-check`` reads the sign-off figures from the reports of the
-flow. Layout output stays in ``build/pnr/``.
+with a ``config.mk`` and an SDC. The scheduler, the crossbar and the egress
+unit use the wrappers of their synthesis runs, and each unit of the input
+tile has a wrapper of its own in its layout directory. The blocks run one
+after the other (``make pnr-layout``), with 3 threads unless ``NUM_CORES``
+is set, and ``make pnr-check`` reads the sign-off figures of every block in
+``PNR_BLOCKS`` from the reports of the flow. Layout output stays in
+``build/pnr/``.
 
 .. list-table::
    :header-rows: 1
@@ -719,37 +722,218 @@ flow. Layout output stays in ``build/pnr/``.
      - build
      - design
      - size
+     - cells
      - macros
    * - ``egress``
-     - large
+     - small
      - ``mv_egress`` (output 0)
-     - 512-bit beats, 64 cells
+     - 256-bit beats, 64 cells
+     - 37,278
      - 16 ``fakeregfile_128x64``
    * - ``sched``
      - small
      - ``mv_scheduler``
      - 8 ports, 3 engines
+     - 29,460
      - none
    * - ``xbar``
      - small
      - ``mv_crossbar``
      - 8 slices of 256 bits
+     - 46,056
      - none
+   * - ``ingress``
+     - layout
+     - ``mv_ingress``, ``mv_replicator`` and ``mv_group_table``
+     - 16 groups
+     - 11,855
+     - none
+   * - ``admission``
+     - layout
+     - ``mv_admission`` with its free list and reference counts
+     - 64 cells
+     - 18,253
+     - none
+   * - ``voq``
+     - layout
+     - ``mv_voq_mgr``
+     - 32 queues
+     - 27,954
+     - none
+   * - ``weight``
+     - layout
+     - ``mv_weight_gen``
+     - one lane of 32 queues
+     - 51,990
+     - none
+   * - ``cellread``
+     - layout
+     - ``mv_cell_buffer`` and ``mv_cell_read``
+     - 64 cells of 8 beats
+     - 3,344
+     - 8 ``fakeram7_64x256``
 
-The whole switch is not laid out. Its smallest useful build has 4 ports of
+The cell counts are those of the synthesis step of each layout run, macros
+included. The layout build (``MV_BUILD_PNR``, ``rtl/pnr.f``) has 4 ports of
 256 bits, 64 buffer cells per input (one ``fakeram7_64x256`` per beat bank),
-8 egress cells and 16 groups (``MV_BUILD_PNR``, ``rtl/pnr.f``). Yosys hands
-535,078 gates of it to the mapper (``make pnr-synth-switch``), so the mapped
-netlist is far past the 40,000 cells above which the requirements lay a
-block out at a reduced size or unit by unit. The mapping was stopped after
-20 minutes. The scheduler and the crossbar are therefore laid out one at a
-time at the sizes of the small build, the smallest they have (the crossbar
-keeps 46,056 cells there), and the egress unit at the
-full size of the large build (39,833 cells, ``make synth-egress``). The small
-egress unit has the same logic on narrower beats and gets no run of its own.
-The input tile is not laid out. The small tile keeps a
-quarter of the 256 queues and weight entries of the large tile, which holds
-462,272 cells (``make synth-tile``), so it is far above the limit as well.
+8 egress cells and 16 groups. It is the smallest useful build of the whole
+switch, and it maps to 633,475 cells (``make pnr-synth-switch``), far past
+the 40,000 cells above which the requirements lay a block out at a reduced
+size or unit by unit. The switch is therefore not laid out whole.
+
+The scheduler and the crossbar are laid out at the sizes of the small build,
+the smallest they have, and the crossbar still holds 46,056 cells there. The
+egress unit is laid out at the small build's 256-bit beat. At the large
+build's 512-bit beat (39,833 cells) its detailed routing did not finish in
+the time that a run had on the shared machine (see Earlier runs below).
+
+The input tile of the layout build holds 115,206 cells (``make
+pnr-synth-tile``). That is far above 40,000 cells, and above the roughly
+60,000 cells that one layout run can take in the 23 GB of the machine (about
+18 GB at that size), so the tile is laid out unit by unit at the layout
+build's size. Each wrapper (``syn/pnr/<block>/mv_<block>_pnr_top.sv``)
+connects its unit to local bundles as the tile does, with row 0 standing for
+the unit's own input, and brings the unit's side of every bundle out as flat
+ports. The ingress block also holds the replicator and the group table,
+which serves the other three inputs through its ``peer_`` ports. It keeps a
+bundle of its own for the table, because the ingress unit drives the whole
+request vector of its bundle. The cell buffer is laid out with the cell read
+unit. The weight generator is the largest unit at 51,990 cells, and its run
+must have the machine to itself.
+
+Whole switch and input tile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-synth-switch`` and ``make pnr-synth-tile`` run the synthesis step
+of the layout flow on the layout build and keep the hierarchy, so the
+report of Yosys counts cells by module. Modules below 1,000 NAND2
+equivalents (the platform's ``SYNTH_MINIMUM_KEEP_SIZE``) are flattened into
+their parents. For the switch, ``syn/pnr/switch/fold.tcl`` folds every set of
+modules of one name that elaborated alike into one module, leaves first, so
+the four tiles and the four crossbar slices are each mapped once.
+
+The egress units cannot be folded, because each keeps its own index, and
+cannot be kept either. Each drives the whole of the shared statistics,
+credit and flush bundles, with x on the rows of the other outputs, so four
+kept modules drive the same nets and fail the final check of the flow.
+Flattened as they are, they lose their own drivers to the x, because Yosys
+resolves a conflict with a constant in favour of the constant. The fold
+script therefore turns those x drivers into open wires and flattens the
+egress units into ``mv_switch``. Their beat buffers and deficit round robin
+stay modules of their own.
+
+The switch run took 13.3 minutes and 3.5 GB, and the tile run 8.1 minutes
+and 0.6 GB.
+
+.. list-table:: Whole switch of the layout build by module
+   :header-rows: 1
+
+   * - module
+     - instances
+     - cells each
+     - cells
+     - area (um2)
+   * - ``mv_weight_gen`` (one lane)
+     - 4
+     - 53,316
+     - 213,264
+     - 27,860
+   * - ``mv_voq_mgr``
+     - 4
+     - 28,679
+     - 114,716
+     - 15,356
+   * - ``mv_admission`` with free list and reference counts
+     - 4
+     - 18,570
+     - 74,280
+     - 10,014
+   * - ``mv_ingress`` with its elastic buffer
+     - 4
+     - 11,411
+     - 45,644
+     - 6,597
+   * - ``mv_cell_buffer`` (8 macros each)
+     - 4
+     - 3,310
+     - 13,240
+     - 49,888
+   * - ``mv_csr`` with the statistics counters
+     - 1
+     - 67,520
+     - 67,520
+     - 9,635
+   * - ``mv_egress_drr``
+     - 4
+     - 12,509
+     - 50,036
+     - 5,655
+   * - egress beat buffer (4 ``fakeregfile_64x64`` each)
+     - 4
+     - 5
+     - 20
+     - 3,669
+   * - ``mv_xbar_slice``
+     - 4
+     - 4,489
+     - 17,956
+     - 2,432
+   * - ``mv_scheduler``
+     - 1
+     - 6,277
+     - 6,277
+     - 810
+   * - ``mv_switch`` (the rest of the egress units, the replicators, cell
+       read units, group table, slot timer, flush control and crossbar
+       selection)
+     - 1
+     - 30,522
+     - 30,522
+     - 4,048
+   * - total
+     -
+     -
+     - 633,475
+     - 135,964
+
+The 48 macros take 52,227 um2 of the area. The four input tiles hold
+461,144 cells in their kept modules, 73% of the switch. The statistics
+counters of ``mv_csr`` (62,559 cells) are flops in this build, as are the
+weight lane's state memory (13,736 cells) and the next pointers of the queue
+manager, because each of these memories holds 4,096 bits or fewer.
+
+.. list-table:: Input tile of the layout build by unit
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+   * - ``mv_weight_gen`` (lane 20,116, rate decay 13,156, state memory
+       14,218, logarithms 1,245, selection 4,798)
+     - 53,533
+     - 6,988
+   * - ``mv_voq_mgr``
+     - 28,064
+     - 3,776
+   * - ``mv_admission`` (free list 4,288, reference counts 4,607)
+     - 18,743
+     - 2,535
+   * - ``mv_ingress`` (elastic buffer 8,280)
+     - 11,435
+     - 1,656
+   * - ``mv_cell_buffer`` (8 ``fakeram7_64x256``)
+     - 3,310
+     - 12,472
+   * - ``mv_replicator``, ``mv_cell_read`` and the wrapper
+     - 121
+     - 19
+   * - total
+     - 115,206
+     - 27,446
+
+The laid-out units hold slightly different counts, because each is mapped
+flat on its own, and the ingress block adds the replicator and the group
+table.
 
 Constraints
 ~~~~~~~~~~~
@@ -774,9 +958,33 @@ The delays are taken from the clock at one register of the block
 (``-reference_pin``), which stands for the registers of the neighbouring
 units on the same clock tree. After clock tree synthesis that register sees
 the insertion delay of the tree, so a port path is timed like a path between
-two registers of the switch. The reference registers are ``sent_q`` in the
-egress unit, ``match_valid_q[0]`` in the scheduler and ``commit_valid_q`` of
-slice 0 in the crossbar. No timing exception is set.
+two registers of the switch. No timing exception is set. The reference
+registers are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - reference register
+   * - ``egress``
+     - ``sent_q``
+   * - ``sched``
+     - ``match_valid_q[0]``
+   * - ``xbar``
+     - ``commit_valid_q`` of slice 0
+   * - ``ingress``
+     - ``in_cell_q`` of ``u_ingress``
+   * - ``admission``
+     - ``answer_valid_q``
+   * - ``voq``
+     - ``voq_len_q``
+   * - ``weight``
+     - ``voq_key_q``
+   * - ``cellread``
+     - ``out_valid_q`` of ``u_cell_read``
+
+If the pattern of a reference register matches no pin, OpenSTA stops the
+flow when it reads the SDC, so a renamed register cannot pass unnoticed.
 
 The first attempt took the delays from the ideal clock edge. The egress and
 crossbar runs then stopped in the clock tree step, because the resizer reached
@@ -800,21 +1008,107 @@ endpoints for setup and hold at each corner, the number of signal nets
 without a wire, and the cell and macro counts (fill and tap cells excluded).
 ``syn/pnr/check_pnr.py`` reads that report, the last violation count of the
 detailed router (``5_2_route.log``) and the design area line of
-``6_report.log``. A block passes with every net routed, no router violation,
-no negative setup slack at ``WC`` and no negative hold slack at ``BC``. The
-check fails on a missing report, a missing figure or a line that it cannot
-parse.
+``6_report.log``. It also gives the run time of the flow, the sum of the
+elapsed times of its steps, and its peak memory, the largest peak of any
+step, from the step logs. A block passes with every net routed, no router
+violation, no negative setup slack at ``WC`` and no negative hold slack at
+``BC``. The check fails on a missing report, a missing figure, a step log
+without its time and memory line, or a line that it cannot parse.
 
 Results
 ~~~~~~~
 
-No block has finished a layout run, so no block has passed ``make
-pnr-check``. The runs below are the second attempt at each block, with the
-constraints above. They were started side by side with ``syn/pnr/run_pnr.sh``,
-the script that ``make pnr-layout`` runs for each block in turn, on the shared
-machine with 3 threads each. The figures come from the reports of the last
-finished step of each run (``build/pnr/<block>/reports/asap7/<block>/base/``)
-and are before detailed routing. Slack is the worst over both corners.
+The egress unit passes ``make pnr-check``. Its run was started with
+``syn/pnr/run_pnr.sh egress <work directory>``, the command that ``make
+pnr-layout`` runs for each block, with 5 threads (``NUM_CORES=5``), as the
+only layout on the shared machine beside the synthesis runs and simulations
+of other work. The figures are those of ``make pnr-check`` on its reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``egress``
+   * - size
+     - small build, 256-bit beats, 64 cells
+   * - cells
+     - 36,819 and 16 macros (fill and tap cells excluded)
+   * - area
+     - 8,793 um2
+   * - utilization
+     - 41%
+   * - unrouted nets
+     - none of 38,097
+   * - router violations
+     - 0
+   * - worst setup slack at ``WC``
+     - +33.6 ps, no failing endpoint
+   * - worst hold slack at ``BC``
+     - +17.1 ps, no failing endpoint
+   * - run time
+     - 1.56 h in the steps (5,679 s wall), of which detailed routing
+       3,790 s
+   * - peak memory
+     - 13.7 GB, in detailed routing
+   * - make target
+     - ``make pnr-layout`` and ``make pnr-check``
+
+The worst setup path at ``WC`` runs from ``cfg_active`` (a class tier,
+417 ps input delay) to the read address of a beat buffer macro, and the
+worst path between registers from a class cell count (``count_q``) to the
+same address (+304.3 ps). The worst hold path at ``BC`` runs from
+``in_data`` to the write data of a macro, and the worst between registers
+has +25.0 ps. At the other corners the worst hold slack is +98.7 ps
+(``WC``) and the worst setup slack +810.9 ps (``BC``). The clock tree step
+inserted 243 hold buffers. The detailed router left 12,286 violations after
+its first pass and none at its end.
+
+No other block has finished a layout run of the current configuration, so
+``make pnr-check`` fails on their missing reports. The units of the input
+tile were taken to the end of the floorplan step only
+(``syn/pnr/run_pnr.sh <block> <work directory> floorplan``), to check their
+configurations and constraints. Their worst setup slack there, before
+placement and with wire load models, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - slack (ps)
+     - worst path
+   * - ``ingress``
+     - +921.0
+     - a beat register of ``u_ingress`` to ``head_ok_q``
+   * - ``admission``
+     - +774.9
+     - ``cfg_active`` to a reserve register (``reserve_a_q``)
+   * - ``voq``
+     - +766.7
+     - ``link_fenced`` to a next-pointer flop
+   * - ``weight``
+     - +31.8
+     - ``class_len`` to ``voq_key_q``
+   * - ``cellread``
+     - +1,333.9
+     - the beat register of ``u_cell_buffer`` to ``xbar_data``
+
+The weight generator has the least margin. Its worst path starts at
+``class_len`` with the 417 ps input delay, and its worst path between
+registers (the decay of ``backlog_decayed_q``) has +254.3 ps. In the tile
+``class_len`` leaves registers of the queue manager, so the path has more
+time in the switch than the unit's constraints give it. Wires added in
+layout may still make it fail, and a failure must be fixed in the RTL.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below were made before the egress unit went to the small build's
+beat, and no figure of them holds for the current runs. The first three are
+the second attempt at each block, with the constraints above, started side
+by side with ``syn/pnr/run_pnr.sh`` on the shared machine with 3 threads
+each. The egress unit was then at the large build's size. The figures come
+from the reports of the last finished step of each run and are before
+detailed routing. Slack is the worst over both corners.
 
 .. list-table::
    :header-rows: 1
@@ -825,7 +1119,7 @@ and are before detailed routing. Slack is the worst over both corners.
      - utilization
      - setup slack (ps)
      - setup and hold violations
-   * - ``egress``
+   * - ``egress`` (large build)
      - global route
      - 9,298
      - 41%
@@ -845,25 +1139,21 @@ and are before detailed routing. Slack is the worst over both corners.
      - none
 
 The clock tree of the egress unit needed 416 hold buffers, and those of the
-scheduler and the crossbar needed none.
+scheduler and the crossbar needed none. The detailed router of the
+scheduler left 7,996 violations after its first pass. In its second pass it
+reached 9.0 GB and was ended by the kernel when the machine ran out of
+memory. The crossbar run was stopped after its clock tree step to leave
+memory to the other two, and the egress run was stopped in its first
+detailed routing pass at 10 GB.
 
-A third run of the egress unit, on the current RTL with ``make pnr-layout``
-alone (3 threads, beside top-level cases and proofs on the other cores),
-passed global routing with 9,246 um2 at 41% utilization, a worst setup
-slack of +1.18 ps over both corners and no setup or hold violation, after
-440 hold buffers in the clock tree step. The first pass of its detailed
-router took 70 minutes and left 12,189 violations, at a peak of 13.2 GB,
-and the run was stopped in its second pass, so routing, DRC and the final
-slacks of this run are not known. The scheduler and the crossbar were not
-laid out again.
-
-The detailed router of the scheduler left 7,996 violations after its first
-pass. In its second pass it reached 9.0 GB and was ended by the kernel when
-the machine ran out of memory. The crossbar run was stopped after its clock
-tree step to leave memory to the other two. The second egress run was
-stopped in its first detailed routing pass at 10 GB. At these sizes the
-detailed router needs 9 to 13.2 GB per block, so the blocks must run one at
-a time, as ``make pnr-layout`` does.
+A third run of the large-build egress unit, with ``make pnr-layout`` alone
+(3 threads, beside top-level cases and proofs on the other cores), passed
+global routing with 9,246 um2 at 41% utilization, a worst setup slack of
++1.18 ps over both corners and no setup or hold violation, after 440 hold
+buffers in the clock tree step. The first pass of its detailed router took
+70 minutes and left 12,189 violations at a peak of 13.2 GB, and the run was
+stopped in its second pass. The scheduler and the crossbar had earlier RTL
+in these runs.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -878,9 +1168,9 @@ models of ``syn/ram/sim`` are used. A stand-in module under
 ``dv/gate/<block>/`` carries the interfaces of the unit to the flat ports of
 its netlist. The bound checkers of every other unit stay in, and the crossbar
 checker also binds to the crossbar stand-in, so it checks the crossbar
-netlist. The egress netlist serves output 0 of the large build only, and the
-other 31 outputs keep the RTL, which the build copies under the name
-``mv_egress_rtl``.
+netlist. The egress netlist was mapped for output 0 and serves that output
+of the small build only. The other 7 outputs keep the RTL, which the build
+copies under the name ``mv_egress_rtl``.
 
 The platform's model of the flip-flop (``DFFHQx4_ASAP7_75t_R``, the only
 sequential cell in these netlists) is a table primitive, which updates its
@@ -908,14 +1198,17 @@ from the first edge in reset through 64 slots after it.
      - ``on_off_mixed_small``
      - ``out_valid``, ``out_first``, ``out_last``
    * - ``egress``
-     - ``unicast_short_large``
+     - ``on_off_mixed_small``
      - ``tx_tvalid``, ``tx_tlast``, ``credit_return``, ``served``,
        ``discarded``, ``egress_busy``
 
-Every netlist of the results below was synthesized from the current RTL by
-the test target itself (``syn/pnr/run_pnr.sh <block> build/pnr/<block>
-synth``), because none was present in the build directory. Each target ran
-once, one at a time, on the shared machine with at most two build jobs.
+The scheduler and crossbar netlists of the results below were synthesized
+from the current RTL by the test target itself (``syn/pnr/run_pnr.sh <block>
+build/pnr/<block> synth``), because none was present in the build
+directory. The egress netlist is the one of the current egress layout run,
+copied into the build directory, and its synthesis time is that of the
+layout run's synthesis step. Each target ran once, one at a time, on the
+shared machine with at most two build jobs.
 
 .. list-table:: Gate-level netlists
    :header-rows: 1
@@ -933,9 +1226,9 @@ once, one at a time, on the shared machine with at most two build jobs.
      - 6,343
      - 26
    * - ``egress``
-     - 39,833 (16 macros)
-     - 9,010
-     - 221
+     - 37,278 (16 macros)
+     - 8,590
+     - 77
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -953,9 +1246,9 @@ once, one at a time, on the shared machine with at most two build jobs.
      - 55.6 / 55.4
      - 271 / 393
    * - ``pnr-gate-test-egress``
-     - passes ``unicast_short_large`` (300 slots, 5,750 cells, no drop)
-     - 309.6 / 309.1
-     - 929 / 1,165
+     - passes ``on_off_mixed_small`` (4,000 slots, 8,213 cells, no drop)
+     - 21.0 / 7.5
+     - 280 / 210, with the reset check
    * - ``pnr-gate-reset-sched``
      - passes, control outputs known for 512 cycles after reset
      -
@@ -965,14 +1258,18 @@ once, one at a time, on the shared machine with at most two build jobs.
      -
      - 19.8 / 19.4
    * - ``pnr-gate-reset-egress``
-     - passes, control outputs known for 256 cycles after reset
+     - passes, control outputs known for 512 cycles after reset
      -
-     - 14.1 / 13.1
+     - in the figure above
 
-The target times of the top-level cases include the synthesis of the netlist
-and the Verilator build of the switch around it. The build of the large
-switch on the egress netlist took about 400 s, and no process of that target
-used more than 1.1 GB.
+The target times of the top-level cases include the Verilator build of the
+switch around the netlist, and those of the scheduler and the crossbar also
+the synthesis of the netlist. The egress figures are for ``make
+pnr-gate-egress``, both checks in one run, whose largest process used
+0.8 GB. Its case took 21.0 s of wall time for 7.5 s of CPU time on the loaded
+machine. An earlier egress netlist of the large build passed
+``unicast_short_large`` (300 slots, 5,750 cells, no drop) and the reset check
+for 256 cycles.
 
 Icarus prints three messages that it does not support the ``ifnone`` timing
 paths of ``DFFASRHQNx1_ASAP7_75t_R``. That cell is in none of the netlists,
@@ -982,20 +1279,18 @@ The first egress netlist left ``tx_tlast`` unknown after reset for as long
 as no beat had been written, because it was the last mark of the entry at
 the head of the output beat store (``out_q`` in ``mv_egress``), which is not
 reset. ``tx_tlast`` is now low while ``tx_tvalid`` is low, and both gate-level
-checks pass on a netlist of that RTL. The second layout runs of the table
-are older than these netlists, and the second egress run used the first
-one. The third egress run is on the current RTL.
+checks pass on a netlist of that RTL.
 
 Not run
 -------
 
-* Every synthesis figure is before placement at the slow corner. Placement,
-  global routing and fast-corner timing after global routing were run only
-  for the blocks of the layout section, and no block finished detailed
-  routing.
-* The input tile, the group table, the control and statistics unit and the
-  whole switch were not laid out, so no path between units was placed and
-  routed.
+* Every synthesis figure is before placement at the slow corner. Only the
+  egress unit has been laid out to its end at both corners. The scheduler
+  and the crossbar were last taken to global routing and the clock tree on
+  earlier RTL, and the units of the input tile to the floorplan step.
+* The control and statistics unit and the whole switch were not laid out,
+  so no path between units was placed and routed.
+* The units of the input tile have no gate-level check of their own.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``), the
   scheduler's ``out_enable`` and the tile's ``cfg_active`` keep the 417 ps
   input delay in every run, including the crossing runs, although they come

@@ -89,14 +89,14 @@ def main():
     arguments = parser.parse_args()
 
     failed = False
-    print(f"{'block':8} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} {'nets':>7} {'unrouted':>8} "
+    print(f"{'block':9} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} {'nets':>7} {'unrouted':>8} "
           f"{'drc':>4} {'setup WC':>9} {'fail':>5} {'hold BC':>8} {'fail':>5} {'hours':>5} {'GB':>5}  result")
     for run in arguments.runs:
         name, _, work = run.partition("=")
         try:
             figures = check_block(name, work)
         except ReportError as error:
-            print(f"{name:8} ERROR {error}")
+            print(f"{name:9} ERROR {error}")
             failed = True
             continue
         setup = figures["timing"][("WC", "setup")]
@@ -104,7 +104,7 @@ def main():
         passed = (figures["unrouted"] == 0 and figures["drc"] == 0 and setup[0] >= 0 and setup[1] == 0
                   and hold[0] >= 0 and hold[1] == 0)
         failed |= not passed
-        print(f"{name:8} {figures['cells']:7d} {figures['macros']:6d} {figures['area']:9.0f} "
+        print(f"{name:9} {figures['cells']:7d} {figures['macros']:6d} {figures['area']:9.0f} "
               f"{figures['utilization']:4.0f}% {figures['nets']:7d} {figures['unrouted']:8d} {figures['drc']:4d} "
               f"{setup[0]:9.1f} {setup[1]:5d} {hold[0]:8.1f} {hold[1]:5d} {figures['seconds'] / 3600:5.2f} "
               f"{figures['peak'] / 1024 ** 2:5.1f}  {'PASS' if passed else 'FAIL'}")
