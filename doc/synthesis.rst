@@ -1158,8 +1158,12 @@ in these runs.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make pnr-gate`` runs two checks on the synthesized netlist of each laid-out
-unit (``1_2_yosys.v`` of its layout run). Neither runs in CI.
+``make pnr-gate`` runs two checks on the synthesized netlist of the
+scheduler, the crossbar and the egress unit (``1_2_yosys.v`` of each layout
+run). Neither runs in CI. The units of the input tile are mapped at the
+layout build, which the top-level testbench does not run, so they have no
+gate-level checks yet, and their targets (``make pnr-gate-weight`` and the
+like) fail with a message, as does ``make pnr-gate``.
 
 In the first, the netlist takes the place of the unit's RTL in the switch,
 which then runs one top-level case of the C++ testbench (``make

@@ -95,4 +95,12 @@ $(GATE_DIR)/egress/mv_egress_rtl.sv: rtl/egress/mv_egress.sv
 
 $(eval $(call PNR_GATE,egress,small,egress/mv_egress.sv egress/mv_egress_checker.sv,on_off_mixed_small))
 
-pnr-gate: $(foreach unit,$(PNR_GATE_UNITS),pnr-gate-$(unit))
+# The tile units are mapped at the layout build, which the top-level testbench
+# does not run, so their gate checks are missing and fail.
+PNR_GATE_MISSING = $(filter-out $(PNR_GATE_UNITS),$(PNR_BLOCKS))
+.PHONY: $(addprefix pnr-gate-,$(PNR_GATE_MISSING))
+$(addprefix pnr-gate-,$(PNR_GATE_MISSING)):
+	@echo "gate: no gate-level check of $(@:pnr-gate-%=%), because the top-level testbench does not run its build"
+	@exit 1
+
+pnr-gate: $(foreach block,$(PNR_BLOCKS),pnr-gate-$(block))
