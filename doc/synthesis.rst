@@ -1092,6 +1092,13 @@ placement and with wire load models, is:
      - +1,333.9
      - the beat register of ``u_cell_buffer`` to ``xbar_data``
 
+A layout run of the ``cellread`` block (2 threads, beside the scheduler's
+run) placed it in 13,114 um2 at 41% utilization, and its global router was
+still removing overflow after 21 of its 30 extra iterations and 30 minutes.
+The run was stopped there to leave memory to the scheduler's detailed
+router, so whether the wide data buses of its eight macros route is not
+known.
+
 The weight generator has the least margin. Its worst path starts at
 ``class_len`` with the 417 ps input delay, and its worst path between
 registers (the decay of ``backlog_decayed_q``) has +254.3 ps. In the tile
