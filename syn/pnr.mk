@@ -1,5 +1,7 @@
 PNR_DIR = $(BUILD_DIR)/pnr
-PNR_BLOCKS ?= egress sched xbar
+# the input tile is laid out unit by unit, because it is far above 40,000 cells
+PNR_TILE_UNITS = ingress admission voq weight cellread
+PNR_BLOCKS ?= egress sched xbar $(PNR_TILE_UNITS)
 GATE_DIR = $(BUILD_DIR)/gate
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -14,7 +16,7 @@ GATE_VERILATOR_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate
 # the cell models warn on their timing checks, so warnings do not stop the build
 GATE_VFLAGS = $(TOPDV_VFLAGS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 
-.PHONY: pnr pnr-layout pnr-check pnr-gate pnr-synth-switch
+.PHONY: pnr pnr-layout pnr-check pnr-gate pnr-synth-switch pnr-synth-tile
 
 # the gate checks use the netlists of the layout runs, so they start after them
 pnr:
@@ -38,6 +40,9 @@ pnr-check:
 # too large to lay out on this machine
 pnr-synth-switch:
 	syn/pnr/run_pnr.sh switch $(PNR_DIR)/switch synth
+
+pnr-synth-tile:
+	syn/pnr/run_pnr.sh tile $(PNR_DIR)/tile synth
 
 # A unit's synthesized netlist takes the place of its rtl in the switch, which
 # then runs one top-level case. The netlist also goes through reset in Icarus
@@ -82,13 +87,20 @@ endef
 $(eval $(call PNR_GATE,sched,small,sched/%,on_off_mixed_small))
 $(eval $(call PNR_GATE,xbar,small,xbar/mv_crossbar.sv xbar/mv_xbar_slice.sv,on_off_mixed_small))
 
-# the netlist of the large egress unit serves output 0 only, because 32 copies
-# would make the model too large to build here
+# the egress netlist was mapped for output 0, so it serves that output only
 GATE_RENAMED_egress = $(GATE_DIR)/egress/mv_egress_rtl.sv
 $(GATE_DIR)/egress/mv_egress_rtl.sv: rtl/egress/mv_egress.sv
 	@mkdir -p $(@D)
 	sed 's/^module mv_egress$$/module mv_egress_rtl/' $< > $@
 
-$(eval $(call PNR_GATE,egress,large,egress/mv_egress.sv egress/mv_egress_checker.sv,unicast_short_large))
+$(eval $(call PNR_GATE,egress,small,egress/mv_egress.sv egress/mv_egress_checker.sv,on_off_mixed_small))
 
-pnr-gate: $(foreach unit,$(PNR_GATE_UNITS),pnr-gate-$(unit))
+# The tile units are mapped at the layout build, which the top-level testbench
+# does not run, so their gate checks are missing and fail.
+PNR_GATE_MISSING = $(filter-out $(PNR_GATE_UNITS),$(PNR_BLOCKS))
+.PHONY: $(addprefix pnr-gate-,$(PNR_GATE_MISSING))
+$(addprefix pnr-gate-,$(PNR_GATE_MISSING)):
+	@echo "gate: no gate-level check of $(@:pnr-gate-%=%), because the top-level testbench does not run its build"
+	@exit 1
+
+pnr-gate: $(foreach block,$(PNR_BLOCKS),pnr-gate-$(block))
