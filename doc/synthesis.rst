@@ -1073,50 +1073,74 @@ without its time and memory line, or a line that it cannot parse.
 Results
 ~~~~~~~
 
-The egress unit passes ``make pnr-check``. Its run was started with
-``syn/pnr/run_pnr.sh egress <work directory>``, the command that ``make
-pnr-layout`` runs for each block, with 5 threads (``NUM_CORES=5``), as the
-only layout on the shared machine beside the synthesis runs and simulations
-of other work. The figures are those of ``make pnr-check`` on its reports.
+The egress unit and the scheduler pass ``make pnr-check``. Each run was
+started with ``syn/pnr/run_pnr.sh <block> <work directory>``, the command
+that ``make pnr-layout`` runs for each block, as the only layout on the
+shared machine beside synthesis runs and simulations of other work, the
+egress unit with 5 threads and the scheduler with 4 (``NUM_CORES``). The
+figures are those of ``make pnr-check`` on their reports.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - ``egress``
+     - ``sched``
    * - size
      - small build, 256-bit beats, 64 cells
-   * - cells
-     - 36,819 and 16 macros (fill and tap cells excluded)
+     - small build, 8 ports, 3 engines
+   * - cells (fill and tap cells excluded)
+     - 36,819 and 16 macros
+     - 30,482
    * - area
      - 8,793 um2
+     - 3,697 um2
    * - utilization
      - 41%
+     - 42%
    * - unrouted nets
      - none of 38,097
+     - none of 32,396
    * - router violations
+     - 0
      - 0
    * - worst setup slack at ``WC``
      - +33.6 ps, no failing endpoint
+     - +380.3 ps, no failing endpoint
    * - worst hold slack at ``BC``
      - +17.1 ps, no failing endpoint
+     - +48.3 ps, no failing endpoint
    * - run time
      - 1.56 h in the steps (5,679 s wall), of which detailed routing
        3,790 s
+     - 0.66 h in the steps (2,410 s wall), of which detailed routing
+       1,694 s
    * - peak memory
      - 13.7 GB, in detailed routing
+     - 10.0 GB, in detailed routing
    * - make target
      - ``make pnr-layout`` and ``make pnr-check``
+     - ``make pnr-layout`` and ``make pnr-check``
 
-The worst setup path at ``WC`` runs from ``cfg_active`` (a class tier,
-417 ps input delay) to the read address of a beat buffer macro, and the
-worst path between registers from a class cell count (``count_q``) to the
-same address (+304.3 ps). The worst hold path at ``BC`` runs from
-``in_data`` to the write data of a macro, and the worst between registers
-has +25.0 ps. At the other corners the worst hold slack is +98.7 ps
-(``WC``) and the worst setup slack +810.9 ps (``BC``). The clock tree step
-inserted 243 hold buffers. The detailed router left 12,286 violations after
-its first pass and none at its end.
+The worst setup path of the egress unit at ``WC`` runs from ``cfg_active``
+(a class tier, 417 ps input delay) to the read address of a beat buffer
+macro, and the worst path between registers from a class cell count
+(``count_q``) to the same address (+304.3 ps). The worst hold path at
+``BC`` runs from ``in_data`` to the write data of a macro, and the worst
+between registers has +25.0 ps. At the other corners the worst hold slack
+is +98.7 ps (``WC``) and the worst setup slack +810.9 ps (``BC``). The clock
+tree step inserted 243 hold buffers. The detailed router left 12,286
+violations after its first pass and none at its end.
+
+The worst setup path of the scheduler at ``WC`` runs from the engine step
+counter (``u_scheduler/step``) to the first stage of a grant arbiter
+(``u_grant`` ``group_q``), the path that also limits its synthesis run, and
+the worst hold path at ``BC`` from the first to the second stage of an
+accept arbiter (``group_q`` to ``win_valid``). At the other corners the
+worst hold slack is +104.1 ps (``WC``) and the worst setup slack +901.7 ps
+(``BC``). The detailed router left 1,797 violations after its first pass
+and none at its end. Both runs were made on the current RTL of their
+blocks.
 
 No other block has finished a layout run of the current configuration, so
 ``make pnr-check`` fails on their missing reports. The units of the input
