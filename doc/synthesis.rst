@@ -1221,11 +1221,8 @@ Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
 ``make pnr-gate`` runs two checks on the synthesized netlist of the
-scheduler, the crossbar and the egress unit (``1_2_yosys.v`` of each layout
-run). Neither runs in CI. The units of the input tile are mapped at the
-layout build, which the top-level testbench does not run, so they have no
-gate-level checks yet, and their targets (``make pnr-gate-weight`` and the
-like) fail with a message, as does ``make pnr-gate``.
+scheduler, the crossbar, the egress unit and the five units of the input
+tile (``1_2_yosys.v`` of each layout run). Neither runs in CI.
 
 In the first, the netlist takes the place of the unit's RTL in the switch,
 which then runs one top-level case of the C++ testbench (``make
@@ -1267,14 +1264,54 @@ from the first edge in reset through 64 slots after it.
      - ``on_off_mixed_small``
      - ``tx_tvalid``, ``tx_tlast``, ``credit_return``, ``served``,
        ``discarded``, ``egress_busy``
+   * - ``ingress``
+     - ``on_off_mixed_pnr``
+     - ``rx_tready``, ``alloc_req``, ``cbuf_wr_en``, ``enq_valid``,
+       ``init_valid``, ``release_valid``, ``arrival_valid``,
+       ``arrival_dropped``, ``peer_rsp_valid``, ``group_rd_valid``,
+       ``sweep_done``, ``stats_malformed``, ``stats_accepted``,
+       ``stats_dropped``
+   * - ``admission``
+     - ``on_off_mixed_pnr``
+     - ``alloc_rsp_valid``, ``alloc_rsp_ok``, ``link_fenced``,
+       ``link_inject_valid``, ``link_inject_double``, ``err_dbe``,
+       ``tile_fenced``, ``stats_lossless_drop``, ``xoff``
+   * - ``voq``
+     - ``on_off_mixed_pnr``
+     - ``dec_valid``, ``flush_valid``, ``read_valid``, ``link_dbe``,
+       ``stats_flushed``, ``head_change``, ``ext_cand``, ``tile_busy``,
+       ``voq_len``
+   * - ``weight``
+     - ``on_off_mixed_pnr``
+     - ``class_key``, ``voq_key``
+   * - ``cellread``
+     - ``on_off_mixed_pnr``
+     - ``xbar_valid``
+
+The units of the input tile are mapped at the layout build for row 0 of a
+tile, which is the row every tile of the switch uses, and their checks run at
+that build (``make pnr-gate-tile``). Their case, ``on_off_mixed_pnr``, has
+the options of ``on_off_mixed_small`` and is checked against the reference
+model at the same size, and ``make pnr-gate-rtl`` runs it on the RTL first.
+All four tiles run on the netlist of the admission unit, the queue manager,
+the weight generator or the cell buffer and reader. The ingress netlist also
+holds the group table, so input 0 runs its ingress and replicator on it, the
+other inputs keep the RTL and look up on its peer ports, and the build removes
+the switch's own table (``dv/gate/ingress/*.sed``). Every tile-unit netlist
+passes both checks, and the case gives the same results on each of them as on
+the RTL (4,000 slots, 4,063 cells, no drop). With one copy of output 0 dropped
+from multicast cells in a copy of the replicator, the same case fails on the
+RTL with the missing departures reported by the model.
 
 The scheduler and crossbar netlists of the results below were synthesized
 from the current RTL by the test target itself (``syn/pnr/run_pnr.sh <block>
 build/pnr/<block> synth``), because none was present in the build
 directory. The egress netlist is the one of the current egress layout run,
 copied into the build directory, and its synthesis time is that of the
-layout run's synthesis step. Each target ran once, one at a time, on the
-shared machine with at most two build jobs.
+layout run's synthesis step. The netlists of the tile units were
+synthesized one after the other with the same command on two cores. Each
+target ran once, one at a time, on the shared machine with at most two build
+jobs.
 
 .. list-table:: Gate-level netlists
    :header-rows: 1
@@ -1295,6 +1332,26 @@ shared machine with at most two build jobs.
      - 37,278 (16 macros)
      - 8,590
      - 77
+   * - ``ingress``
+     - 11,855
+     - 1,734
+     - 54
+   * - ``admission``
+     - 18,253
+     - 2,464
+     - 148
+   * - ``voq``
+     - 28,785
+     - 3,876
+     - 311
+   * - ``weight``
+     - 55,095
+     - 7,159
+     - 603
+   * - ``cellread``
+     - 3,344 (8 macros)
+     - 12,476
+     - 34
 
 .. list-table:: Gate-level results
    :header-rows: 1
@@ -1327,10 +1384,57 @@ shared machine with at most two build jobs.
      - passes, control outputs known for 512 cycles after reset
      -
      - in the figure above
+   * - ``pnr-gate-rtl``
+     - passes ``on_off_mixed_pnr`` (4,000 slots, 4,063 cells, no drop)
+     - 13.2 / 4.3
+     - 290 / 116
+   * - ``pnr-gate-test-ingress``
+     - passes ``on_off_mixed_pnr``
+     - 9.8 / 5.8
+     - 342 / 219
+   * - ``pnr-gate-test-admission``
+     - passes ``on_off_mixed_pnr``
+     - 7.7 / 3.2
+     - 337 / 149
+   * - ``pnr-gate-test-voq``
+     - passes ``on_off_mixed_pnr``
+     - 9.4 / 7.2
+     - 325 / 160
+   * - ``pnr-gate-test-weight``
+     - passes ``on_off_mixed_pnr``
+     - 7.8 / 6.5
+     - 318 / 221
+   * - ``pnr-gate-test-cellread``
+     - passes ``on_off_mixed_pnr``
+     - 7.1 / 6.2
+     - 90 / 78
+   * - ``pnr-gate-reset-ingress``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 4.7 / 2.0
+   * - ``pnr-gate-reset-admission``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 7.5 / 2.6
+   * - ``pnr-gate-reset-voq``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 10.4 / 4.4
+   * - ``pnr-gate-reset-weight``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 9.7 / 8.7
+   * - ``pnr-gate-reset-cellread``
+     - passes, control outputs known for 512 cycles after reset
+     -
+     - 2.6 / 0.9
 
 The target times of the top-level cases include the Verilator build of the
 switch around the netlist, and those of the scheduler and the crossbar also
-the synthesis of the netlist. The egress figures are for ``make
+the synthesis of the netlist. The tile-unit targets found their netlists in
+place, and their largest process used 1.1 GB (``weight``) or less. The
+ingress switch is verilated flat, because input 0's tile differs from the
+others. The egress figures are for ``make
 pnr-gate-egress``, both checks in one run, whose largest process used
 0.8 GB. Its case took 21.0 s of wall time for 7.5 s of CPU time on the loaded
 machine. An earlier egress netlist of the large build passed
@@ -1356,7 +1460,10 @@ Not run
   earlier RTL, and the units of the input tile to the floorplan step.
 * The control and statistics unit and the whole switch were not laid out,
   so no path between units was placed and routed.
-* The units of the input tile have no gate-level check of their own.
+* The gate-level case of the input tile's units runs at the layout build
+  only, at a mean offered load of 0.25, and ends with at most 3 of the 64
+  buffer cells of an input in use. No admission threshold, ``xoff`` or full
+  buffer is reached in it.
 * The slot inputs (``slot_start``, ``phase``, ``slot_count``), the
   scheduler's ``out_enable`` and the tile's ``cfg_active`` keep the 417 ps
   input delay in every run, including the crossing runs, although they come

@@ -1463,8 +1463,10 @@ Running
 every small-build line of ``dv/tests/cases/top_tests.txt`` on
 ``TOPDV_JOBS`` workers (half the cores, at least two).
 ``make test-top-large`` does the same for the large build in
-``build/topdv/large``. The runner lists every case of the other build as
-not run. A word ``@NAME`` on a line tags the case, and ``dv/run_tests.py
+``build/topdv/large``. The layout build (``pnr``, 4 ports, 64 buffer cells
+and 16 groups) has one case, ``on_off_mixed_pnr``, which only the gate-level
+checks run (``make pnr-gate-rtl`` on the RTL, see the synthesis document).
+The runner lists every case of the other builds as not run. A word ``@NAME`` on a line tags the case, and ``dv/run_tests.py
 --tag NAME`` runs the tagged cases only. ``make test-top-large-short``
 builds the large build and runs the cases tagged ``@test``, which is
 ``unicast_short_large`` (300 slots of unicast at load 0.6), and is part

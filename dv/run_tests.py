@@ -147,7 +147,7 @@ def main():
             sys.stdout.flush()
 
     for case in skipped:
-        target = "test-top" if case["build"] == "small" else "test-top-" + case["build"]
+        target = {"small": "test-top", "pnr": "pnr-gate-rtl"}.get(case["build"], "test-top-" + case["build"])
         print(f"NOT RUN {case['name']}  ({case['build']} build, make {target})")
     names = {case["name"] for case in read_cases(arguments.cases)}
     # mutant rows (M and a number) are listed here too and judged by dv/mutants/run.py

@@ -60,15 +60,18 @@ pnr-gate-$(1): pnr-gate-test-$(1) pnr-gate-reset-$(1)
 $$(GATE_NETLIST_$(1)):
 	@mkdir -p $(PNR_DIR)/$(1)
 	syn/pnr/run_pnr.sh $(1) $(PNR_DIR)/$(1) synth
+	@test -s $$@ || { echo "gate: synthesis of $(1) wrote no netlist"; exit 1; }
 
 $(GATE_DIR)/$(1)/$(2)/Vmv_switch: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(TOPDV_TB) $$(GATE_SHIM_$(1)) \
-	  dv/gate/DFFHQx4_ASAP7_75t_R.v
+	  $$(GATE_RTL_$(1)) dv/gate/DFFHQx4_ASAP7_75t_R.v
 	@mkdir -p $$(@D)
 	@echo "gate: building the $(2) switch on the $(1) netlist"
-	@{ $$(VERILATOR) $$(GATE_VFLAGS) -Mdir $$(@D) -o Vmv_switch -CFLAGS -DMV_BUILD_$$(shell echo $(2) | tr a-z A-Z) \
+	@{ $$(VERILATOR) $$(if $$(GATE_FLAT_$(1)),$$(filter-out --hierarchical,$$(GATE_VFLAGS)),$$(GATE_VFLAGS)) \
+	  -Mdir $$(@D) -o Vmv_switch -CFLAGS -DMV_BUILD_$$(shell echo $(2) | tr a-z A-Z) \
 	  +define+MV_BUILD_$$(shell echo $(2) | tr a-z A-Z) rtl/lint.vlt dv/tb/hier.vlt $$(GATE_RTL_$(1)) \
 	  $$(GATE_VERILATOR_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) $$(GATE_SHIM_$(1)) $$(TOPDV_CPP) && \
-	  $$(MAKE) -C $$(@D) -f Vmv_switch_hier.mk -j $$(TOPDV_JOBS) $$(TOPDV_OPT) hier_build; } \
+	  $$(MAKE) -C $$(@D) -j $$(TOPDV_JOBS) $$(TOPDV_OPT) \
+	    $$(if $$(GATE_FLAT_$(1)),-f Vmv_switch.mk,-f Vmv_switch_hier.mk hier_build); } \
 	  > $$(@D)/verilate.log 2>&1 || { tail -40 $$(@D)/verilate.log; exit 1; }
 
 pnr-gate-test-$(1): $(GATE_DIR)/$(1)/$(2)/Vmv_switch
@@ -95,12 +98,59 @@ $(GATE_DIR)/egress/mv_egress_rtl.sv: rtl/egress/mv_egress.sv
 
 $(eval $(call PNR_GATE,egress,small,egress/mv_egress.sv egress/mv_egress_checker.sv,on_off_mixed_small))
 
-# The tile units are mapped at the layout build, which the top-level testbench
-# does not run, so their gate checks are missing and fail.
+# The units of the input tile are mapped at the layout build with the tile's
+# own row 0, and every tile of the switch runs on the netlist. The case runs on
+# the rtl of the same build first, so that a failing netlist is told apart from
+# a failing case.
+PNR_GATE_CASE = on_off_mixed_pnr
+
+.PHONY: pnr-gate-rtl
+pnr-gate-rtl: $(TOPDV_DIR)/pnr/Vmv_switch
+	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs 1 --builds pnr --only $(PNR_GATE_CASE) --timeout 3600
+
+$(eval $(call PNR_GATE,admission,pnr,admission/%,$(PNR_GATE_CASE)))
+$(eval $(call PNR_GATE,voq,pnr,voq/%,$(PNR_GATE_CASE)))
+$(eval $(call PNR_GATE,weight,pnr,weight/%,$(PNR_GATE_CASE)))
+
+# The cell buffer and reader share one netlist, so the tile itself is copied
+# with both replaced. The checks bound to the two units then have no instance.
+GATE_RENAMED_cellread = $(GATE_DIR)/cellread/mv_input_tile.sv
+$(GATE_DIR)/cellread/mv_input_tile.sv: rtl/top/mv_input_tile.sv dv/gate/cellread/mv_input_tile.sed
+	@mkdir -p $(@D)
+	sed -f dv/gate/cellread/mv_input_tile.sed $< > $@
+	@grep -q 'mv_cellread_netlist #(' $@ && ! grep -q 'mv_cell_buffer u_\|mv_cell_read #(' $@ || \
+	  { echo "gate: $@ does not replace the cell buffer and reader"; rm -f $@; exit 1; }
+
+$(eval $(call PNR_GATE,cellread,pnr,top/mv_input_tile.sv,$(PNR_GATE_CASE)))
+
+# The ingress netlist also holds the group table of the switch, so input 0 runs
+# its ingress and replicator on the netlist, the other inputs keep the rtl and
+# look up on the netlist's peer ports, and the switch's own table is removed.
+# Input 0's tile differs from the others, so the switch is verilated flat.
+GATE_RENAMED_ingress = $(GATE_DIR)/ingress/mv_switch.sv $(GATE_DIR)/ingress/mv_ingress_tile.sv
+GATE_FLAT_ingress = 1
+$(GATE_DIR)/ingress/mv_switch.sv: rtl/top/mv_switch.sv dv/gate/ingress/mv_switch.sed
+	@mkdir -p $(@D)
+	sed -f dv/gate/ingress/mv_switch.sed $< > $@
+	@[ $$(grep -c 'mv_ingress_tile #(' $@) -eq 1 ] && ! grep -q 'mv_group_table' $@ || \
+	  { echo "gate: $@ does not place the ingress netlist"; rm -f $@; exit 1; }
+
+$(GATE_DIR)/ingress/mv_ingress_tile.sv: rtl/top/mv_input_tile.sv dv/gate/ingress/mv_input_tile.sed
+	@mkdir -p $(@D)
+	sed -f dv/gate/ingress/mv_input_tile.sed $< > $@
+	@[ $$(grep -c '^  end$$' $@) -eq 2 ] && grep -q 'mv_ingress_netlist u_netlist' $@ && \
+	  grep -q 'begin : g_replicator' $@ || { echo "gate: $@ does not place the ingress netlist"; rm -f $@; exit 1; }
+
+$(eval $(call PNR_GATE,ingress,pnr,top/mv_switch.sv,$(PNR_GATE_CASE)))
+
+# a block of the layout runs without a gate-level check fails
 PNR_GATE_MISSING = $(filter-out $(PNR_GATE_UNITS),$(PNR_BLOCKS))
 .PHONY: $(addprefix pnr-gate-,$(PNR_GATE_MISSING))
 $(addprefix pnr-gate-,$(PNR_GATE_MISSING)):
-	@echo "gate: no gate-level check of $(@:pnr-gate-%=%), because the top-level testbench does not run its build"
+	@echo "gate: no gate-level check of $(@:pnr-gate-%=%)"
 	@exit 1
 
-pnr-gate: $(foreach block,$(PNR_BLOCKS),pnr-gate-$(block))
+.PHONY: pnr-gate-tile
+pnr-gate-tile: pnr-gate-rtl $(addprefix pnr-gate-,$(PNR_TILE_UNITS))
+
+pnr-gate: pnr-gate-rtl $(foreach block,$(PNR_BLOCKS),pnr-gate-$(block))

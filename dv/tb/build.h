@@ -20,6 +20,15 @@ constexpr int kBufferCells = 1024;
 constexpr int kGroups = 1024;
 constexpr int kEgressCells = 64;
 constexpr int kEngines = 3;
+#elif defined(MV_BUILD_PNR)
+// the layout build, which runs only the gate-level checks
+constexpr const char* kBuildName = "pnr";
+constexpr int kPorts = 4;
+constexpr int kDataWidth = 256;
+constexpr int kBufferCells = 64;
+constexpr int kGroups = 16;
+constexpr int kEgressCells = 8;
+constexpr int kEngines = 3;
 #else
 #error "build not selected"
 #endif
