@@ -77,10 +77,14 @@ $(GATE_DIR)/$(1)/$(2)/Vmv_switch: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(TOPDV
 pnr-gate-test-$(1): $(GATE_DIR)/$(1)/$(2)/Vmv_switch
 	python3 dv/run_tests.py --build-dir $(GATE_DIR)/$(1) --jobs 1 --builds $(2) --only $(4) --timeout 3600
 
+# iverilog can report an internal error and still exit with 0
 $(GATE_DIR)/$(1)/reset.vvp: $$(GATE_NETLIST_$(1)) $$(GATE_MACROS) $$(GATE_RESET_CHECK) dv/gate/$(1)/mv_$(1)_reset_tb.sv
 	@mkdir -p $$(@D)
 	$$(IVERILOG) -g2012 -o $$@ -s mv_$(1)_reset_tb $$(GATE_CELLS) $$(GATE_MACROS) $$(GATE_NETLIST_$(1)) \
-	  $$(GATE_RESET_CHECK) dv/gate/$(1)/mv_$(1)_reset_tb.sv
+	  $$(GATE_RESET_CHECK) dv/gate/$(1)/mv_$(1)_reset_tb.sv > $$(@D)/iverilog.log 2>&1 || \
+	  { cat $$(@D)/iverilog.log; rm -f $$@; exit 1; }
+	@cat $$(@D)/iverilog.log
+	@! grep -qi error $$(@D)/iverilog.log || { echo "gate: iverilog reported an error"; rm -f $$@; exit 1; }
 
 pnr-gate-reset-$(1): $(GATE_DIR)/$(1)/reset.vvp
 	$$(VVP) -n $$< | tee $(GATE_DIR)/$(1)/reset.log

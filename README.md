@@ -217,7 +217,9 @@ SymbiYosys. A proved row does not run its test. In the two-core CI run of the cu
   block. The gate-level case passes on the scheduler and crossbar netlists
   of the current RTL (`on_off_mixed_small`) and on the egress netlist
   (`unicast_short_large`), and all three netlists leave reset from unknown
-  state with every control output known (`make pnr-gate`).
+  state with every control output known (`make pnr-gate`). The netlists of
+  the five units of the input tile pass both checks at the layout build
+  (`on_off_mixed_pnr`, `make pnr-gate-tile`).
 - The top-level `xoff` check can prove that a class is at its limit only
   where one input sends the lossless class alone (`flow_xoff_lone_*`).
   Where the lossless class shares its input with the flood, a late `xoff`
