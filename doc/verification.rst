@@ -583,16 +583,45 @@ Tests
        ``CTRL.APPLY`` written while an apply is pending, and a shadow write
        whose ``pready`` is in the slot-start cycle of the copy)
    * - ``drr_apply_{small,large}``
-     - classes 0 and 1 on tier 0 with quanta of 650 and 350 bytes, after a
-       flush of output 3, 20 cells of each with 100-byte payloads held in
-       its egress buffer behind a class 7 cell on the stalled port, quanta
-       of 150 and 250 written, and the copy landing two to five slots after
-       the port starts, inside the first turn of class 0, with the apply
-       completing in another phase in each of four rounds
+     - classes 0 and 1 on tier 0 after a flush of output 3, each class sent
+       from its own input and held in the egress buffer behind a class 7
+       cell on the stalled port, new quanta written, and ``CTRL.APPLY``
+       written once the first cell of a chosen turn of class 0 is presented,
+       so that the copy lands one to three cells into that six-cell turn.
+       Three plans run in each of four rounds: 20 cells of each class with
+       100-byte payloads and quanta of 650 and 350 changed to 150 and 250,
+       with the copy in the first turn; three 240-byte and fourteen 40-byte
+       class 0 cells against eight 200-byte class 1 cells with quanta of 240
+       and 90 changed to 100 and 60, so that class 1 adds up its deficit over
+       turns that send nothing and carries the rest of a charged cell into
+       the copy; the same cells with quanta of 240 and 60 changed to 100 and
+       30, so that class 1 has sent nothing when the copy lands
      - the departure order of the two classes equal to a deficit round
-       robin reference in which the first turn of class 0 adds the old
-       quantum, every later turn adds the new one, and every deficit is
-       kept across the copy (Transmit, an apply of ``DRR_QUANTUM``)
+       robin reference in which the turns up to the one holding the copy add
+       the old quanta, every later turn adds the new ones, and every deficit
+       is kept across the copy, with the copy seen between the first and the
+       last cell of that turn (Transmit, an apply of ``DRR_QUANTUM``)
+   * - ``apply_slot_start_{small,large}``
+     - ``CTRL.APPLY`` written with ``pready`` in slot-start cycle t, with
+       swapped tiers of classes 0 and 7 and output 5 disabled in the shadow,
+       and three cells of each of the two classes waiting behind a class 3
+       cell on stalled output 3, whose last beat is accepted in t + S - 2.
+       ``CTRL``, ``STATUS``, ``OUT_ACTIVE`` or ``FLUSH_BUSY``, one in each
+       round, is read with ``penable`` rising in t + S - 1 and t + S + 2.
+       Then ``CTRL.APPLY`` completing S to 3 cycles before a slot start,
+       followed by a ``CLASS_TIER``, ``OUT_ENABLE`` or ``LOSSLESS`` write
+       with ``pready`` in that slot-start cycle, six rounds of each part
+     - the copy at t + S and not at t: ``CTRL.APPLY`` and ``STATUS[1]`` 1
+       before it and 0 after it, ``OUT_ACTIVE[5]`` 1 then 0,
+       ``FLUSH_BUSY[5]`` 0 then 1, the cell presented in t + S - 1 ordered
+       by the old tiers and every later one by the new tiers (Registers,
+       ``CTRL.APPLY``). The write in the slot-start cycle of the copy is
+       left for the next apply: old tiers after the copy and the new ones
+       after the next apply, ``OUT_ACTIVE`` and ``FLUSH_BUSY`` unchanged
+       until the next apply, and a ``LOSSLESS`` write that marks a class
+       whose ``RESERVED_MIN`` is zero refused with ``pslverr`` (Where
+       requests meet, a shadow write whose ``pready`` is in the slot-start
+       cycle of the copy)
    * - ``clip_cells_small``
      - ``RESERVED_MIN[1]`` and then ``HEADROOM[3]`` written as 2C + 16, each
        class sent from one input into a stalled output until the buffer is
@@ -2706,6 +2735,11 @@ design, and the case named failed on that copy with the message shown.
        spare sum
      - classes 0 and 1 left in order 0000001101101101..., expected
        0000001100111011...
+   * - ``drr_apply_small``
+     - ``rtl/egress/mv_egress_drr.sv``, the topped deficit of a class
+       starting its turn set to the quantum alone
+     - charged and built round 0: classes 0 and 1 left in order
+       0000000000000000011111111, expected 0001000000000001000111111
    * - ``clip_cells_small``
      - ``rtl/csr/mv_csr.sv``, the XON hysteresis not clipped
      - xoff[2][3] fell with BUF_USED 691, expected at 569 cells
@@ -2759,8 +2793,10 @@ earlier), which failed both exact-count cases in the third cycle after the
 first beat of the admission that reached the limit.
 
 A third fault in the deficit round robin, in which the topped deficit was
-the quantum alone and so dropped the deficit carried into the turn, was not
-caught by ``drr_apply_small``.
+the quantum alone and so dropped the deficit carried into the turn, passed
+the first plan of ``drr_apply_small``, whose every turn sends a cell. The
+two plans in which class 1 adds up its deficit over turns that send nothing
+catch it.
 
 Mutants
 -------

@@ -86,6 +86,7 @@ int main(int argc, char** argv) {
       {"int_clear_race", scenario_int_clear_race},
       {"int_cycle", scenario_int_cycle},
       {"drr_apply", scenario_drr_apply},
+      {"apply_slot_start", scenario_apply_slot_start},
       {"clip_cells", scenario_clip_cells},
       {"stat_clear_traffic", scenario_stat_clear_traffic},
   };

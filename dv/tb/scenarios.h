@@ -53,6 +53,7 @@ int scenario_apply_pending(Env& env, Options& options);
 int scenario_int_clear_race(Env& env, Options& options);
 int scenario_int_cycle(Env& env, Options& options);
 int scenario_drr_apply(Env& env, Options& options);
+int scenario_apply_slot_start(Env& env, Options& options);
 int scenario_clip_cells(Env& env, Options& options);
 int scenario_stat_clear_traffic(Env& env, Options& options);
 

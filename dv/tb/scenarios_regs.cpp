@@ -109,24 +109,60 @@ uint64_t send_probe(Env& env, IrqTrace& trace, int input, const Header& header, 
   return tag;
 }
 
-// classes of one tier sharing an output by deficit round robin, every cell present from the start
-std::string drr_reference(std::array<int, 2> cells, int length, std::array<int, 2> old_quantum,
-                          std::array<int, 2> new_quantum, int first_new_turn) {
-  std::string order;
+// two classes of one tier on one output, each class's payload lengths in the order in which its cells are queued
+struct DrrPlan {
+  const char* what;
+  std::array<std::vector<int>, 2> lengths;
+  std::array<int, 2> old_quantum;
+  std::array<int, 2> new_quantum;
+  // the turn in which the copy lands, so the new quanta count from the turn after it
+  int copy_turn;
+};
+
+struct DrrOrder {
+  std::string classes;
+  std::vector<int> turns;
+};
+
+// deficit round robin over cells that are all present from the start
+DrrOrder drr_reference(const DrrPlan& plan) {
+  DrrOrder order;
   std::array<int, 2> deficit{};
+  std::array<size_t, 2> next{};
   int turn = 0;
-  for (int cls = 0; cells[0] + cells[1] > 0; cls = 1 - cls) {
-    if (cells[cls] == 0) continue;
-    deficit[cls] += turn >= first_new_turn ? new_quantum[cls] : old_quantum[cls];
-    while (cells[cls] > 0 && length <= deficit[cls]) {
-      deficit[cls] -= length;
-      --cells[cls];
-      order += static_cast<char>('0' + cls);
+  for (int cls = 0; next[0] < plan.lengths[0].size() || next[1] < plan.lengths[1].size(); cls = 1 - cls) {
+    const std::vector<int>& lengths = plan.lengths[cls];
+    if (next[cls] == lengths.size()) continue;
+    deficit[cls] += turn > plan.copy_turn ? plan.new_quantum[cls] : plan.old_quantum[cls];
+    while (next[cls] < lengths.size() && lengths[next[cls]] <= deficit[cls]) {
+      deficit[cls] -= lengths[next[cls]++];
+      order.classes += static_cast<char>('0' + cls);
+      order.turns.push_back(turn);
     }
-    if (cells[cls] == 0) deficit[cls] = 0;
+    if (next[cls] == lengths.size()) deficit[cls] = 0;
     ++turn;
   }
   return order;
+}
+
+// steps until the count-th cell presented on the output since the call, counting a cell already presented
+void wait_presented(Env& env, int output, int count) {
+  int64_t start = env.cycle();
+  int64_t seen = -1;
+  int presented = 0;
+  for (;;) {
+    int64_t present = env.tx(output).present;
+    if (present >= 0 && present != seen) {
+      seen = present;
+      if (++presented == count) return;
+    }
+    if (env.cycle() - start > static_cast<int64_t>(count) * (kSlot + 16) * 4) {
+      env.model().error("%d cells presented on output %d in %lld cycles, waiting for %d", presented, output,
+                        static_cast<long long>(env.cycle() - start), count);
+      return;
+    }
+    env.step();
+  }
 }
 
 }  // namespace
@@ -440,73 +476,298 @@ int scenario_int_cycle(Env& env, Options& options) {
 
 int scenario_drr_apply(Env& env, Options& options) {
   int rounds = options.integer("rounds", 4);
-  int cells = options.integer("cells", 20);
-  int length = options.integer("length", 100);
   if (!options.all_used()) return 1;
+
+  // The first plan carries what charged cells leave of a deficit. In the other two, class 1 builds its deficit
+  // over turns that send nothing, so a turn that starts from the quantum alone changes the order.
+  std::vector<int> mixed(3, 240);
+  mixed.insert(mixed.end(), 14, 40);
+  const std::vector<DrrPlan> plans = {
+      {"remainder", {std::vector<int>(20, 100), std::vector<int>(20, 100)}, {650, 350}, {150, 250}, 0},
+      {"charged and built", {mixed, std::vector<int>(8, 200)}, {240, 90}, {100, 60}, 6},
+      {"built", {mixed, std::vector<int>(8, 200)}, {240, 60}, {100, 30}, 6},
+  };
 
   wait_sweep(env);
   const int output = 3;
-  const std::array<int, 2> old_quantum = {650, 350};
-  const std::array<int, 2> new_quantum = {150, 250};
+  const std::array<int, 2> inputs = {0, 1};
+  const int plug_input = 2;
   env.write(reg::kClassTier, tiers_with(1, 0));
   env.apply_config();
   int failures = 0;
-  for (int round = 0; round < rounds; ++round) {
-    for (int cls = 0; cls < 2; ++cls) env.write(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(old_quantum[cls]));
-    env.apply_config();
-
-    // a flush starts the turns of every tier at class 0
-    change_outputs(env, bit(output), 0);
-    env.wait_flush_done(flush_limit());
-    change_outputs(env, 0, bit(output));
-
-    // a class 7 cell holds the stalled port while both classes fill the egress buffer
-    env.tx(output).ready_probability = 0;
-    uint64_t plug = env.send(0, unicast(output, 7));
-    wait_egress(env, output, 1);
-    std::vector<uint64_t> tags;
-    for (int cls = 0; cls < 2; ++cls) {
-      for (int index = 0; index < cells; ++index) {
-        Header header = unicast(output, cls);
-        header.length = length;
-        tags.push_back(env.send(index % kPorts, header));
+  for (int round = 0; round < rounds; ++round)
+    for (const DrrPlan& plan : plans) {
+      DrrOrder expected = drr_reference(plan);
+      auto in_copy_turn = std::find(expected.turns.begin(), expected.turns.end(), plan.copy_turn);
+      int first = static_cast<int>(in_copy_turn - expected.turns.begin());
+      int last = static_cast<int>(std::find_if(in_copy_turn, expected.turns.end(),
+                                               [&](int turn) { return turn != plan.copy_turn; }) -
+                                  expected.turns.begin()) -
+                 1;
+      if (last - first < 5) {
+        env.model().error("%s: the copy turn holds %d cells, too few to land the copy inside it", plan.what,
+                          last - first + 1);
+        return env.finish(true);
       }
-      wait_egress(env, output, 1 + tags.size());
-    }
-    for (int cls = 0; cls < 2; ++cls) env.write(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(new_quantum[cls]));
+      for (int cls = 0; cls < 2; ++cls)
+        env.write(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(plan.old_quantum[cls]));
+      env.apply_config();
 
-    // the plug leaves first, then class 0 takes six slots under the old quantum, and the copy lands inside that turn
-    int64_t release = env.model().next_slot_start(env.cycle() + 2 * kSlot);
-    int64_t copy = release + (2 + round % 4) * kSlot;
-    env.run_until([&] { return env.cycle() >= release; }, 4 * kSlot, "the release of the port");
-    env.tx(output).ready_probability = 1;
-    ApbResult apply = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, copy - kSlot + round % kSlot);
-    if (apply.error) env.model().error("round %d: CTRL.APPLY returned pslverr", round);
-    env.model().apply(env.shadow(), apply.done_cycle);
-    env.drain(drain_limit());
+      // a flush starts the turns of every tier at class 0
+      change_outputs(env, bit(output), 0);
+      env.wait_flush_done(flush_limit());
+      change_outputs(env, 0, bit(output));
 
-    std::string expected = drr_reference({cells, cells}, length, old_quantum, new_quantum, 1);
-    std::string seen = departure_classes(env, tags);
-    std::printf("RESULT %s round %d: port released at %lld, copy at %lld (%lld slots in), plug presented at %lld\n",
-                env.test_name.c_str(), round, static_cast<long long>(release), static_cast<long long>(copy),
-                static_cast<long long>((copy - release) / kSlot),
-                static_cast<long long>(env.model().record(plug).departures.empty()
-                                           ? -1
-                                           : env.model().record(plug).departures[0].present));
-    std::printf("RESULT %s round %d: expected %s\nRESULT %s round %d: seen     %s\n", env.test_name.c_str(), round,
-                expected.c_str(), env.test_name.c_str(), round, seen.c_str());
-    if (seen != expected) {
-      ++failures;
-      env.model().error("round %d: classes 0 and 1 left in order %s, expected %s with quanta %d and %d before the copy "
-                        "and %d and %d from the next turn",
-                        round, seen.c_str(), expected.c_str(), old_quantum[0], old_quantum[1], new_quantum[0],
-                        new_quantum[1]);
+      // a class 7 cell holds the stalled port while both classes fill the egress buffer, each from one input in order
+      env.tx(output).ready_probability = 0;
+      uint64_t plug = env.send(plug_input, unicast(output, 7));
+      wait_egress(env, output, 1);
+      std::vector<uint64_t> tags;
+      for (int cls = 0; cls < 2; ++cls) {
+        for (int length : plan.lengths[cls]) {
+          Header header = unicast(output, cls);
+          header.length = length;
+          tags.push_back(env.send(inputs[cls], header));
+        }
+        wait_egress(env, output, 1 + tags.size());
+      }
+      for (int cls = 0; cls < 2; ++cls)
+        env.write(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(plan.new_quantum[cls]));
+
+      // the apply starts at a round's own offset after the first cell of the copy turn is presented, so that the
+      // copy lands at least one cell before the last cell of that turn
+      int64_t release = env.model().next_slot_start(env.cycle() + 2 * kSlot);
+      env.run_until([&] { return env.cycle() >= release; }, 4 * kSlot, "the release of the port");
+      env.tx(output).ready_probability = 1;
+      wait_presented(env, output, first + 2);
+      int64_t turn_start = env.tx(output).present;
+      env.run(round * (kSlot + 1) % (3 * kSlot - 3));
+      ApbResult apply = env.access(true, reg::kCtrl, reg::kCtrlApply);
+      if (apply.error) env.model().error("%s round %d: CTRL.APPLY returned pslverr", plan.what, round);
+      env.model().apply(env.shadow(), apply.done_cycle);
+      int64_t copy = env.model().next_slot_start(apply.done_cycle + 1);
+
+      // a turn that starts from the quantum alone can leave a class with cells that never fit
+      auto departed = [&] {
+        for (uint64_t tag : tags)
+          if (env.model().record(tag).departures.empty()) return false;
+        return true;
+      };
+      env.run_until(departed, static_cast<int64_t>(tags.size() + 4) * (kSlot + 16) * 4, "every cell to leave");
+      std::string seen = departure_classes(env, tags);
+      std::vector<int64_t> presents;
+      for (uint64_t tag : tags)
+        for (const Departure& departure : env.model().record(tag).departures) presents.push_back(departure.present);
+      std::sort(presents.begin(), presents.end());
+
+      std::printf("RESULT %s %s round %d: plug presented at %lld, copy turn from %lld, copy at %lld (%lld cycles in)\n",
+                  env.test_name.c_str(), plan.what, round,
+                  static_cast<long long>(env.model().record(plug).departures.empty()
+                                             ? -1
+                                             : env.model().record(plug).departures[0].present),
+                  static_cast<long long>(turn_start), static_cast<long long>(copy),
+                  static_cast<long long>(copy - turn_start));
+      std::printf("RESULT %s %s round %d: expected %s\nRESULT %s %s round %d: seen     %s\n", env.test_name.c_str(),
+                  plan.what, round, expected.classes.c_str(), env.test_name.c_str(), plan.what, round, seen.c_str());
+      if (seen != expected.classes) {
+        ++failures;
+        env.model().error("%s round %d: classes 0 and 1 left in order %s, expected %s with quanta %d and %d up to turn "
+                          "%d, in which the copy lands, and %d and %d after it",
+                          plan.what, round, seen.c_str(), expected.classes.c_str(), plan.old_quantum[0],
+                          plan.old_quantum[1], plan.copy_turn, plan.new_quantum[0], plan.new_quantum[1]);
+      } else if (presents[first] >= copy || presents[last] < copy) {
+        ++failures;
+        env.model().error("%s round %d: the copy at cycle %lld missed the turn presented from %lld to %lld",
+                          plan.what, round, static_cast<long long>(copy), static_cast<long long>(presents[first]),
+                          static_cast<long long>(presents[last]));
+      }
+      env.drain(drain_limit());
     }
-  }
   std::printf("RESULT %s rounds with a wrong order: %d\n", env.test_name.c_str(), failures);
   for (int cls = 0; cls < 2; ++cls) env.write(reg::kDrrQuantum + 4 * cls, 256);
   env.write(reg::kClassTier, reset_tiers());
   env.apply_config();
+  env.check_quiescent();
+  return env.finish(true);
+}
+
+// CTRL.APPLY with pready in a slot-start cycle, then shadow writes with pready in the slot-start cycle of a copy
+
+int scenario_apply_slot_start(Env& env, Options& options) {
+  int rounds = options.integer("rounds", 6);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  const int output = 3;
+  const int plug_input = 4;
+  const int disabled = 5;
+  const int paused = 6;
+  const uint32_t swapped = tiers_with(0, 7) & ~(7u << 21);
+  int failures = 0;
+
+  // a class 3 cell on the stalled port, three class 0 cells and three class 7 cells waiting behind it
+  auto load = [&] {
+    env.tx(output).ready_probability = 0;
+    env.send(plug_input, unicast(output, 3));
+    wait_egress(env, output, 1);
+    std::vector<uint64_t> tags;
+    for (int index = 0; index < 3; ++index) {
+      tags.push_back(env.send(index, unicast(output, 0)));
+      tags.push_back(env.send(kPorts - 1 - index, unicast(output, 7)));
+    }
+    wait_egress(env, output, 1 + tags.size());
+    return tags;
+  };
+  auto run_to = [&](int64_t cycle) {
+    if (env.cycle() > cycle)
+      env.model().error("cycle %lld has passed, the test is at %lld", static_cast<long long>(cycle),
+                        static_cast<long long>(env.cycle()));
+    while (env.cycle() < cycle) env.step();
+  };
+  auto finish_access = [&](int64_t done, const char* what) {
+    while (env.access_busy()) env.step();
+    if (env.last_access().done_cycle != done)
+      env.model().error("%s completed in cycle %lld instead of %lld", what,
+                        static_cast<long long>(env.last_access().done_cycle), static_cast<long long>(done));
+    return env.last_access();
+  };
+  auto check_order = [&](const std::vector<uint64_t>& tags, const std::string& expected, const char* what) {
+    std::string seen = departure_classes(env, tags);
+    std::printf("RESULT %s %s: classes in departure order %s, expected %s\n", env.test_name.c_str(), what,
+                seen.c_str(), expected.c_str());
+    if (seen != expected) env.model().error("%s: classes left in order %s, expected %s", what, seen.c_str(), expected.c_str());
+    return seen == expected;
+  };
+
+  // The apply completes in slot-start cycle t, so the copy is made at t + S. The plug's last beat is accepted in
+  // cycle t + S - 2, so the next cell is presented in t + S - 1 under the old tiers and the one after it in
+  // t + 2S - 1, three cycles or more into the new tiers. One register is read with penable rising in t + S - 1 and
+  // again in t + S + 2.
+  struct Probe {
+    const char* name;
+    uint32_t address;
+    uint32_t mask;
+    bool before;
+  };
+  const Probe probes[] = {
+      {"CTRL.APPLY", reg::kCtrl, reg::kCtrlApply, true},
+      {"STATUS[1]", reg::kStatus, reg::kStatusApplyPending, true},
+      {"OUT_ACTIVE", reg::kOutActive, static_cast<uint32_t>(bit(disabled)), true},
+      {"FLUSH_BUSY", reg::kFlushBusy, static_cast<uint32_t>(bit(disabled)), false},
+  };
+  for (int round = 0; round < rounds; ++round) {
+    const Probe& probe = probes[round % 4];
+    int errors = env.model().errors();
+    std::vector<uint64_t> tags = load();
+    env.write(reg::kClassTier, swapped);
+    env.set_out_enable(kPortMask & ~bit(disabled));
+
+    env.poll_flush = false;
+    int64_t ready = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+    int64_t copy = ready + kSlot;
+    run_to(ready - 2);
+    env.start_access(true, reg::kCtrl, reg::kCtrlApply);
+    env.step();
+    env.tx(output).ready_probability = 1;
+    ApbResult apply = finish_access(ready, "CTRL.APPLY write");
+    if (apply.error) env.model().error("round %d: CTRL.APPLY returned pslverr", round);
+    env.model().apply(env.shadow(), apply.done_cycle);
+    run_to(copy - 2);
+    env.start_access(false, probe.address, 0);
+    uint32_t before = finish_access(copy, "read before the copy").data & probe.mask;
+    env.start_access(false, probe.address, 0);
+    uint32_t after = finish_access(copy + 3, "read after the copy").data & probe.mask;
+    env.poll_flush = true;
+
+    env.drain(drain_limit());
+    std::vector<int64_t> presents;
+    for (uint64_t tag : tags)
+      for (const Departure& departure : env.model().record(tag).departures) presents.push_back(departure.present);
+    std::sort(presents.begin(), presents.end());
+    int64_t first = presents.empty() ? -1 : presents[0];
+    std::printf("RESULT %s ready round %d: APPLY pready at %lld, copy expected at %lld, %s %d with penable at "
+                "%+d and %d at %+d, first cell presented at %+lld\n",
+                env.test_name.c_str(), round, static_cast<long long>(ready), static_cast<long long>(copy), probe.name,
+                before != 0, -1, after != 0, 2, static_cast<long long>(first - copy));
+    if ((before != 0) != probe.before || (after != 0) == probe.before)
+      env.model().error("round %d: %s reads %d with penable in the cycle before the copy at %lld and %d two cycles "
+                        "after it, expected %d and %d",
+                        round, probe.name, before != 0, static_cast<long long>(copy), after != 0, probe.before,
+                        !probe.before);
+    if (first != copy - 1)
+      env.model().error("round %d: the first cell after the plug was presented at %lld, expected %lld, the cycle after "
+                        "the plug's last beat",
+                        round, static_cast<long long>(first), static_cast<long long>(copy - 1));
+    check_order(tags, "700077", "ready round, the old tiers before the copy and the new ones from the next cell");
+
+    env.write(reg::kClassTier, reset_tiers());
+    env.wait_flush_done(flush_limit());
+    change_outputs(env, 0, bit(disabled));
+    if (env.model().errors() != errors) ++failures;
+  }
+
+  // The apply completes between the slot start S cycles ahead of the copy and three cycles before it, and a shadow
+  // write completes in the slot-start cycle of the copy. The write waits for the next apply, and a LOSSLESS write that
+  // leaves a lossless class without reserved cells is refused.
+  for (int round = 0; round < rounds; ++round) {
+    int variant = round % 3;
+    int errors = env.model().errors();
+    std::vector<uint64_t> tags;
+    if (variant == 0) tags = load();
+    if (variant == 2) env.set_reserved_min(paused, 0);
+    int64_t copy = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+    int64_t apply_done = copy - kSlot + round % (kSlot - 2);
+
+    env.poll_flush = false;
+    ApbResult apply = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, apply_done);
+    if (apply.error) env.model().error("round %d: CTRL.APPLY returned pslverr", round);
+    env.model().apply(env.shadow(), apply.done_cycle);
+    const char* what = variant == 0 ? "CLASS_TIER" : variant == 1 ? "OUT_ENABLE" : "LOSSLESS";
+    ApbResult late;
+    if (variant == 0) late = access_done_at(env, true, reg::kClassTier, swapped, copy);
+    if (variant == 1) late = access_done_at(env, true, reg::kOutEnable, static_cast<uint32_t>(kPortMask & ~bit(disabled)), copy);
+    if (variant == 2) late = access_done_at(env, true, reg::kLossless, static_cast<uint32_t>(bit(paused)), copy);
+    env.poll_flush = true;
+    std::printf("RESULT %s late round %d: APPLY pready at %+lld from the copy at %lld, %s write pready at the copy, "
+                "pslverr %d\n",
+                env.test_name.c_str(), round, static_cast<long long>(apply_done - copy), static_cast<long long>(copy),
+                what, late.error);
+    if (late.error != (variant == 2))
+      env.model().error("round %d: %s write with pready in the slot-start cycle of the copy returned pslverr %d, "
+                        "expected %d",
+                        round, what, late.error, variant == 2);
+    env.run(2 * kSlot);
+    env.expect_read(reg::kCtrl, 0, "CTRL two slots after the copy");
+
+    if (variant == 0) {
+      env.expect_read(reg::kClassTier, swapped, "CLASS_TIER shadow written in the slot-start cycle of the copy");
+      env.drain(drain_limit());
+      check_order(tags, "777000", "late CLASS_TIER write, the tiers before it");
+      env.apply_config();
+      tags = load();
+      env.drain(drain_limit());
+      check_order(tags, "000777", "late CLASS_TIER write, copied by the next apply");
+      env.write(reg::kClassTier, reset_tiers());
+      env.apply_config();
+    } else if (variant == 1) {
+      env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask), "OUT_ACTIVE after the late OUT_ENABLE write");
+      env.expect_read(reg::kFlushBusy, 0, "FLUSH_BUSY after the late OUT_ENABLE write");
+      env.shadow().out_enable = kPortMask & ~bit(disabled);
+      env.apply_config();
+      env.run(2 * kSlot);
+      env.expect_read(reg::kOutActive, static_cast<uint32_t>(kPortMask & ~bit(disabled)),
+                      "OUT_ACTIVE after the next apply");
+      env.wait_flush_done(flush_limit());
+      change_outputs(env, 0, bit(disabled));
+    } else {
+      env.expect_read(reg::kLossless, 0, "LOSSLESS after a refused write");
+      env.set_reserved_min(paused, kBufferCells / 64);
+      env.apply_config();
+    }
+    if (env.model().errors() != errors) ++failures;
+  }
+
+  std::printf("RESULT %s rounds with an error: %d\n", env.test_name.c_str(), failures);
   env.check_quiescent();
   return env.finish(true);
 }
