@@ -2314,8 +2314,8 @@ The target rows gave:
      - pass
      - 61
 
-The cases added after that run, and ``registers_shadow`` and
-``ecc_single`` in their current form, took the CPU times below on the
+The cases added after that run, and ``registers_shadow``, ``ecc_single``
+and ``drr_apply`` in their current form, took the CPU times below on the
 loaded machine. The small cases ran in models with coverage counters and
 the large cases with one job. The small times of the two exact-count cases
 differ from those in Flow-control results, which come from other runs.
@@ -2339,8 +2339,11 @@ differ from those in Flow-control results, which come from other runs.
      - 35.7
      - 208.8
    * - ``drr_apply``
-     - 3.7
-     - 23.6
+     - 11.5
+     - 65.2
+   * - ``apply_slot_start``
+     - 7.0
+     - 53.1
    * - ``clip_cells``
      - 24.7
      - no large case
