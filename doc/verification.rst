@@ -2738,7 +2738,7 @@ design, and the case named failed on that copy with the message shown.
        spare sum
      - classes 0 and 1 left in order 0000001101101101..., expected
        0000001100111011...
-   * - ``drr_apply_small``
+   * - ``drr_apply_small``, ``drr_apply_large``
      - ``rtl/egress/mv_egress_drr.sv``, the topped deficit of a class
        starting its turn set to the quantum alone
      - charged and built round 0: classes 0 and 1 left in order
@@ -2797,9 +2797,9 @@ first beat of the admission that reached the limit.
 
 A third fault in the deficit round robin, in which the topped deficit was
 the quantum alone and so dropped the deficit carried into the turn, passed
-the first plan of ``drr_apply_small``, whose every turn sends a cell. The
-two plans in which class 1 adds up its deficit over turns that send nothing
-catch it.
+the first plan of ``drr_apply``, whose every turn sends a cell. The two
+plans in which class 1 adds up its deficit over turns that send nothing
+catch it in both builds, with the same message.
 
 Mutants
 -------
