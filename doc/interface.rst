@@ -495,7 +495,9 @@ write-only register returns zero without ``pslverr``.
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
 active set in the first cycle after the write completes in which a slot
-starts. ``CTRL.APPLY`` reads 1 until the copy is made. The active set is what
+starts. ``CTRL.APPLY`` and ``STATUS[1]`` read 1 until the copy is made, and
+0 in a read whose ``penable`` rises in the slot-start cycle of the copy or
+later. The active set is what
 the datapath uses. Reset sets both copies to the reset values.
 
 .. list-table::
@@ -856,7 +858,9 @@ made, while the shadow ``LOSSLESS`` marks a class whose shadow
 the cycle in which the access phase begins), a write to ``LOSSLESS`` or
 ``RESERVED_MIN[c]`` that would leave a class marked lossless with a zero
 reserved minimum in the shadow set is refused with ``pslverr`` and changes
-nothing. The same write is accepted when no apply is pending, and every
+nothing. ``STATUS[1]`` is clear in the slot-start cycle of the copy, so such
+a write whose ``penable`` rises in that cycle is accepted and left for the
+next apply. The same write is accepted when no apply is pending, and every
 apply is then refused until the rule holds again. A lossless class without a
 reserved minimum never reaches the active set.
 
@@ -868,8 +872,9 @@ of it is running. ``OUT_ACTIVE`` shows the outputs in service and
 ``FLUSH_BUSY`` the outputs being flushed.
 
 An apply that clears ``OUT_ENABLE[j]`` takes output j out of service at the
-slot start at which the copy is made, and starts its flush there. From that
-slot no cell is queued for output j (the destination set of every later
+slot start at which the copy is made, and starts its flush there.
+``OUT_ACTIVE[j]`` reads 0 from that slot-start cycle, and ``FLUSH_BUSY[j]``
+reads 1 from the cycle after it. From that slot no cell is queued for output j (the destination set of every later
 enqueue is masked), no cell is scheduled to it, and matchings in flight drop
 it. Every input that is not fenced removes its queued copies for the output
 from the heads of its queues, at least one copy per slot for all outputs
