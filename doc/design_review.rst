@@ -586,6 +586,35 @@ after the review.
        build and 18 in the formal build, bounds 17 and 21) and
        ``test_served_first_backlog``, which checks the class key and the
        VOQ key one cycle after it.
+   * - W5
+     - Formal build (S = 8, E = 32). The event lag was ceil(E/(S-2)) + 1 +
+       ceil(16/S) = 9 slots, and the visit bound behind it 7, where the
+       added slot is for a queue that the rotation passed while a visit of
+       it was in flight. A drop reaches queue Q in phase 1 of slot t. The
+       latest visit of Q that misses it is the refresh in phase 0 of slot
+       t, which is in flight until phase 0 of slot t+1, so Q is a candidate
+       from phase 1 of slot t+1 on. With phase 1 of every slot going to a
+       head change the rotation has phases 2 to 7, six cycles a slot, and
+       from any position it takes at most the other 31 queues before Q, so
+       it visits Q by phase 3 of slot t+6 and the key shows the drop in
+       slot t+8, not t+9. The small build has the same spare slot (14 against 13), and
+       the large build none, because there the visit leaves flight in phase
+       0 of slot t+2 (37). The bench and the checker accepted a lane one
+       slot slower than the rules allow.
+     - low
+     - The weights document derives the visit bound from cycle 9 of the
+       arrival's slot, floor(9/S) + ceil(E/(S-2)) - 1 slots, and gives event
+       lags of 37, 13 and 8 slots. ``rtl/weight/mv_weight_lag_checker.sv``
+       asserts the visit bound for every arrival, with the distance of the
+       queue from the rotating position as its invariant, and the bench
+       checks drops against the new lags. No RTL change.
+     - ``make formal`` (``mv_weight.sby`` tasks ``prove``, ``prove_small``,
+       ``prove_large``): k-induction to depth 12 proves the visit bound of
+       6, 11 and 33 slots. In a copy of the lane that also gives phase 2 to a
+       waiting head change, which leaves five rotation cycles a slot, the
+       proof does not pass.
+       ``test-weight`` runs the checker in every case and checks the
+       scan-order and drop-behind cases against 8 slots in the formal build.
 
 The lag figures were recomputed from the rules. ceil(E/(S-2)) + 1 +
 ceil(14/S) gives 37, 14 and 9 slots and E + 1 + ceil(14/S) gives 69, 67 and
@@ -608,3 +637,30 @@ starvation bound does not depend on the served-first visit. The capped keys
 of the share targets do not change on a dequeue, and the backlog over the
 rate that orders them does not depend on the order of visits, so no effect
 on the equal and 1:2:4 shares was found.
+W5 later lowered the event lags of the small and formal builds to 13 and 8
+slots.
+
+Review of the wait counter
+--------------------------
+
+Each waiting head change of a weight lane now counts its wait in slots at
+the last phase of every slot, instead of subtracting its six-bit stamp from
+the slot count, so the oldest-first choice of phase 1 starts from registers.
+The change was reviewed against the class-queue weights document and the
+requirements for the saturation of the count, reset, a head change in the
+last phase of a slot, a wait ended by a visit in flight, the flush and the
+equality of the choice with the stamp version. No fault was found, so it
+adds no row. The count wraps at 64 as the stamp difference did, and a wait
+ends within the visit bound, far short of that. The count is not reset, but
+a wait starts only from an idle entry, and the waiting flags are reset. A
+head change in the last phase of a slot starts the count at one, which is
+the stamp difference in phase 0 of the next slot, where the choice is
+formed. A visit in flight or a visit of the queue ends the wait as before,
+and a flush of the queue manager reaches the lane as head changes in any
+phase, which start the count in the same way. The checker keeps the stamp
+and asserts that the count equals the stamp difference while the head
+change waits, so the choice reads the same values as before. That
+assertion passed every case of ``make test-weight`` in both builds, and a
+proof of it by k-induction on the formal and large lanes, run for the
+review and not kept in the repository, passed.
+

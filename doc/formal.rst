@@ -2,7 +2,8 @@ Formal verification
 ===================
 
 The free list, the reference counts, the scheduler, the queue manager, the
-admission unit and the ingress are checked with SymbiYosys on the formal
+admission unit, the ingress and the visit bound of the weight lanes are
+checked with SymbiYosys on the formal
 build (``rtl/formal.f``: N = 4 ports, C = 16 cells per input, S = 8 cycles
 per slot, E = 8 egress cells, L = 3 engines). Each unit is placed in a
 harness module in ``formal/`` that drives its ports with free values, keeps
@@ -50,6 +51,10 @@ holds at most 64 words, which is the formal build.
      - bounded, depth 48 (``make formal-deep``)
    * - an ingress record is ready when it falls due
      - ``mv_ingress``
+     - full proof
+   * - a queue with a pending arrival is visited within the visit bound
+       of the build, also in the small and large builds
+     - ``mv_weight_lane``
      - full proof
 
 Admission
@@ -500,6 +505,65 @@ schedule (``a_current_drain``, ``a_early_drain``). Before the invariants
 were added, the bounded check of that copy failed ``a_ready_when_due`` at
 step 15.
 
+Weight lane
+-----------
+
+``formal/mv_weight_formal.sv`` drives one ``mv_weight_lane`` with the lane
+size of the build (E = 32 queues in the formal build, 64 in the small and
+large builds) and its own slot timer. ``formal/mv_weight.sby`` reads the
+lane with ``MV_BUILD_FORMAL`` (task ``prove``), ``MV_BUILD_SMALL``
+(``prove_small``) and ``MV_BUILD_LARGE`` (``prove_large``), so each build's
+S and E are checked. The class lengths are held at zero and the configuration
+at fixed values, because the visit choice reads neither.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - rule
+   * - ``arrival_valid``
+     - in ``PhEnqueue`` only, with any class, bitmap and drop flag
+   * - ``head_change``
+     - free in every cycle, any number of queues
+
+``rtl/weight/mv_weight_lag_checker.sv`` is bound to every lane. It keeps,
+for each queue, the slot of the oldest arrival that no visit has taken,
+unless that arrival came while the state memory was being cleared. Under
+``FORMAL`` it does this for one queue whose index the solver picks and
+holds, which stands for every queue. Its assertions are plain concurrent
+assertions, which ``read_slang`` accepts, so the proof and the testbench
+read the same lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertion
+   * - arrival phase
+     - an arrival reaches the lane only in ``PhEnqueue``
+   * - visit bound
+     - a queue with a pending arrival is visited within floor(9/S) +
+       ceil(E/(S-2)) - 1 slots of the arrival's slot (6 in the formal
+       build, 11 in the small build, 33 in the large build)
+   * - rotation progress
+     - from cycle 9 of the arrival's slot on, the queue is neither in
+       flight nor without events, and its distance from the rotating
+       position plus the number of rotation cycles (phases 2 to S-1) since
+       that cycle is at most E-1
+
+The rotation progress assertion is the invariant that makes the visit bound
+inductive. A visit made before the arrival is in flight for at most seven
+cycles after it. From then on every rotation cycle visits a candidate at or
+after the rotating position and not past the queue, so the distance falls
+by one at least, and phase 0 and a phase-1 visit of a head change leave the
+position where it is. With it, k-induction to depth 12 proves both
+assertions in each build. The proof does not reach the bound, so it shows
+that no lane is slower than the bound, not that a lane can be that slow
+(Verification, section Weight bench, gives the longest lag found). In a
+copy of the lane that also gives phase 2 to a waiting head change, which
+leaves five rotation cycles a slot, the ``prove`` task does not pass, its
+induction step failing on the rotation progress assertion.
+
 Targets and engines
 -------------------
 
@@ -539,6 +603,10 @@ short to reach the cases it is meant to check does not pass.
    * - ``mv_ingress.sby prove``
      - smtbmc bitwuzla
      - full proof, k-induction to depth 8
+     - every reachable state
+   * - ``mv_weight.sby prove``, ``prove_small``, ``prove_large``
+     - smtbmc bitwuzla
+     - full proof, k-induction to depth 12
      - every reachable state
    * - ``mv_voq.sby bmc``, ``deep``
      - smtbmc bitwuzla, no presat check
@@ -611,7 +679,10 @@ and the ten other runs took 390 s together on the second. It has not been
 timed on an idle machine.
 
 Each task was also run alone with ``sby`` on cores 2 to 7 of the same
-machine, at a load average of 9 to 20, one after the other. Processor time
+machine, at a load average of 9 to 20, one after the other. The weight
+lane tasks were added later and were run alone through their
+``formal-run-weight.*`` targets on cores 2 and 3, at a load average of
+about 14, and not in a run of ``make formal``. Processor time
 is the user and system time of the run and of every process it started.
 
 .. list-table::
@@ -665,6 +736,18 @@ is the user and system time of the run and of every process it started.
      - both cover statements reached
      - 6 s
      - 4 s
+   * - ``mv_weight.sby prove_large``
+     - pass, k-induction to depth 12
+     - 92 s
+     - 28 s
+   * - ``mv_weight.sby prove_small``
+     - pass, k-induction to depth 12
+     - 75 s
+     - 30 s
+   * - ``mv_weight.sby prove``
+     - pass, k-induction to depth 12
+     - 32 s
+     - 12 s
 
 The order check used its earlier engine line, with the presat check. Every
 run reads and prepares the design in about 50 s before its engine starts.

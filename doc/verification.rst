@@ -1042,9 +1042,9 @@ eight on each side of one queue in index order, get a head change in every
 slot, and each other queue of the lane gets one dropped arrival, one queue
 per slot. The case fails when a visit differs from the model, or when the
 drop shows in a queue's key later than the event lag of the build (37
-slots in the large build, 9 in the formal build). On the current design
-all 897 cycles compared in the large build (871 visits) and all 777 in the
-formal build (743 visits) agreed with the model, and the latest drop showed
+slots in the large build, 8 in the formal build). On the current design
+all 897 cycles compared in the large build (871 visits) and all 769 in the
+formal build (736 visits) agreed with the model, and the latest drop showed
 11 slots after its arrival in the large build and 4 in the formal build.
 The model that took the first head change at or after the rotating position
 in phase 1 put 511 of the 897 cycles of the large build out of order on the
@@ -1071,10 +1071,23 @@ exactly then, with every visit as the model gives. Neither event lag is
 reached. The longest placements have the rotation just past the measured
 queue when the drop arrives, so the rotation takes the other 63 queues
 first (about 32 slots in the large build) and the class key follows 15
-cycles after the visit. A placement in which the rotation passes the queue while
-its phase-1 visit is in flight would add a slot, but in the search the
-refresh, which takes every queue once in 64 slots, then either visits the
-queue first or leaves queues without events that the rotation skips.
+cycles after the visit. The event lag also allows for a visit made just
+before the drop (the refresh of the drop slot, or the rotation in the last
+phase of the slot before it) that keeps the queue in flight up to cycle 8
+of the drop slot, counted from its phase 0, while the rotation makes no visit until then and every
+rotation cycle after it visits one of the other queues in turn. In the
+search the refresh, which takes every queue once in 64 slots, then either
+visits the queue first or leaves queues without events that the rotation
+skips. ``make formal`` proves the visit bound behind both event lags
+(Formal verification, section Weight lane), so 37 and 8 slots are upper
+bounds that the search does not reach.
+
+Every case runs with ``rtl/weight/mv_weight_lag_checker.sv`` bound to each
+lane. It asserts that arrivals reach the lane only in ``PhEnqueue``, that
+every queue with a pending arrival is visited within the visit bound of
+Class-queue weights (33 slots in the large build, 6 in the formal build),
+and the invariant of the formal proof, the queue's distance from the
+rotating position against the rotation cycles since it became a candidate.
 
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the
@@ -1115,7 +1128,7 @@ those queues in the first lane must match the recurrence at its stamp, and
 each queue must be written with a rate within the event lag. The state
 memory of the first lane was cleared 64 cycles after reset in the large
 build and 32 in the formal build, and the first arrival came 4,109 and 33
-cycles after reset. All 240 and 65 state writes matched the recurrence.
+cycles after reset. All 240 and 57 state writes matched the recurrence.
 
 Cover points
 ------------

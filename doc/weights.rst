@@ -213,11 +213,17 @@ class is empty. It is registered one cycle after the class keys.
 Lag and tolerance
 -----------------
 
-A queue with pending events is visited within ceil(E/(S-2)) + 1 slots of its
-first event. The rotation takes at least S-2 queues per slot, because phase
-0 is kept for the refresh and phase 1 can go to a head change, and the added
-slot covers a queue that the rotation passed while its visit was in flight.
-The VOQ key changes 16 cycles after the visit, so it reflects every event at
+An arrival reaches the lane in ``PhEnqueue`` (phase 1) of its slot. A visit
+made before it is in flight for at most seven cycles after it, so the queue
+is a candidate for the rotation from cycle 9 of the arrival's slot on
+(phase 1 of the second slot after it in the large build, of the next slot in
+the small and formal builds) until it is visited. The rotation takes one
+queue in each of phases 2 to S-1, because phase 0 is kept for the refresh
+and phase 1 can go to a head change. It never passes over a candidate, so
+it reaches the queue within E of those cycles, S-2 of them a slot. A queue
+with a pending arrival is therefore visited within
+floor(9/S) + ceil(E/(S-2)) - 1 slots of the arrival's slot. The VOQ key
+changes 16 cycles after the visit, so it reflects every arrival and drop at
 most
 
 .. list-table::
@@ -236,15 +242,18 @@ most
    * - small
      - 64
      - 8
-     - 14
+     - 13
      - 67
    * - formal
      - 32
      - 8
-     - 9
+     - 8
      - 35
 
-slots old (ceil(E/(S-2)) + 1 + ceil(16/S)). The age lag,
+slots old (floor(9/S) + ceil(E/(S-2)) - 1 + ceil(16/S)). ``make formal``
+proves the visit bound by k-induction in each of the three builds
+(``formal/mv_weight.sby``, tasks ``prove``, ``prove_small`` and
+``prove_large``). The age lag,
 E + 1 + ceil(16/S), bounds how long after w
 passes ``AGE_LIMIT`` the override appears in the key, because a queue
 without events is visited only by the refresh. This holds under line-rate

@@ -11,7 +11,7 @@ WEIGHT_SOURCES := rtl/pkg/mv_pkg.sv \
   rtl/replicator/mv_group_copy.sv rtl/replicator/mv_group_table.sv rtl/replicator/mv_group_table_checker.sv \
   rtl/replicator/mv_replicator.sv rtl/replicator/mv_replicator_checker.sv \
   rtl/weight/mv_weight_log.sv rtl/weight/mv_weight_decay.sv rtl/weight/mv_weight_lane.sv \
-  rtl/weight/mv_weight_gen.sv rtl/weight/mv_weight_checker.sv \
+  rtl/weight/mv_weight_gen.sv rtl/weight/mv_weight_checker.sv rtl/weight/mv_weight_lag_checker.sv \
   $(WEIGHT_UNIT)/tb_weight.sv
 
 .PHONY: test-weight weight-models

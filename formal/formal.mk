@@ -5,7 +5,8 @@ FORMAL_JOBS ?= 2
 
 # unit:task pairs from formal/mv_<unit>.sby, longest first
 FORMAL_RUNS ?= voq:bmc sched:cover free_list:prove voq:cover admission:cover refcount:prove \
-  sched:prove ingress:prove ingress:cover refcount:cover free_list:cover
+  weight:prove_small weight:prove_large weight:prove sched:prove ingress:prove ingress:cover \
+  refcount:cover free_list:cover
 FORMAL_DEEP_RUNS ?= admission:bmc voq:deep free_list:bmc refcount:bmc sched:bmc ingress:bmc
 
 # make target names cannot hold a colon, so a run unit:task is the target formal-run-unit.task

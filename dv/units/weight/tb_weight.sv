@@ -4,7 +4,9 @@ module tb_weight;
   localparam int LaneQueues = ((NumPorts < 8) ? NumPorts : 8) * NumClasses;
   localparam int KeyCycles = 14;
   localparam int KeySlots = (KeyCycles + SlotCycles - 1) / SlotCycles;
-  localparam int LagSlots = (LaneQueues + SlotCycles - 3) / (SlotCycles - 2) + 1 + KeySlots;
+  // an arrival's queue is a candidate for the rotation from cycle PhEnqueue + 8 of its slot
+  localparam int FreeSlots = (PhEnqueue + 8) / SlotCycles;
+  localparam int LagSlots = FreeSlots + (LaneQueues + SlotCycles - 3) / (SlotCycles - 2) - 1 + KeySlots;
   localparam int AgeLagSlots = LaneQueues + 1 + KeySlots;
 
   logic clk = 1'b0;

@@ -3,7 +3,7 @@ localparam int ReviewQueues = ReviewOutputs * NumClasses;
 localparam int HeadPhase = (PhDequeue + 1) % SlotCycles;
 localparam int ServedPhase = 1;
 localparam int ClassKeyCycles = 15;
-localparam int ScanSlots = (ReviewQueues + SlotCycles - 3) / (SlotCycles - 2) + 1;
+localparam int ScanSlots = FreeSlots + (ReviewQueues + SlotCycles - 3) / (SlotCycles - 2) - 1;
 localparam int StoredRateBits = RateWidth + 8;
 
 function automatic int lane_scan();
