@@ -1087,7 +1087,11 @@ lane. It asserts that arrivals reach the lane only in ``PhEnqueue``, that
 every queue with a pending arrival is visited within the visit bound of
 Class-queue weights (33 slots in the large build, 6 in the formal build),
 and the invariant of the formal proof, the queue's distance from the
-rotating position against the rotation cycles since it became a candidate.
+rotating position against the rotation cycles since it became a candidate. A
+copy of the lane whose rotation moves two entries past each queue it visits,
+built without ``mv_weight_checker`` so that the older scan bound does not
+stop it first, stops the scan-order case of the formal build on the rotation
+progress assertion (cycle 7,275 of a run with ``+only=scan_order``).
 
 In the visit-order case (``test_visit_order``) one queue of the first lane
 gets an arrival alone, and two slots later one dropped arrival reaches the

@@ -195,7 +195,8 @@ SymbiYosys. A proved row does not run its test. In the two-core CI run of the cu
   event lag bound to 37 slots in the large build. It has not had a design
   review.
 - `make formal` proves the free list, the reference counts, scheduler
-  booking and ingress record readiness in full, but the queue order of the
+  booking, ingress record readiness and the weight lanes' visit bound in
+  full, but the queue order of the
   queue manager only to depth 20 (36 in `make formal-deep`, which was not
   run to its end). k-induction was undecided after 23 minutes and abc pdr
   after 29. The bounded check covers service pops only, and the order of
@@ -242,10 +243,10 @@ SymbiYosys. A proved row does not run its test. In the two-core CI run of the cu
   clear, but with the block idle a restarted count and a cleared count both
   read zero. `ecc_single_large` runs one repeat, so only the read at t + 5
   (before `ECC_CORRECTED` counts the word) runs in the large build. In the
-  weight bench `test_scan_order` checks the drop lag beside a busy block
-  but no visit order, and `test_drop_behind_rotation` reaches 23 of the 37
-  slots of the large build's lag bound, because the bound assumes phase 1
-  goes to a queue other than the one at the rotating position.
+  weight bench `test_drop_behind_rotation` reaches 35 of the 37 slots of
+  the large build's event lag and 7 of the 8 of the formal build. `make
+  formal` proves the visit bound behind both, but no stimulus that reaches
+  either lag has been found, and none has been shown impossible.
 - For a ceiling exponent w below 8 the cap drops low bits of the rate, so
   capped queues of different rates do not tie exactly (`doc/weights.rst`).
 - `make coverage` reaches its figures with 263 lines and 251 decision arms
