@@ -526,7 +526,10 @@ at fixed values, because the visit choice reads neither.
    * - ``head_change``
      - free in every cycle, any number of queues
 
-``rtl/weight/mv_weight_lag_checker.sv`` is bound to every lane. It keeps,
+``rtl/weight/mv_weight_lag_checker.sv`` is bound to every lane in the weight
+bench and in these proofs. The top-level models leave it out
+(``rtl/checkers.f``), because it watches every queue of every lane in
+every cycle, which would slow every top-level case. It keeps,
 for each queue, the slot of the oldest arrival that no visit has taken,
 unless that arrival came while the state memory was being cleared. Under
 ``FORMAL`` it does this for one queue whose index the solver picks and

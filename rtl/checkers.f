@@ -7,7 +7,6 @@ replicator/mv_group_table_checker.sv
 replicator/mv_replicator_checker.sv
 voq/mv_voq_checker.sv
 weight/mv_weight_checker.sv
-weight/mv_weight_lag_checker.sv
 sched/mv_sched_checker.sv
 sched/mv_sched_booking_checker.sv
 xbar/mv_xbar_checker.sv
