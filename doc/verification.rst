@@ -2751,6 +2751,48 @@ design, and the case named failed on that copy with the message shown.
      - xoff[0][3] is 0 at cycle 4475 with no cell of the input freed,
        expected 1 from the admission of the class 7 cell whose first beat
        was at cycle 4472
+   * - ``flow_xoff_both_small``
+     - ``rtl/admission/mv_admission.sv``, the XON point taking precedence
+       over the limit, ``xoff`` set from ``(reached | xoff_q) &
+       ~xon_settled``
+     - xoff[0][3] is 0 at cycle 4008 with no cell of the input freed,
+       expected 1 from the admission of the class 7 cell whose first beat
+       was at cycle 4002, and xoff[0][3] fell at cycle 5140, before the free
+       of lossless cell 7 that the rules need
+   * - ``ecc_same_cycle_small``
+     - ``rtl/admission/mv_admission.sv``, the corrected free-list word not
+       counted in a cycle in which the input finds a double-bit error
+     - INT_STATUS read with penable at t + 4 returned 0x10, expected bit 1
+       from the free-list word and bit 0 clear, and ECC_CORRECTED reads 1,
+       expected 2
+   * - ``int_cycle_small``
+     - ``rtl/admission/mv_admission.sv``, the lossless refusal flag taken
+       from the admission request, one cycle before the decision
+     - refused lossless cell: irq 1 in cycle 9964 and 1 in cycle 9965,
+       expected the rise in 9965
+   * - ``int_cycle_small``
+     - ``rtl/csr/mv_csr.sv``, the corrected-error event taken from the
+       registered per-input sums, one cycle late
+     - single-bit free-list word: irq 0 in cycle 36914 and 0 in cycle
+       36915, expected the rise in 36915
+   * - ``int_cycle_small``
+     - ``rtl/admission/mv_admission.sv``, the double-bit report of an input
+       driven from the errors found in the cycle instead of their register
+     - double-bit free-list word: irq 1 in cycle 54929 and 1 in cycle
+       54930, expected the rise in 54930, and ECC_FIRST reads 0x80000000,
+       expected valid, memory 0, input 0, address 34
+   * - ``test_scan_order`` (``test-weight``, formal build)
+     - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
+       lowest-numbered of the oldest head changes instead of the first at or
+       after the rotating position
+     - scan order: 611 of 777 visits out of order, the first in slot 18
+       phase 1 visited queue 4, expected 18
+   * - ``test_scan_order`` (``test-weight``, formal build)
+     - ``rtl/weight/mv_weight_lane.sv``, the rotation taking the first
+       candidate after the rotating position instead of at or after it
+     - queue 20 waited beyond 7 slots for a visit (lane checker), and with
+       the checker left out of the build, scan order: 668 of 777 visits out
+       of order, the first in slot 17 phase 4 visited queue 15, expected 14
 
 Only the t + 6 read of the second repeat of ``ecc_single`` catches the late
 count, which the large case has run since it was given two repeats.
@@ -2763,6 +2805,19 @@ first beat of the admission that reached the limit.
 A third fault in the deficit round robin, in which the topped deficit was
 the quantum alone and so dropped the deficit carried into the turn, was not
 caught by ``drr_apply_small``.
+
+The copies for the rows of ``flow_xoff_both_small`` with the XON point
+first, ``ecc_same_cycle_small`` and ``int_cycle_small`` were built without
+coverage counters (``COVERAGE_FLAGS=``), and each case was run alone with
+``dv/run_tests.py --only``. All three cases passed on the design built the
+same way. The weight copies were built and run in the formal build only,
+with ``+only=scan_order``, and the case passed on the design there. The
+rotation fault stops the bench at the lane checker's bound on the wait for
+a visit before the case reaches its own checks, so the visit-order message
+comes from a second copy whose build leaves out
+``rtl/weight/mv_weight_checker.sv``. The row for
+``stat_clear_traffic_small`` above covers the clear under traffic, and no
+other fault was planted for it.
 
 Mutants
 -------
