@@ -507,14 +507,24 @@ Tests
        word started so that both words are read in one cycle. The lag from
        a first beat to the read of its count is measured first with a
        single-bit count, and up to three attempts, each after a reset, aim
-       at the lag seen
+       at the lag seen. The same cycle is then met twice more, after a
+       reset each, with a double-bit free-list word beside a single-bit
+       count and beside a double-bit count
      - ``INT_STATUS`` read with ``penable`` at t + 4 shows bit 1 and not
        bit 0, ``irq`` rises from bit 0 at t + 5, ``FENCED`` names input 1,
        ``ECC_FIRST`` gives the reference count of pointer C - 1,
        ``ECC_CORRECTED`` counts the single-bit errors, ``FENCED`` zero
        after reset (Where requests meet, a double-bit error on an input
-       with a single-bit error in the same cycle). The case fails when the
-       two errors never met in one cycle
+       with a single-bit error in the same cycle). With the double-bit
+       free-list word, ``ECC_FIRST`` gives the free list at position 0
+       beside either count, and the uncorrectable counters of both memories
+       count one where both words are double-bit (Where requests meet,
+       double-bit errors in several memories of one input in one cycle).
+       A single-bit count must raise ``irq`` from bit 1 at t + 4, and with
+       two double-bit words the copy of the count's cell must be presented
+       on ``tx_tvalid`` in the same cycle after its first beat as beside
+       the single-bit count. The case fails when the two errors never met
+       in one cycle
    * - ``ecc_inject_twice_{small,large}``
      - two ``ERR_INJECT`` writes to the free list of input 3 before the
        flip is used, first double-bit then single-bit, with C + 2 cells
@@ -2391,6 +2401,11 @@ differ from those in Flow-control results, which come from other runs.
      - 9.1
      - 145
 
+The ``ecc_same_cycle`` row was measured before the case met the same cycle
+in three pairings of errors. In its current form the small case took 19.3 s
+and 24.8 s of CPU in two runs of a model without coverage counters, and the large case has not
+been run.
+
 Aged-head results
 ~~~~~~~~~~~~~~~~~
 
@@ -2819,6 +2834,11 @@ design, and the case named failed on that copy with the message shown.
      - INT_STATUS read with penable at t + 4 returned 0x10, expected bit 1
        from the free-list word and bit 0 clear, and ECC_CORRECTED reads 1,
        expected 2
+   * - ``ecc_same_cycle_small``
+     - ``rtl/admission/mv_admission.sv``, the memory priority of an
+       input's double-bit record reversed, next pointers ahead of
+       reference counts ahead of the free list
+     - ECC_FIRST (0x094) reads 0x901003ff, expected 0x80100000
    * - ``int_cycle_small``
      - ``rtl/admission/mv_admission.sv``, the lossless refusal flag taken
        from the admission request, one cycle before the decision
@@ -2847,6 +2867,14 @@ design, and the case named failed on that copy with the message shown.
      - queue 20 waited beyond 7 slots for a visit (lane checker), and with
        the checker left out of the build, scan order: 668 of 777 visits out
        of order, the first in slot 17 phase 4 visited queue 15, expected 14
+
+The reversed memory priority stops the case at ``a_dbe_mem_first`` in
+``mv_admission_checker`` when the two double-bit words meet, so the message
+above comes from a second copy whose checker leaves that assertion out. On
+that copy the form of ``ecc_same_cycle_small`` without the double-bit
+free-list word passed, as did ``ecc_first_two_small`` and the three
+``ecc_double`` cases of the small build, because none of them finds
+double-bit errors in two memories of one input in one cycle.
 
 Only the t + 6 read of the second repeat of ``ecc_single`` catches the late
 count, which the large case has run since it was given two repeats.

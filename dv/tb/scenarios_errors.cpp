@@ -85,7 +85,8 @@ Watch read_watching_irq(Env& env, const std::vector<std::pair<uint32_t, int64_t>
 
 }  // namespace
 
-// a corrected free-list word and an uncorrectable reference count found at one input in one cycle
+// errors in a free-list word and a reference count found at one input in one cycle, in three pairings of
+// single-bit and double-bit errors
 
 int scenario_ecc_same_cycle(Env& env, Options& options) {
   int attempts = options.integer("attempts", 3);
@@ -97,99 +98,161 @@ int scenario_ecc_same_cycle(Env& env, Options& options) {
   const int closed_output = kPorts - 1;
   const int count_class = 4;
   const int64_t period = static_cast<int64_t>(kEngines) * kPorts;
+  const uint32_t memory_bits = reg::kIntCorrected | reg::kIntUncorrectable;
+
+  struct Pairing {
+    bool free_double;
+    bool count_double;
+    const char* name;
+  };
+  const Pairing pairings[] = {
+      {false, true, "single-bit free list, double-bit count"},
+      {true, false, "double-bit free list, single-bit count"},
+      {true, true, "double-bit free list, double-bit count"},
+  };
+
   int64_t lag = -1;
-  bool exercised = false;
+  // first beat of the count cell's copy on tx_tvalid, from its first beat, where the count's read was seen
+  int64_t present_lag = -1;
+  bool fresh = true;
 
-  for (int attempt = 0; attempt < attempts && !exercised; ++attempt) {
-    if (attempt > 0) env.reset(3);
-    wait_sweep(env);
-    env.set_rx_gap(0.0);
-    change_outputs(env, bit(closed_output), 0);
-    env.wait_flush_done(flush_limit());
+  for (const Pairing& pairing : pairings) {
+    bool exercised = false;
+    for (int attempt = 0; attempt < attempts && !exercised; ++attempt) {
+      if (!fresh) env.reset(3);
+      fresh = false;
+      wait_sweep(env);
+      env.set_rx_gap(0.0);
+      change_outputs(env, bit(closed_output), 0);
+      env.wait_flush_done(flush_limit());
 
-    // the first cell freed writes the flipped free-list word, which allocation C reads
-    env.inject_error(victim, reg::kMemFreeList, false);
-    int64_t corrected = 1;
+      // the first cell freed writes the flipped free-list word, which allocation C reads
+      env.inject_error(victim, reg::kMemFreeList, pairing.free_double);
+      int64_t corrected = pairing.free_double ? 0 : 1;
 
-    // a single-bit count gives the lag from first beat to the read of the count
-    if (lag < 0) {
-      env.write(reg::kIntEnable, reg::kIntCorrected);
-      env.inject_error(victim, reg::kMemRefCount, false);
-      ++corrected;
+      // a single-bit count gives the lag from first beat to the read of the count
+      if (lag < 0) {
+        env.write(reg::kIntEnable, reg::kIntCorrected);
+        env.inject_error(victim, reg::kMemRefCount, false);
+        ++corrected;
+        int64_t start = aligned_slot(env, period);
+        send_at(env, victim, unicast(count_output, count_class), start);
+        int64_t rise = irq_rise(env, 200 * kSlot, "irq from the corrected count");
+        if (rise < 0) break;
+        lag = rise - start;
+        env.drain(drain_limit());
+        env.write(reg::kIntStatus, reg::kIntCorrected);
+        env.write(reg::kIntEnable, 0);
+      } else {
+        stream(env, victim, stream_output, 0, 1);
+      }
+      std::printf("RESULT %s %s attempt %d: count read shows at first beat + %lld\n", env.test_name.c_str(),
+                  pairing.name, attempt, static_cast<long long>(lag));
+      if (lag < kSlot + 4) {
+        env.model().error("the count was read %lld cycles after the first beat, too early for a second cell",
+                          static_cast<long long>(lag));
+        break;
+      }
+
+      // allocations 1 to C - 2 take the other pointers
+      stream(env, victim, stream_output, 0, kBufferCells - 2);
+
+      // allocation C - 1 takes pointer C - 1 and carries the flipped count, allocation C takes the flipped word.
+      // A single-bit count also enables bit 1, so that the rise of irq is the cycle in which the count shows.
+      uint32_t enable = pairing.count_double ? reg::kIntUncorrectable : memory_bits;
+      env.write(reg::kIntEnable, enable);
+      env.inject_error(victim, reg::kMemRefCount, pairing.count_double);
+      if (!pairing.count_double) ++corrected;
       int64_t start = aligned_slot(env, period);
-      send_at(env, victim, unicast(count_output, count_class), start);
-      int64_t rise = irq_rise(env, 200 * kSlot, "irq from the corrected count");
+      uint64_t count_tag = send_at(env, victim, unicast(count_output, count_class), start);
+      int64_t taken = start + lag - 4;
+      int64_t early = -1;
+      while (env.cycle() < taken && early < 0) {
+        if (env.top().irq) early = env.cycle();
+        env.step();
+      }
+      uint32_t before = 0;
+      int64_t rise = early;
+      if (early < 0) {
+        send_at(env, victim, unicast(closed_output, 0), taken);
+        Watch watch =
+            read_watching_irq(env, {{reg::kIntStatus, taken + 4}}, 200 * kSlot, "irq from the memory errors");
+        before = watch.data[0];
+        rise = watch.rise;
+      }
+      std::printf("RESULT %s %s attempt %d: free-list word taken at %lld, INT_STATUS at t + 4 0x%02x, irq at "
+                  "t + %lld\n",
+                  env.test_name.c_str(), pairing.name, attempt, static_cast<long long>(taken), before,
+                  static_cast<long long>(rise - taken));
       if (rise < 0) break;
-      lag = rise - start;
-      env.drain(drain_limit());
-      env.write(reg::kIntStatus, reg::kIntCorrected);
-      env.write(reg::kIntEnable, 0);
-    } else {
-      stream(env, victim, stream_output, 0, 1);
-    }
-    std::printf("RESULT %s attempt %d: count read shows at first beat + %lld\n", env.test_name.c_str(), attempt,
-                static_cast<long long>(lag));
-    if (lag < kSlot + 4) {
-      env.model().error("the count was read %lld cycles after the first beat, too early for a second cell",
-                        static_cast<long long>(lag));
-      break;
-    }
 
-    // allocations 1 to C - 2 take the other pointers
-    stream(env, victim, stream_output, 0, kBufferCells - 2);
+      // the count shows at t + 4 as bit 1, or at t + 5 as bit 0 beside a single-bit free-list word
+      int64_t aim = -1;
+      if (!pairing.count_double && rise != taken + 4) {
+        aim = rise - start;
+      } else if (pairing.count_double && rise != taken + 5) {
+        if (pairing.free_double && rise > taken + 5) {
+          env.model().error("irq for INT_STATUS[0] rose at t + %lld, expected t + 5 from the free-list word",
+                            static_cast<long long>(rise - taken));
+          break;
+        }
+        // the attempt shows the lag of the double-bit count, so the next one aims at it
+        aim = rise - 1 - start;
+      }
+      if (aim >= 0) {
+        lag = aim;
+        env.withdraw(victim);
+        env.drain(drain_limit());
+        continue;
+      }
 
-    // allocation C - 1 takes pointer C - 1 and carries the double-bit count, allocation C takes the flipped word
-    env.write(reg::kIntEnable, reg::kIntUncorrectable);
-    env.inject_error(victim, reg::kMemRefCount, true);
-    int64_t start = aligned_slot(env, period);
-    send_at(env, victim, unicast(count_output, count_class), start);
-    int64_t taken = start + lag - 4;
-    int64_t early = -1;
-    while (env.cycle() < taken && early < 0) {
-      if (env.top().irq) early = env.cycle();
-      env.step();
-    }
-    uint32_t before = 0;
-    int64_t rise = early;
-    if (early < 0) {
-      send_at(env, victim, unicast(closed_output, 0), taken);
-      Watch watch =
-          read_watching_irq(env, {{reg::kIntStatus, taken + 4}}, 200 * kSlot, "irq from the uncorrectable count");
-      before = watch.data[0];
-      rise = watch.rise;
-    }
-    std::printf("RESULT %s attempt %d: free-list word taken at %lld, INT_STATUS at t + 4 0x%02x, irq for bit 0 at "
-                "t + %lld\n",
-                env.test_name.c_str(), attempt, static_cast<long long>(taken), before,
-                static_cast<long long>(rise - taken));
-    if (rise < 0) break;
-    if (rise != taken + 5) {
-      // the first attempt shows the lag of the double-bit count, so the next one aims at it
-      lag = rise - 1 - start;
+      // both errors are recorded
+      env.model().fence_seen(victim, env.cycle());
       env.withdraw(victim);
       env.drain(drain_limit());
-      continue;
-    }
-    exercised = true;
-    uint32_t memory_bits = reg::kIntCorrected | reg::kIntUncorrectable;
-    if ((before & memory_bits) != reg::kIntCorrected)
-      env.model().error("INT_STATUS read with penable at t + 4 returned 0x%02x, expected bit 1 from the free-list word "
-                        "and bit 0 clear",
-                        before);
 
-    // both errors are recorded
-    env.model().fence_seen(victim, env.cycle());
-    env.withdraw(victim);
-    env.expect_read(reg::kFenced, static_cast<uint32_t>(bit(victim)), "FENCED");
-    env.expect_read(reg::kEccFirst, ecc_first_value(reg::kMemRefCount, victim, kBufferCells - 1), "ECC_FIRST");
-    env.expect_read(reg::kEccCorrected, static_cast<uint32_t>(corrected), "ECC_CORRECTED");
-    env.drain(drain_limit());
-    env.check_counters();
-    env.check_int_status(reg::kIntUncorrectable | reg::kIntCorrected | reg::kIntFlushDone, 0);
+      // Two double-bit words show at t + 5 together, so irq cannot place the count. Its copy must then be presented
+      // in the cycle seen beside the single-bit count, whose read irq did place.
+      const CellRecord& count_cell = env.model().record(count_tag);
+      int64_t present = count_cell.departures.empty() ? -1 : count_cell.departures[0].present - start;
+      std::printf("RESULT %s %s attempt %d: count cell presented at first beat + %lld\n", env.test_name.c_str(),
+                  pairing.name, attempt, static_cast<long long>(present));
+      if (pairing.free_double && pairing.count_double) {
+        if (present < 0 || present_lag < 0) {
+          env.model().error("the count cell was presented at first beat + %lld against + %lld with a single-bit "
+                            "count, so its read cannot be placed in the cycle of the free-list word",
+                            static_cast<long long>(present), static_cast<long long>(present_lag));
+          break;
+        }
+        if (present != present_lag) {
+          lag += present_lag - present;
+          continue;
+        }
+      } else if (!pairing.count_double) {
+        present_lag = present;
+      }
+      exercised = true;
+
+      uint32_t expected_before = pairing.free_double && pairing.count_double ? 0 : reg::kIntCorrected;
+      if ((before & memory_bits) != expected_before)
+        env.model().error("%s: INT_STATUS read with penable at t + 4 returned 0x%02x, expected memory bits 0x%02x",
+                          pairing.name, before, expected_before);
+
+      // ECC_FIRST holds only a double-bit error, and the free list goes ahead of the reference counts
+      uint32_t first = pairing.free_double ? ecc_first_value(reg::kMemFreeList, victim, 0)
+                                           : ecc_first_value(reg::kMemRefCount, victim, kBufferCells - 1);
+      env.expect_read(reg::kFenced, static_cast<uint32_t>(bit(victim)), "FENCED");
+      env.expect_read(reg::kEccFirst, first, "ECC_FIRST");
+      env.expect_read(reg::kEccCorrected, static_cast<uint32_t>(corrected), "ECC_CORRECTED");
+      env.check_counters();
+      uint32_t status = reg::kIntUncorrectable | reg::kIntFlushDone;
+      if (corrected > 0) status |= reg::kIntCorrected;
+      env.check_int_status(status, 0);
+    }
+    if (!exercised)
+      env.model().error("%s: the two errors were never found in one cycle, so the pairing was not exercised",
+                        pairing.name);
   }
-  if (!exercised)
-    env.model().error("the double-bit count was never found in the cycle of the free-list word, so the case was not "
-                      "exercised");
 
   env.reset(3);
   wait_sweep(env);
