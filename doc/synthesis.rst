@@ -276,13 +276,13 @@ Input tile
 
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
 the macros listed above. The figures in this section are from ``make
-synth-tile`` on the current design, in which the queue manager ranks the
-class served by a dequeue without its sampled age bit in the next bind. The
-tile holds 466,803 cells and 366,705 um2, of which the 144 macros take
-310,183 um2 and the logic 56,522 um2. It meets timing with a worst slack of
-+192.5 ps, the total negative slack is 0 and no endpoint fails. Synthesis
-took 3,772 s on the shared machine under a load of 14 to 25, with a peak of
-2.3 GB in Yosys, and the whole target 3,811 s.
+synth-tile`` on the current design, whose weight lanes give phase 1 to the
+head change that has waited longest, counting each wait in slots
+(``doc/weights.rst``). The tile holds 491,207 cells and 369,778 um2. It
+misses timing by 16.4 ps, with a total negative slack of -56.3 ps, on 11 or
+more ``oldest_q`` registers of lanes 2 and 3. Synthesis took 4,852 s on
+the shared machine under a load of 11 to 15, with a peak of 2.5 GB in
+Yosys.
 
 .. list-table::
    :header-rows: 1
@@ -292,35 +292,39 @@ took 3,772 s on the shared machine under a load of 14 to 25, with a peak of
      - cells
      - worst path
    * - register to register
-     - +192.5
-     - 39
-     - the stored backlog of the visited queue (``entry_q``, lane 3)
-       through the 24-by-25-bit product with the decay factor into
-       ``backlog_decayed_q``
+     - -16.4
+     - 44
+     - the entry of the newest visit in flight (``stage_entry_q``, lane 2)
+       through the in-flight decode, the 64-entry maximum of the waits and
+       its compare into ``oldest_q``
    * - input to register
-     - +262.5
-     - 27
+     - +216.5
+     - 28
      - ``cfg_active`` (417 ps input delay) to the write data of the
        next-pointer macro of bank 30 in ``u_voq_mgr``
    * - register to output
-     - +954.8
-     - 11
+     - +921.4
+     - 12
      - free-list macro read data through the SECDED check to
        ``err_sbe_count``
    * - input to output
-     - +880.2
+     - +881.8
      - 8
      - ``cfg_active`` to ``stats_accepted``
 
-The ten worst endpoints are all in lane 3. Eight are products of the decay
-stage (``backlog_decayed_q`` and ``rate_decayed_q``, +192.5 ps to
-+259.8 ps), and the other two are registers loaded from the entry index of
-the visit (``drops_1_q`` +259.4 ps, ``arrival_age_1_q`` +266.9 ps). The
-served-first visit did not change the decay products, which had at least
-+306.6 ps in the run before it, so their loss comes from a different mapping
-of the lane module.
+The ten worst endpoints are ``oldest_q`` registers of lanes 2 and 3, at
+-16.4 ps to -1.1 ps, with paths of 42 to 44 cells. This is the second run of
+the oldest-first choice. In the first, the wait of each head change was the
+slot count less its stamp, and the subtraction in front of the maximum tree
+failed by -343.6 ps from the ``slot_count`` input and by -23.1 ps between
+registers. The wait is now counted in slots by each entry, so the tree starts
+from registers, and the in-flight mask in front of it is what remains.
+Before the oldest-first choice the tile met timing with +192.5 ps (Earlier
+runs). The miss is listed in the README.
 
-The worst endpoints of the bind and class-choice registers of the queue
+The figures from here to Earlier runs are from the run before the
+oldest-first choice (466,803 cells), and were not taken again. The worst
+endpoints of the bind and class-choice registers of the queue
 manager, with every path class included, are given below. They come from
 ``syn/run_sta.sh`` on the tile netlist with ``MV_ENDPOINT_GROUPS`` naming
 these registers, which ``make synth-tile`` does not set. The class choice
@@ -436,11 +440,22 @@ time. Only the last row is the current design.
      - 366,232
      - +192.5
      - none
-   * - served class bound without its sampled age bit (current)
+   * - served class bound without its sampled age bit
      - 466,803
      - 366,705
      - +192.5
      - none
+   * - oldest waiting head change first in phase 1, wait as slot count less
+       stamp
+     - not recorded
+     - not recorded
+     - -343.6
+     - not recorded
+   * - oldest waiting head change first, wait counted per entry (current)
+     - 491,207
+     - 369,778
+     - -16.4
+     - 11 or more (TNS -56.3 ps)
 
 The first of these runs failed on two paths of the weight generator. The VOQ key, the
 largest of eight class keys among the non-empty classes, was one ripple
