@@ -1088,11 +1088,12 @@ without its time and memory line, or a line that it cannot parse.
 Results
 ~~~~~~~
 
-The egress unit and the scheduler pass ``make pnr-check``. Each run was
+The egress unit, the scheduler and the crossbar pass ``make pnr-check``. Each run was
 started with ``syn/pnr/run_pnr.sh <block> <work directory>``, the command
 that ``make pnr-layout`` runs for each block, as the only layout on the
 shared machine beside synthesis runs and simulations of other work, the
-egress unit with 5 threads and the scheduler with 4 (``NUM_CORES``). The
+egress unit with 5 threads and the scheduler and the crossbar with 4
+(``NUM_CORES``). The
 figures are those of ``make pnr-check`` on their reports.
 
 .. list-table::
@@ -1101,39 +1102,52 @@ figures are those of ``make pnr-check`` on their reports.
    * - figure
      - ``egress``
      - ``sched``
+     - ``xbar``
    * - size
      - small build, 256-bit beats, 64 cells
      - small build, 8 ports, 3 engines
+     - small build, 8 slices of 256 bits
    * - cells (fill and tap cells excluded)
      - 36,819 and 16 macros
      - 30,482
+     - 47,779
    * - area
      - 8,793 um2
      - 3,697 um2
+     - 6,726 um2
    * - utilization
      - 41%
+     - 42%
      - 42%
    * - unrouted nets
      - none of 38,097
      - none of 32,396
+     - none of 49,532
    * - router violations
+     - 0
      - 0
      - 0
    * - worst setup slack at ``WC``
      - +33.6 ps, no failing endpoint
      - +380.3 ps, no failing endpoint
+     - +1,091.7 ps, no failing endpoint
    * - worst hold slack at ``BC``
      - +17.1 ps, no failing endpoint
      - +48.3 ps, no failing endpoint
+     - +43.8 ps, no failing endpoint
    * - run time
      - 1.56 h in the steps (5,679 s wall), of which detailed routing
        3,790 s
      - 0.66 h in the steps (2,410 s wall), of which detailed routing
        1,694 s
+     - 0.97 h in the steps (3,503 s wall), of which detailed routing
+       2,294 s
    * - peak memory
      - 13.7 GB, in detailed routing
      - 10.0 GB, in detailed routing
+     - 15.1 GB, in detailed routing
    * - make target
+     - ``make pnr-layout`` and ``make pnr-check``
      - ``make pnr-layout`` and ``make pnr-check``
      - ``make pnr-layout`` and ``make pnr-check``
 
@@ -1153,9 +1167,16 @@ counter (``u_scheduler/step``) to the first stage of a grant arbiter
 the worst hold path at ``BC`` from the first to the second stage of an
 accept arbiter (``group_q`` to ``win_valid``). At the other corners the
 worst hold slack is +104.1 ps (``WC``) and the worst setup slack +901.7 ps
-(``BC``). The detailed router left 1,797 violations after its first pass
-and none at its end. Both runs were made on the current RTL of their
-blocks.
+(``BC``). The detailed router left 9,862 violations after its first pass
+and none at its end.
+
+The worst setup path of the crossbar at ``WC`` runs from the source
+select register of a slice (``select_src_q``) to its staged data
+(``stage_data_q``), and the worst hold path at ``BC`` from ``stage_last_q``
+to ``out_last`` of a slice. At the other corners the worst hold slack is
++89.1 ps (``WC``) and the worst setup slack +1,446.8 ps (``BC``). The
+detailed router left 9,941 violations after its first pass and none after
+its fifth. The three runs were made on the current RTL of their blocks.
 
 No other block has finished a layout run of the current configuration, so
 ``make pnr-check`` fails on their missing reports. The units of the input
