@@ -502,8 +502,9 @@ netlists of ``synth`` and ``synth-tile`` in three steps:
 Every other port keeps the base input or output delay of 417 ps. The
 figures below are from one run of ``make synth-crossing`` on the netlists of
 ``make synth`` and ``make synth-tile`` on the current design, the runs of the
-two sections above.
-Every step meets timing, and no endpoint fails. The tile side, from step 1:
+two sections above. Every crossing path meets timing. Steps 1 and 3 report
+the tile's own worst path, the oldest-pick registers of the weight lanes at
+-16.4 ps, which no port reaches. The tile side, from step 1:
 
 .. list-table::
    :header-rows: 1
@@ -522,13 +523,13 @@ Every step meets timing, and no endpoint fails. The tile side, from step 1:
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 132.1
+     - arrives 135.5
    * - ``match_out``
      - in
-     - needs 823.0 before the next edge
+     - needs 847.6 before the next edge
    * - ``match_valid``
      - in
-     - needs 389.0
+     - needs 367.3
    * - ``commit_bitmap``
      - in
      - needs 883.0
@@ -536,9 +537,9 @@ Every step meets timing, and no endpoint fails. The tile side, from step 1:
      - in
      - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,260.0 ps of the
+The scheduler must therefore deliver ``match_out`` within 1,235.4 ps of the
 clock edge and ``commit_bitmap`` within 1,200.0 ps, wires included. The tile
-outputs are registered and leave at least 1,950 ps for the scheduler's side.
+outputs are registered and leave at least 1,940 ps for the scheduler's side.
 
 .. list-table::
    :header-rows: 1
@@ -547,36 +548,28 @@ outputs are registered and leave at least 1,950 ps for the scheduler's side.
      - worst slack (ps)
      - worst path
    * - 1, tile budget
-     - +192.5
-     - the tile's own worst path (decay product of lane 3)
+     - -16.4
+     - the tile's own worst path (oldest-pick register of lane 2), no port
+       on it
    * - 2, scheduler with the tile's arrivals
-     - +296.3
+     - +271.7
      - ``out_enable`` (417 ps input delay) to ``match_out``, 13 cells.
        Register to output +336.4 ps (credit counters of ``u_reserve`` to
        ``commit_bitmap``), input to register +728.7 ps (``voq_key`` into
        the accept arbiters)
    * - 3, tile with the scheduler's arrivals
-     - +192.5
+     - -16.4
      - the tile's own worst path. The worst crossing path runs from
        ``match_out`` through 17 cells to the extension-candidate registers
-       (``ext_q``) of the queue manager, +296.3 ps
+       (``ext_q``) of the queue manager, +271.7 ps
 
-In step 2 the worst slack through each tile output is +385.6 ps
-(``voq_len``), +728.7 ps (``voq_key``), +730.2 ps (``fenced``) and
-+1,886.1 ps (``ext_cand``). Into the tile, ``match_out`` has +296.3 ps and
-``match_valid`` +761.0 ps (both from ``out_enable``), ``commit_bitmap``
-+336.4 ps (from the credit counters) and ``commit_valid`` +1,368.4 ps (from
-``phase``). Step 3 times the tile with the scheduler's arrivals (933.0 ps
-for ``match_valid``, 963.7 ps for ``match_out``, 663.9 ps for
-``commit_valid`` and 863.6 ps for ``commit_bitmap``) and gives the same
-slack on each of these four buses. The whole target took 267 s, with a peak
-of 2.0 GB in OpenSTA.
-
-The class choice of the queue manager is formed in ``PhDequeue`` from
-registers of the tile, so no crossing path reaches it. The crossing gained
-54.8 ps over the run before (+241.5 ps) because the tile's ``match_out``
-path to ``ext_q``, whose logic did not change, needs 823.0 ps instead of
-877.8 ps in this mapping.
+Step 3 times the tile with the scheduler's arrivals (933.0 ps for
+``match_valid``, 963.7 ps for ``match_out``, 663.9 ps for ``commit_valid``
+and 863.6 ps for ``commit_bitmap``). The tile's outputs leave registers
+with +385.6 ps or more. The crossing lost 24.6 ps against the run before
+the oldest-first choice (+296.3 ps), because the tile's ``match_out`` path
+to ``ext_q``, whose logic did not change, needs 847.6 ps instead of 823.0 ps
+in this mapping.
 
 ``out_enable`` is ``cfg.out_active``, the active enables and the running
 flushes combined in ``mv_flush_ctrl``, and it fans out to the scheduler and
