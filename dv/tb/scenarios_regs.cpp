@@ -591,7 +591,8 @@ int scenario_drr_apply(Env& env, Options& options) {
   return env.finish(true);
 }
 
-// CTRL.APPLY with pready in a slot-start cycle, then shadow writes with pready in the slot-start cycle of a copy
+// CTRL.APPLY with pready in a slot-start cycle, shadow writes with pready in the slot-start cycle of a copy, and
+// reads and writes with penable on either side of the copy
 
 int scenario_apply_slot_start(Env& env, Options& options) {
   int rounds = options.integer("rounds", 6);
@@ -766,6 +767,112 @@ int scenario_apply_slot_start(Env& env, Options& options) {
     }
     if (env.model().errors() != errors) ++failures;
   }
+
+  // One register read per apply, with penable rising in the last cycle that must show the old value or in the first
+  // cycle that must show the new one. The apply clears OUT_ENABLE[5] and completes 3 to S cycles before the copy.
+  struct Edge {
+    const char* name;
+    uint32_t address;
+    uint32_t mask;
+    int penable;
+    uint32_t expected;
+  };
+  const uint32_t all_active = static_cast<uint32_t>(kPortMask);
+  const uint32_t one_out = static_cast<uint32_t>(kPortMask & ~bit(disabled));
+  const Edge edges[] = {
+      {"CTRL.APPLY", reg::kCtrl, reg::kCtrlApply, -1, reg::kCtrlApply},
+      {"CTRL.APPLY", reg::kCtrl, reg::kCtrlApply, 0, 0},
+      {"STATUS[1]", reg::kStatus, reg::kStatusApplyPending, -1, reg::kStatusApplyPending},
+      {"STATUS[1]", reg::kStatus, reg::kStatusApplyPending, 0, 0},
+      {"OUT_ACTIVE", reg::kOutActive, all_active, -1, all_active},
+      {"OUT_ACTIVE", reg::kOutActive, all_active, 0, one_out},
+      {"FLUSH_BUSY", reg::kFlushBusy, all_active, 0, 0},
+      {"FLUSH_BUSY", reg::kFlushBusy, all_active, 1, static_cast<uint32_t>(bit(disabled))},
+  };
+  int edge_failures = 0;
+  for (const Edge& edge : edges)
+    for (int lead = 3; lead <= kSlot; ++lead) {
+      int errors = env.model().errors();
+      env.set_out_enable(kPortMask & ~bit(disabled));
+
+      env.poll_flush = false;
+      int64_t copy = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+      ApbResult apply = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, copy - lead);
+      if (apply.error) env.model().error("edge %s %+d: CTRL.APPLY returned pslverr", edge.name, edge.penable);
+      env.model().apply(env.shadow(), apply.done_cycle);
+      uint32_t seen = access_done_at(env, false, edge.address, 0, copy + edge.penable + 1).data & edge.mask;
+      env.poll_flush = true;
+
+      std::printf("RESULT %s edge %s: APPLY pready at %+d from the copy at %lld, penable at %+d reads 0x%08x, "
+                  "expected 0x%08x\n",
+                  env.test_name.c_str(), edge.name, -lead, static_cast<long long>(copy), edge.penable, seen,
+                  edge.expected);
+      if (seen != edge.expected)
+        env.model().error("%s reads 0x%08x with penable rising %d cycles from the copy at %lld (CTRL.APPLY pready %d "
+                          "cycles before it), expected 0x%08x",
+                          edge.name, seen, edge.penable, static_cast<long long>(copy), lead, edge.expected);
+
+      env.wait_flush_done(flush_limit());
+      change_outputs(env, 0, bit(disabled));
+      if (env.model().errors() != errors) ++edge_failures;
+    }
+  std::printf("RESULT %s edge rounds with an error: %d\n", env.test_name.c_str(), edge_failures);
+
+  // A LOSSLESS or RESERVED_MIN write that leaves class 6 lossless without reserved cells, with penable rising in the
+  // cycle before the copy (refused) or in the copy cycle (accepted, and every apply refused until the rule holds).
+  int rule_failures = 0;
+  for (int round = 0; round < 4; ++round) {
+    const bool reserved_write = round / 2 == 1;
+    const int penable = round % 2 == 0 ? -1 : 0;
+    const bool accepted = penable == 0;
+    const char* what = reserved_write ? "RESERVED_MIN[6]" : "LOSSLESS";
+    int errors = env.model().errors();
+    if (reserved_write) {
+      env.set_lossless(static_cast<uint32_t>(bit(paused)));
+      env.apply_config();
+    } else {
+      env.set_reserved_min(paused, 0);
+    }
+    const uint32_t address = reserved_write ? reg::kReservedMin + 4 * paused : reg::kLossless;
+    const uint32_t data = reserved_write ? 0 : static_cast<uint32_t>(bit(paused));
+    const uint32_t kept = reserved_write ? static_cast<uint32_t>(kBufferCells / 64) : 0;
+
+    env.poll_flush = false;
+    int64_t copy = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+    int lead = round % 2 == 0 ? kSlot : 3;
+    ApbResult apply = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, copy - lead);
+    if (apply.error) env.model().error("rule round %d: CTRL.APPLY returned pslverr", round);
+    env.model().apply(env.shadow(), apply.done_cycle);
+    ApbResult write = access_done_at(env, true, address, data, copy + penable + 1);
+    env.poll_flush = true;
+    std::printf("RESULT %s rule round %d: %s write with penable at %+d from the copy at %lld, pslverr %d, expected %d\n",
+                env.test_name.c_str(), round, what, penable, static_cast<long long>(copy), write.error, !accepted);
+    if (write.error == accepted)
+      env.model().error("rule round %d: %s write 0x%08x with penable rising %d cycles from the copy at %lld returned "
+                        "pslverr %d, expected %d",
+                        round, what, data, penable, static_cast<long long>(copy), write.error, !accepted);
+    env.run(2 * kSlot);
+    env.expect_read(address, write.error ? kept : data, "the shadow after the write around the copy");
+
+    if (!write.error) {
+      if (reserved_write)
+        env.shadow().reserved_min[paused] = 0;
+      else
+        env.shadow().lossless = static_cast<uint32_t>(bit(paused));
+      env.expect_error(true, reg::kCtrl, reg::kCtrlApply, "CTRL.APPLY with a lossless class without reserved cells");
+      if (env.read(reg::kStatus) & reg::kStatusApplyPending)
+        env.model().error("rule round %d: STATUS[1] reads 1 after a refused apply", round);
+      env.expect_read(reg::kCtrl, 0, "CTRL after the refused apply");
+      env.expect_error(true, reg::kCtrl, reg::kCtrlApply, "a second CTRL.APPLY before the rule holds");
+    }
+    env.set_reserved_min(paused, kBufferCells / 64);
+    env.apply_config();
+    env.set_lossless(0);
+    env.apply_config();
+    env.expect_read(reg::kLossless, 0, "LOSSLESS after the rule round");
+    if (env.model().errors() != errors) ++rule_failures;
+  }
+  std::printf("RESULT %s rule rounds with an error: %d\n", env.test_name.c_str(), rule_failures);
 
   std::printf("RESULT %s rounds with an error: %d\n", env.test_name.c_str(), failures);
   env.check_quiescent();
