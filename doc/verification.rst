@@ -610,7 +610,13 @@ Tests
        round, is read with ``penable`` rising in t + S - 1 and t + S + 2.
        Then ``CTRL.APPLY`` completing S to 3 cycles before a slot start,
        followed by a ``CLASS_TIER``, ``OUT_ENABLE`` or ``LOSSLESS`` write
-       with ``pready`` in that slot-start cycle, six rounds of each part
+       with ``pready`` in that slot-start cycle, six rounds of each part.
+       Then an apply that disables output 5, completing 3 to S cycles before
+       the copy, with one read per apply whose ``penable`` rises in the last
+       cycle that must show the old value or the first that must show the
+       new one, and four applies with a ``LOSSLESS`` or ``RESERVED_MIN[6]``
+       write that leaves class 6 lossless without reserved cells, with
+       ``penable`` rising in the cycle before the copy or in the copy cycle
      - the copy at t + S and not at t: ``CTRL.APPLY`` and ``STATUS[1]`` 1
        before it and 0 after it, ``OUT_ACTIVE[5]`` 1 then 0,
        ``FLUSH_BUSY[5]`` 0 then 1, the cell presented in t + S - 1 ordered
@@ -621,7 +627,13 @@ Tests
        until the next apply, and a ``LOSSLESS`` write that marks a class
        whose ``RESERVED_MIN`` is zero refused with ``pslverr`` (Where
        requests meet, a shadow write whose ``pready`` is in the slot-start
-       cycle of the copy)
+       cycle of the copy). With the copy in cycle c, ``CTRL.APPLY``,
+       ``STATUS[1]`` and ``OUT_ACTIVE[5]`` read 1 with ``penable`` rising in
+       c - 1 and 0 in c, and ``FLUSH_BUSY[5]`` reads 0 in c and 1 in c + 1
+       (Registers, Output flush). The lossless-rule write is refused in
+       c - 1 and accepted in c, reads back from the shadow, and two later
+       applies are refused with ``pslverr`` and leave ``STATUS[1]`` clear
+       until ``RESERVED_MIN[6]`` is written again (Flow control)
    * - ``clip_cells_small``
      - ``RESERVED_MIN[1]`` and then ``HEADROOM[3]`` written as 2C + 16, each
        class sent from one input into a stalled output until the buffer is
