@@ -80,7 +80,9 @@ per cell offered:
 * an admission verdict. Every admission rule is monotone in the buffer
   counts, so the model keeps bounds on them and decides a cell only where
   the bounds decide the rule for every configuration that may be active at
-  its first beat (an apply lands within one slot of the ``CTRL`` write).
+  its first beat (the copy is made at the first slot start after the
+  ``CTRL`` write completes, and a decision in the slot of the copy may use
+  either configuration).
   The upper bound on ``use[c]`` counts every cell from its first beat until
   its last copy has left or its flush has ended. The lower bound counts
   cells that were certainly admitted and queued, less the copies that may
@@ -90,9 +92,9 @@ per cell offered:
   admitted, a lossy cell that they drop at the lower bounds must be
   dropped, and a cell between the two may go either way;
 * the periods in which each output is out of service. A period starts at
-  the apply that clears ``OUT_ENABLE[j]`` and ends at the apply that sets
-  it or, when that apply comes first, at the end of the flush seen in
-  ``FLUSH_BUSY``. A copy is required when its output is in service for
+  the slot start of the copy that clears ``OUT_ENABLE[j]`` and ends at the
+  copy that sets it or, when that copy comes first, at the end of the flush
+  seen in ``FLUSH_BUSY``. A copy is required when its output is in service for
   the whole enqueue window and no later period starts, allowed when the
   output may be in service in that window, and a copy that does not leave
   while a later period runs is counted as flushed or discarded;
@@ -130,8 +132,8 @@ Every departure is checked against the record:
      - cell survived reset
 
 A departure is also checked against the flush: a cell first presented on
-``tx_tvalid`` after its output left service (at the latest slot start the
-apply can use) is an error, and so is the transmission of a cell that the
+``tx_tvalid`` after its output left service (at the slot start of the
+copy) is an error, and so is the transmission of a cell that the
 admission rules drop.
 
 At the end of a drained test every cell with a provable admission has left

@@ -48,12 +48,12 @@ ActiveConfig::ActiveConfig() {
 
 int64_t OutPeriod::back_early() const {
   if (!reenabled) return kNever;
-  return std::max(reenable_early, done_known() ? done_early : from_early + 4 * kSlot);
+  return std::max(reenable, done_known() ? done_early : from + 4 * kSlot);
 }
 
 int64_t OutPeriod::back_late() const {
   if (!reenabled || !done_known()) return kNever;
-  return std::max(reenable_late, done_late);
+  return std::max(reenable, done_late);
 }
 
 bool offered_to_admission(CellKind kind) {
@@ -160,7 +160,7 @@ void Model::reset_end(int64_t first_cycle) {
   stat_from_ = first_cycle;
   applies_.clear();
   ApplyEvent initial;
-  initial.earliest = initial.latest = first_cycle;
+  initial.copy = initial.settled = first_cycle;
   applies_.push_back(initial);
 }
 
@@ -204,8 +204,8 @@ int Model::cells_waiting_on_group(int index, int64_t cycle) const {
 
 void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   ApplyEvent event;
-  event.earliest = next_slot_start(write_cycle + 1);
-  event.latest = event.earliest + kSlot;
+  event.copy = next_slot_start(write_cycle + 1);
+  event.settled = event.copy + kSlot;
   event.config = shadow;
   event.config.out_enable &= kPortMask;
 
@@ -228,14 +228,13 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
     bool now = enable & bit(output);
     std::vector<OutPeriod>& periods = out_[output];
     if (was && !now) {
-      if (!periods.empty() && periods.back().reenabled && periods.back().back_late() > event.earliest) {
+      if (!periods.empty() && periods.back().reenabled && periods.back().back_late() > event.copy) {
         // disabled again before a held enable took effect
         periods.back().reenabled = false;
-        periods.back().reenable_early = periods.back().reenable_late = kNever;
+        periods.back().reenable = kNever;
       } else {
         OutPeriod period;
-        period.from_early = event.earliest;
-        period.from_late = event.latest;
+        period.from = event.copy;
         periods.push_back(period);
       }
       for (uint64_t tag : held_) {
@@ -244,21 +243,20 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
       }
     } else if (!was && now && !periods.empty()) {
       periods.back().reenabled = true;
-      periods.back().reenable_early = event.earliest;
-      periods.back().reenable_late = event.latest;
+      periods.back().reenable = event.copy;
     }
   }
   requested_enable_ = enable;
-  revisit(event.earliest);
+  revisit(event.copy);
 }
 
 void Model::flush_seen_done(int output, int64_t early, int64_t late) {
   for (OutPeriod& period : out_[output]) {
     if (period.done_known()) continue;
-    if (late < period.from_early + 4 * kSlot)
+    if (late < period.from + 4 * kSlot)
       error("output %d: flush reported done by cycle %lld, fewer than 4 slots after it began (cycle %lld at the earliest)",
-            output, static_cast<long long>(late), static_cast<long long>(period.from_early));
-    period.done_early = std::max(early, period.from_early);
+            output, static_cast<long long>(late), static_cast<long long>(period.from));
+    period.done_early = std::max(early, period.from);
     period.done_late = late;
   }
   revisit(late);
@@ -272,25 +270,25 @@ bool Model::flush_running(int output) const {
 
 bool Model::definitely_out(int output, int64_t cycle) const {
   for (const OutPeriod& period : out_[output])
-    if (period.from_late <= cycle && cycle < period.back_early()) return true;
+    if (period.from <= cycle && cycle < period.back_early()) return true;
   return false;
 }
 
 bool Model::possibly_out(int output, int64_t cycle) const {
   for (const OutPeriod& period : out_[output])
-    if (period.from_early <= cycle && cycle < period.back_late()) return true;
+    if (period.from <= cycle && cycle < period.back_late()) return true;
   return false;
 }
 
 bool Model::possibly_in_window(int output, int64_t from, int64_t to) const {
   for (const OutPeriod& period : out_[output])
-    if (period.from_late <= from && period.back_early() > to) return false;
+    if (period.from <= from && period.back_early() > to) return false;
   return true;
 }
 
 bool Model::definitely_in_window(int output, int64_t from, int64_t to) const {
   for (const OutPeriod& period : out_[output])
-    if (period.from_early <= to && period.back_late() > from) return false;
+    if (period.from <= to && period.back_late() > from) return false;
   return true;
 }
 
@@ -302,8 +300,8 @@ bool Model::flushable(int output, int64_t from) const {
 
 bool Model::resolved(int output, int64_t from, int64_t to) const {
   for (const OutPeriod& period : out_[output]) {
-    if (period.from_late <= from && period.back_early() > to) return true;
-    if (period.done_known() && period.from_early >= from && period.back_early() > to) return true;
+    if (period.from <= from && period.back_early() > to) return true;
+    if (period.done_known() && period.from >= from && period.back_early() > to) return true;
   }
   return false;
 }
@@ -340,10 +338,10 @@ std::vector<const ActiveConfig*> Model::configs_between(int64_t from, int64_t to
   std::vector<const ActiveConfig*> result;
   const ActiveConfig* settled = &applies_.front().config;
   for (const ApplyEvent& event : applies_)
-    if (event.latest <= from) settled = &event.config;
+    if (event.settled <= from) settled = &event.config;
   result.push_back(settled);
   for (const ApplyEvent& event : applies_)
-    if (event.latest > from && event.earliest <= to) result.push_back(&event.config);
+    if (event.settled > from && event.copy <= to) result.push_back(&event.config);
   return result;
 }
 
@@ -501,9 +499,9 @@ void Model::fenced_xoff_check(int input, int64_t cycle, uint8_t level) {
   uint8_t either = 0;
   for (size_t index = 1; index < applies_.size(); ++index) {
     const ApplyEvent& event = applies_[index];
-    if (cycle < event.earliest) continue;
+    if (cycle < event.copy) continue;
     uint8_t marks = static_cast<uint8_t>(event.config.lossless);
-    if (cycle >= event.earliest + kSlot - 1) {
+    if (cycle >= event.copy + kSlot - 1) {
       settled = marks;
     } else {
       either |= static_cast<uint8_t>(settled ^ marks);
@@ -544,7 +542,7 @@ void Model::xoff_check(int64_t cycle, const std::vector<uint8_t>& xoff) {
     Bounds counts = view_bounds(input);
     bool recent_apply = false;
     for (size_t index = 1; index < applies_.size(); ++index)
-      recent_apply |= applies_[index].latest + kXoffFreeLatency >= cycle;
+      recent_apply |= applies_[index].settled + kXoffFreeLatency >= cycle;
     for (int cls = 0; cls < kClasses; ++cls) {
       XoffState& state = xoff_state_[input][cls];
       int64_t others = counts.total_up - counts.use_up[cls];
@@ -875,11 +873,11 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
     return;
   }
   for (const OutPeriod& period : out_[output])
-    if (present_cycle > period.from_late && present_cycle < period.back_early())
+    if (present_cycle > period.from && present_cycle < period.back_early())
       error("output %d: cell %llu from input %d first presented at cycle %lld, after the output left service at cycle "
             "%lld at the latest",
             output, static_cast<unsigned long long>(tag), cell.input, static_cast<long long>(present_cycle),
-            static_cast<long long>(period.from_late));
+            static_cast<long long>(period.from));
   if (possibly_fenced(cell.input) && cell.first_cycle > fence_seen_[cell.input])
     error("output %d cycle %lld: cell %llu arrived at input %d after it was fenced and was transmitted", output,
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input);
@@ -921,7 +919,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
 void Model::egress_beat(int output, int64_t cycle, bool last_beat) {
   if (last_beat) egress_latest_[output] = cycle;
   bool out = false;
-  for (const OutPeriod& period : out_[output]) out |= period.from_early <= cycle && cycle < period.back_late();
+  for (const OutPeriod& period : out_[output]) out |= period.from <= cycle && cycle < period.back_late();
 
   // the discards of a flush are not seen, so the buffer counts as empty until the output is surely back
   if (out) egress_cells_[output].clear();
@@ -946,7 +944,7 @@ void Model::back_to_back_check(int output, int64_t cycle, bool valid) {
   for (int quantum : quantum_floor_)
     if (quantum < payload_ceiling_) return;
   for (const OutPeriod& period : out_[output])
-    if (period.from_early <= cycle && period.back_late() > cycle - 2 * kSlot) return;
+    if (period.from <= cycle && period.back_late() > cycle - 2 * kSlot) return;
   ++back_to_back_checks_;
   if (!valid)
     error("output %d: tx_tvalid low at cycle %lld after a last beat on a ready port, with %zu complete cells in the "

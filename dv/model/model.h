@@ -83,13 +83,11 @@ struct ActiveConfig {
 
 // one period in which an output is out of service
 struct OutPeriod {
-  int64_t from_early = 0;
-  int64_t from_late = 0;
+  int64_t from = 0;
   int64_t done_early = kNever;
   int64_t done_late = kNever;
   bool reenabled = false;
-  int64_t reenable_early = kNever;
-  int64_t reenable_late = kNever;
+  int64_t reenable = kNever;
   int64_t back_early() const;
   int64_t back_late() const;
   bool done_known() const { return done_late < kNever; }
@@ -216,8 +214,9 @@ class Model {
     bool operator>(const Pending& other) const { return cycle > other.cycle; }
   };
   struct ApplyEvent {
-    int64_t earliest;
-    int64_t latest;
+    int64_t copy;
+    // decisions in the slot of the copy may still use the configuration before it
+    int64_t settled;
     ActiveConfig config;
   };
   struct GroupWrite {

@@ -660,10 +660,10 @@ void Env::flush_busy_seen(uint32_t busy, int64_t cycle) {
     }
     const OutPeriod& period = periods.back();
     if (period.done_known() || level) continue;
-    // the read may come before the copy is made
-    if (cycle <= period.from_late + 1) continue;
-    int64_t early = flush_poll_previous_ >= 0 ? flush_poll_previous_ - 2 : period.from_early;
-    model_.flush_seen_done(output, std::max(early, period.from_early), cycle);
+    // FLUSH_BUSY rises in the cycle after the copy
+    if (cycle <= period.from + 1) continue;
+    int64_t early = flush_poll_previous_ >= 0 ? flush_poll_previous_ - 2 : period.from;
+    model_.flush_seen_done(output, std::max(early, period.from), cycle);
   }
   flush_poll_previous_ = cycle;
 }

@@ -381,10 +381,10 @@ int scenario_flush_reenable(Env& env, Options& options) {
     if (starts.size() != 1)
       env.model().error("FLUSH_BUSY reads with penable at %lld and %lld bracket %zu slot starts, so the done slot is unknown",
                         static_cast<long long>(last_high), static_cast<long long>(first_low), starts.size());
-    else if (starts[0] < env.model().out_periods(victim).back().from_early + 4 * kSlot)
+    else if (starts[0] < env.model().out_periods(victim).back().from + 4 * kSlot)
       env.model().error("the flush of output %d was done at slot start %lld, less than 4 slots after it began at %lld",
                         victim, static_cast<long long>(starts[0]),
-                        static_cast<long long>(env.model().out_periods(victim).back().from_early));
+                        static_cast<long long>(env.model().out_periods(victim).back().from));
     if (starts.size() == 1 && irq_rise != starts[0] + 2)
       env.model().error("irq from INT_STATUS[4] rose at cycle %lld, expected %lld (slot start %lld at which FLUSH_BUSY[%d] fell, plus 2)",
                         static_cast<long long>(irq_rise), static_cast<long long>(starts[0] + 2),
