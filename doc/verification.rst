@@ -2358,8 +2358,8 @@ differ from those in Flow-control results, which come from other runs.
      - 11.5
      - 65.2
    * - ``apply_slot_start``
-     - 7.0
-     - 53.1
+     - 9.6
+     - 48.0
    * - ``clip_cells``
      - 24.7
      - no large case
