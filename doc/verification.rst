@@ -80,7 +80,9 @@ per cell offered:
 * an admission verdict. Every admission rule is monotone in the buffer
   counts, so the model keeps bounds on them and decides a cell only where
   the bounds decide the rule for every configuration that may be active at
-  its first beat (an apply lands within one slot of the ``CTRL`` write).
+  its first beat (the copy is made at the first slot start after the
+  ``CTRL`` write completes, and a decision in the slot of the copy may use
+  either configuration).
   The upper bound on ``use[c]`` counts every cell from its first beat until
   its last copy has left or its flush has ended. The lower bound counts
   cells that were certainly admitted and queued, less the copies that may
@@ -90,9 +92,9 @@ per cell offered:
   admitted, a lossy cell that they drop at the lower bounds must be
   dropped, and a cell between the two may go either way;
 * the periods in which each output is out of service. A period starts at
-  the apply that clears ``OUT_ENABLE[j]`` and ends at the apply that sets
-  it or, when that apply comes first, at the end of the flush seen in
-  ``FLUSH_BUSY``. A copy is required when its output is in service for
+  the slot start of the copy that clears ``OUT_ENABLE[j]`` and ends at the
+  copy that sets it or, when that copy comes first, at the end of the flush
+  seen in ``FLUSH_BUSY``. A copy is required when its output is in service for
   the whole enqueue window and no later period starts, allowed when the
   output may be in service in that window, and a copy that does not leave
   while a later period runs is counted as flushed or discarded;
@@ -130,8 +132,8 @@ Every departure is checked against the record:
      - cell survived reset
 
 A departure is also checked against the flush: a cell first presented on
-``tx_tvalid`` after its output left service (at the latest slot start the
-apply can use) is an error, and so is the transmission of a cell that the
+``tx_tvalid`` after its output left service (at the slot start of the
+copy) is an error, and so is the transmission of a cell that the
 admission rules drop.
 
 At the end of a drained test every cell with a provable admission has left
@@ -620,7 +622,13 @@ Tests
        round, is read with ``penable`` rising in t + S - 1 and t + S + 2.
        Then ``CTRL.APPLY`` completing S to 3 cycles before a slot start,
        followed by a ``CLASS_TIER``, ``OUT_ENABLE`` or ``LOSSLESS`` write
-       with ``pready`` in that slot-start cycle, six rounds of each part
+       with ``pready`` in that slot-start cycle, six rounds of each part.
+       Then an apply that disables output 5, completing 3 to S cycles before
+       the copy, with one read per apply whose ``penable`` rises in the last
+       cycle that must show the old value or the first that must show the
+       new one, and four applies with a ``LOSSLESS`` or ``RESERVED_MIN[6]``
+       write that leaves class 6 lossless without reserved cells, with
+       ``penable`` rising in the cycle before the copy or in the copy cycle
      - the copy at t + S and not at t: ``CTRL.APPLY`` and ``STATUS[1]`` 1
        before it and 0 after it, ``OUT_ACTIVE[5]`` 1 then 0,
        ``FLUSH_BUSY[5]`` 0 then 1, the cell presented in t + S - 1 ordered
@@ -631,7 +639,13 @@ Tests
        until the next apply, and a ``LOSSLESS`` write that marks a class
        whose ``RESERVED_MIN`` is zero refused with ``pslverr`` (Where
        requests meet, a shadow write whose ``pready`` is in the slot-start
-       cycle of the copy)
+       cycle of the copy). With the copy in cycle c, ``CTRL.APPLY``,
+       ``STATUS[1]`` and ``OUT_ACTIVE[5]`` read 1 with ``penable`` rising in
+       c - 1 and 0 in c, and ``FLUSH_BUSY[5]`` reads 0 in c and 1 in c + 1
+       (Registers, Output flush). The lossless-rule write is refused in
+       c - 1 and accepted in c, reads back from the shadow, and two later
+       applies are refused with ``pslverr`` and leave ``STATUS[1]`` clear
+       until ``RESERVED_MIN[6]`` is written again (Flow control)
    * - ``clip_cells_small``
      - ``RESERVED_MIN[1]`` and then ``HEADROOM[3]`` written as 2C + 16, each
        class sent from one input into a stalled output until the buffer is
@@ -2371,8 +2385,8 @@ differ from those in Flow-control results, which come from other runs.
      - 11.5
      - 65.2
    * - ``apply_slot_start``
-     - 7.0
-     - 53.1
+     - 9.6
+     - 48.0
    * - ``clip_cells``
      - 24.7
      - no large case
