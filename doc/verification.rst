@@ -2004,13 +2004,10 @@ here.
 Results
 -------
 
-The small-build figures below come from the ``test-top`` run of the
-two-core ``.ci/run`` of the design before the bind change of the queue
-manager (two workers, models with coverage counters), in which 54
-small-build cases passed and ``age_bind_voq_small`` failed, as then listed.
-With the bind change, in which the class served by the previous commit of
-the same VOQ is ranked without its age bit, both bind cases pass (Aged-head
-results). The large-build target rows are in Large-build results.
+The small-build figures below come from the ``test-top`` run of a two-core
+``.ci/run`` of the current RTL (two workers, models with coverage
+counters), in which every small-build case passed. The large-build target
+rows are in Large-build results.
 
 .. list-table::
    :header-rows: 1
@@ -2022,8 +2019,8 @@ results). The large-build target rows are in Large-build results.
    * - small build, uniform Bernoulli unicast at 95% load over 50,000 slots
      - ``target_uniform95_small``
      - no drop, every VOQ under 64 cells at the end
-     - offered load 0.9504, no drop, longest VOQ 14 cells, largest
-       ``BUF_USED`` 39
+     - offered load 0.9504, no drop, longest VOQ 12 cells, largest
+       ``BUF_USED`` 37
    * - small build, 25% multicast with fanouts 2 to 8 at 80% output load
      - ``target_mcast_latency_small``
      - 99th-percentile latency of the top class under 40 slots
@@ -2033,7 +2030,7 @@ results). The large-build target rows are in Large-build results.
        inputs
      - ``target_lossless_small``, ``flow_reaction_max_small``
      - no lossless cell lost
-     - 7,972 and 14,379 lossless cells, none lost, 63,101 and 35,022 flood
+     - 7,972 and 14,379 lossless cells, none lost, 63,154 and 35,043 flood
        cells dropped
 
 The directed and diagnostic figures of the same run are listed below.
