@@ -1171,9 +1171,52 @@ to ``out_last`` of a slice. At the other corners the worst hold slack is
 detailed router left 9,941 violations after its first pass and none after
 its fifth. The three runs were made on the current RTL of their blocks.
 
-No other block has finished a layout run of the current configuration, so
+Two units of the input tile, at the layout build, also pass ``make
+pnr-check``. They were run one after the other with 4 threads, beside the
+large-build cases and a CI run on the other cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``ingress``
+     - ``admission``
+   * - cells (fill and tap cells excluded)
+     - 11,966
+     - 17,452
+   * - area
+     - 1,831 um2
+     - 2,511 um2
+   * - utilization
+     - 42%
+     - 41%
+   * - unrouted nets
+     - none of 12,186
+     - none of 17,547
+   * - router violations
+     - 0 (2,256 after the first pass)
+     - 0 (3,725 after the first pass)
+   * - worst setup slack at ``WC``
+     - +853.7 ps, a beat register of ``u_ingress`` to ``head_ok_q``
+     - +643.5 ps, ``alloc_class`` to a head register of the free list
+   * - worst hold slack at ``BC``
+     - +46.7 ps
+     - +30.7 ps
+   * - other corners
+     - hold +63.2 ps at ``WC``, setup +1,104.9 ps at ``BC``
+     - hold +50.0 ps at ``WC``, setup +1,158.4 ps at ``BC``
+   * - run time
+     - 0.25 h in the steps (931 s wall)
+     - 0.81 h in the steps (2,970 s wall), of which detailed routing
+       2,410 s
+   * - peak memory
+     - 4.9 GB
+     - 6.4 GB
+
+The queue manager, the weight generator and the cell buffer with the cell
+read have not finished a layout run of the current configuration, so
 ``make pnr-check`` fails on their missing reports. The units of the input
-tile were taken to the end of the floorplan step only
+tile were first taken to the end of the floorplan step only
 (``syn/pnr/run_pnr.sh <block> <work directory> floorplan``), to check their
 configurations and constraints. Their worst setup slack there, before
 placement and with wire load models, is:
