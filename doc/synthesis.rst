@@ -1198,7 +1198,7 @@ large-build cases and a CI run on the other cores.
      - 0 (3,725 after the first pass)
    * - worst setup slack at ``WC``
      - +853.7 ps, a beat register of ``u_ingress`` to ``head_ok_q``
-     - +643.5 ps, ``alloc_class`` to a head register of the free list
+     - +643.5 ps, ``alloc_class`` to ``head_q`` of ``u_admission``
    * - worst hold slack at ``BC``
      - +46.7 ps
      - +30.7 ps
