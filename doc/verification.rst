@@ -2176,12 +2176,9 @@ The large rows warm up for 2,000 slots at 0.16 cells per slot per input and
 then run at 0.04 (``target_share31_large``, ``share31_periodic_large``),
 and for 10,500 slots (``target_share124_large``) and 22,500 slots
 (``target_share124_k12_large``, ``share124_k12_age_max_large``) at the
-rates of the window. ``target_share31_large``, run alone on the current
-design (272 CPU seconds), was backlogged from slot 686 and gave shares of
-0.0322 to 0.0324 from an empty switch, worst error 0.4% (input 14), within
-5%, with a least provable queue of 1 cell (input 19). Its measured shares
-were those of Large-build results. The other large rows were not run with
-this figure.
+rates of the window. Their figures from an empty switch are in Large-build
+results. ``target_share31_large`` was backlogged from slot 686, and the
+1:2:4 rows from slot 345 (k = 10) and 374 (k = 12).
 
 The small figures come from one run of ``dv/run_tests.py --builds small
 --only`` with the five small cases on the current design, which gave the
@@ -2196,17 +2193,20 @@ input fell to 1 or 2 cells.
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-The large-build cases were run once, on the design before the bind change,
-by the runner of ``make test-top-large`` (``dv/run_tests.py --builds large
---jobs 6 --timeout 5400`` on the model of ``make topdv-large``), with every
-bound checker in the model, on six cores of the shared machine: 46 cases in
-4,289 s wall and 18,853 CPU seconds. 43 passed, ``target_share124_large``
-and ``age_bind_voq_large`` failed, as then listed, and
-``flush_reenable_large`` failed on its new ``FLUSH_BUSY`` bracket, which took each read at its
-``pready`` cycle and so found no slot start between the last high and the
-first low read in the four-cycle slot. The check now takes each read at
-its ``penable`` cycle, as Registers states, and the case passes in both
-builds, run alone on the corrected model.
+The large-build cases were run on the current design by the runner of
+``make test-top-large`` (``dv/run_tests.py --builds large --timeout 5400``
+on the model of ``make topdv-large``), with every bound checker in the
+model, in two parts on the shared machine. The four long share cases
+``target_share31_large``, ``share31_periodic_large``,
+``share124_k12_age_max_large`` and ``target_share124_k12_large`` ran with the
+testbench before the strengthened ``drr_apply`` and ``ecc_same_cycle``, the
+new ``apply_slot_start`` and the exact output-service periods of the
+reference model, none of which those cases use (3,003 CPU seconds). The
+other 54 cases ran with the current testbench, four at a time on six cores,
+in about 68 minutes wall and 13,390 CPU seconds. 57 cases passed and
+``target_share124_large`` failed, as listed. The weight lane's registered
+in-flight mask came after these runs and is proved equivalent to the lane
+they ran (Formal verification, Weight lane).
 
 The target rows gave:
 
@@ -2220,12 +2220,18 @@ The target rows gave:
 * ``target_share124_large`` (k = 10): 0.177, 0.291 and 0.532, worst 22.1%
   (input 19), not met and listed.
 * ``target_lossless_large``: 6,293 lossless cells over 10,000 slots, none
-  lost, ``xoff`` high on 1,286,270 input slots, 279,318 of 317,709 flood
+  lost, ``xoff`` high on 1,286,708 input slots, 279,308 of 317,713 flood
   cells dropped. ``flow_reaction_max_large``: 14,258 lossless cells, none
-  lost, 83,798 of 89,520 flood cells dropped.
+  lost, 83,747 of 89,474 flood cells dropped.
 * ``starvation_output_large``: probes left their input 332, 360 and 360
   slots after reaching the head. ``starvation_class_large``: probes started
   after 332, 361 and 361 slots (bound 380 for both).
+* From an empty switch (``from_empty``), over the first 10,000 slots after
+  every input was backlogged: ``target_share31_large`` 0.4% and
+  ``share31_periodic_large`` 0.2%, within 5%. ``target_share124_k12_large``
+  75.2% (groups 0.040, 0.157 and 0.803), ``share124_k12_age_max_large``
+  87.2% (0.021, 0.158 and 0.820) and ``target_share124_large`` 38.9% (0.103,
+  0.224 and 0.673), each outside 10%.
 
 .. list-table::
    :header-rows: 1
@@ -2235,146 +2241,181 @@ The target rows gave:
      - CPU seconds
    * - ``age_accept_l2_large``
      - pass
-     - 61
+     - 39
    * - ``age_bind_voq_large``
-     - failed, as then listed. Passes with the bind change
-     - 54
+     - pass
+     - 36
    * - ``age_claim_l1_large``
      - pass
-     - 49
-   * - ``counters_full_load_large``
+     - 33
+   * - ``apply_pending_large``
      - pass
-     - 456
-   * - ``disable_mid_rx_large``
+     - 32
+   * - ``apply_slot_start_large``
      - pass
      - 40
+   * - ``counters_full_load_large``
+     - pass
+     - 332
+   * - ``disable_mid_rx_large``
+     - pass
+     - 25
+   * - ``drr_apply_large``
+     - pass
+     - 54
    * - ``ecc_double_refcount_large``
      - pass
-     - 695
+     - 387
+   * - ``ecc_first_two_large``
+     - pass
+     - 240
+   * - ``ecc_inject_twice_large``
+     - pass
+     - 478
+   * - ``ecc_same_cycle_large``
+     - pass
+     - 724
    * - ``ecc_single_large``
-     - pass, with one repeat
-     - 450
-   * - ``egress_tier_stall_large``
-     - pass
-     - 34
-   * - ``flow_alpha_large``
-     - pass
-     - 545
-   * - ``flow_drain_xon_large``
-     - pass
-     - 511
-   * - ``flow_fanout8_large``
-     - pass
-     - 549
-   * - ``flow_fenced_large``
-     - pass
-     - 408
-   * - ``flow_lossy_lossless_large``
-     - pass
-     - 1,178
-   * - ``flow_reaction_max_large``
-     - pass
-     - 757
-   * - ``flow_xoff_lone_large``
-     - pass
-     - 756
-   * - ``flush_enqueue_edge_large``
-     - pass
-     - 324
-   * - ``flush_fenced_large``
-     - pass
-     - 562
-   * - ``flush_group_rewrite_large``
-     - pass
-     - 289
-   * - ``flush_mask_enqueue_large``
-     - pass
-     - 375
-   * - ``flush_multicast_partial_large``
      - pass
      - 306
+   * - ``egress_tier_stall_large``
+     - pass
+     - 19
+   * - ``flow_alpha_large``
+     - pass
+     - 354
+   * - ``flow_drain_xon_large``
+     - pass
+     - 355
+   * - ``flow_fanout8_large``
+     - pass
+     - 367
+   * - ``flow_fenced_large``
+     - pass
+     - 244
+   * - ``flow_lossy_lossless_large``
+     - pass
+     - 870
+   * - ``flow_reaction_max_large``
+     - pass
+     - 566
+   * - ``flow_xoff_both_large``
+     - pass
+     - 204
+   * - ``flow_xoff_lone_large``
+     - pass
+     - 602
+   * - ``flow_xoff_shared_large``
+     - pass
+     - 246
+   * - ``flush_enqueue_edge_large``
+     - pass
+     - 267
+   * - ``flush_fenced_large``
+     - pass
+     - 467
+   * - ``flush_group_rewrite_large``
+     - pass
+     - 236
+   * - ``flush_mask_enqueue_large``
+     - pass
+     - 310
+   * - ``flush_multicast_partial_large``
+     - pass
+     - 264
    * - ``flush_random_large``
      - pass
-     - 294
+     - 248
    * - ``flush_reenable_large``
-     - pass on the corrected read cycle (383 CPU seconds). The run of the table failed its ``FLUSH_BUSY`` bracket
-     - 305
+     - pass
+     - 241
    * - ``flush_same_slot_large``
      - pass
-     - 342
+     - 308
    * - ``flush_tx_stalled_large``
      - pass
-     - 281
+     - 240
    * - ``flush_unicast_large``
      - pass
-     - 309
+     - 255
    * - ``group_rewrite_large``
      - pass
-     - 31
+     - 21
+   * - ``int_clear_race_large``
+     - pass
+     - 88
+   * - ``int_cycle_large``
+     - pass
+     - 297
    * - ``malformed_large``
      - pass
-     - 320
+     - 257
    * - ``multicast_large``
      - pass
-     - 71
+     - 58
    * - ``multicast_same_slot_large``
      - pass
-     - 34
+     - 24
    * - ``registers_large``
      - pass
-     - 56
+     - 38
    * - ``registers_shadow_large``
-     - pass, before the memory-error and turn checks
-     - 67
+     - pass
+     - 291
    * - ``reset_flush_xoff_large``
      - pass
-     - 369
+     - 248
    * - ``reset_mid_traffic_large``
      - pass
-     - 86
+     - 53
+   * - ``shadow_twice_large``
+     - pass
+     - 34
    * - ``share124_k12_age_max_large``
-     - pass
-     - 1,497
+     - pass, earlier testbench
+     - 1,097
    * - ``share31_periodic_large``
-     - pass
-     - 594
+     - pass, earlier testbench
+     - 414
    * - ``starvation_class_large``
      - pass
-     - 99
+     - 57
    * - ``starvation_output_large``
      - pass
-     - 86
+     - 44
+   * - ``stat_clear_traffic_large``
+     - pass
+     - 56
    * - ``stat_read_large``
      - pass
-     - 676
+     - 381
    * - ``target_lossless_large``
      - pass
-     - 1,402
+     - 1,018
    * - ``target_share124_k12_large``
-     - pass
-     - 1,502
+     - pass, earlier testbench
+     - 1,089
    * - ``target_share124_large``
-     - fails, listed
-     - 1,228
+     - failed, listed
+     - 884
    * - ``target_share31_large``
-     - pass
-     - 585
+     - pass, earlier testbench
+     - 403
    * - ``tier_apply_ready_large``
      - pass
-     - 78
+     - 44
    * - ``tier_arrival_ready_large``
      - pass
-     - 46
+     - 24
    * - ``unicast_short_large``
      - pass
-     - 35
+     - 30
    * - ``uniform_unicast_large``
      - pass
-     - 61
+     - 52
 
-The cases added after that run, and ``registers_shadow``, ``ecc_single``
-and ``drr_apply`` in their current form, took the CPU times below on the
-loaded machine. The small cases ran in models with coverage counters and
+The cases added in the earlier runs, and ``registers_shadow``, ``ecc_single``
+and ``drr_apply``, took the CPU times below on the loaded machine, alone. The small cases ran in models with coverage counters and
 the large cases with one job. The small times of the two exact-count cases
 differ from those in Flow-control results, which come from other runs.
 
@@ -2432,8 +2473,8 @@ differ from those in Flow-control results, which come from other runs.
 
 The ``ecc_same_cycle`` row was measured before the case met the same cycle
 in three pairings of errors. In its current form the small case took 19.3 s
-and 24.8 s of CPU in two runs of a model without coverage counters, and the large case has not
-been run.
+and 24.8 s of CPU in two runs of a model without coverage counters, and the
+large case 724 s in the run above.
 
 Aged-head results
 ~~~~~~~~~~~~~~~~~
