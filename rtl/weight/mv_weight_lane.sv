@@ -121,6 +121,8 @@ module mv_weight_lane
   logic [Entries-1:0] served_candidates;
   entry_index_t scan_q;
   entry_index_t refresh_q;
+  entry_index_t refresh_next;
+  logic [Entries-1:0] refresh_select_q;
   logic dirty_found;
   entry_index_t dirty_entry;
   logic served_found;
@@ -130,11 +132,30 @@ module mv_weight_lane
   logic visit;
   entry_index_t visit_entry;
 
+  // the in-flight mask is registered because the stages shift every cycle,
+  // so the next mask is the visit and the stages ahead of the write
+  logic [Entries-1:0] in_flight_next;
+  logic [Entries-1:0] in_flight_q;
+
   always_comb begin
-    in_flight = '0;
-    for (int stage = 0; stage <= WriteStage; stage++) begin
-      if (stage_valid_q[stage]) in_flight[stage_entry_q[stage]] = 1'b1;
+    in_flight_next = '0;
+    if (visit) in_flight_next[visit_entry] = 1'b1;
+    for (int stage = 0; stage < WriteStage; stage++) begin
+      if (stage_valid_q[stage]) in_flight_next[stage_entry_q[stage]] = 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_next;
+    end
+  end
+
+  assign in_flight = in_flight_q;
+
+  always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       dirty[entry] = (arrival_count_q[entry] != '0) || (drop_count_q[entry] != '0)
           || head_pending_q[entry];
@@ -193,7 +214,7 @@ module mv_weight_lane
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       next_waiting[entry] = (waiting_q[entry] || head_hit[entry]) && !in_flight[entry]
-          && (clearing_q || (refresh_q != entry_index_t'(entry)));
+          && (clearing_q || !refresh_select_q[entry]);
       waited[entry] = (next_waiting[entry] && waiting_q[entry]) ? wait_q[entry] : '0;
       longest[Entries+entry] = waited[entry];
     end
@@ -252,13 +273,21 @@ module mv_weight_lane
     end
   end
 
+  always_comb begin
+    refresh_next = refresh_q;
+    if (!clearing_q && refresh_slot) refresh_next = refresh_q + entry_index_t'(1);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_q <= '0;
       refresh_q <= '0;
-    end else if (!clearing_q) begin
-      if (refresh_slot) refresh_q <= refresh_q + entry_index_t'(1);
-      if (!refresh_slot && !(served_slot && served_found) && dirty_found) begin
+      refresh_select_q <= Entries'(1);
+    end else begin
+      refresh_q <= refresh_next;
+      refresh_select_q <= '0;
+      refresh_select_q[refresh_next] <= 1'b1;
+      if (!clearing_q && !refresh_slot && !(served_slot && served_found) && dirty_found) begin
         scan_q <= dirty_entry + entry_index_t'(1);
       end
     end
