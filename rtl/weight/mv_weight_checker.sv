@@ -4,7 +4,9 @@ module mv_weight_checker
     parameter int Entries = 64,
     parameter int EntryWidth = 6,
     parameter int CountWidth = 6,
-    parameter int StampWidth = 6
+    parameter int StampWidth = 6,
+    parameter int Stages = 14,
+    parameter int WriteStage = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +18,10 @@ module mv_weight_checker
     input logic [CountWidth-1:0] arrival_count[Entries],
     input logic [CountWidth-1:0] drop_count[Entries],
     input logic [Entries-1:0] in_flight,
+    input logic [Stages-1:0] stage_valid,
+    input logic [EntryWidth-1:0] stage_entry[Stages],
+    input logic [EntryWidth-1:0] refresh,
+    input logic [Entries-1:0] refresh_select,
     input logic visit_read,
     input slot_count_t interval_full,
     input logic [CountWidth-1:0] arrivals,
@@ -44,6 +50,25 @@ module mv_weight_checker
   c_zero_rate_floor :
   cover property (@(posedge clk) disable iff (!rst_n)
       key_stage_valid && rate == '0 && rate_floor != '0);
+
+  // registered in-flight mask and refresh selection against the stages and position
+  logic [Entries-1:0] stages_open;
+  logic [Entries-1:0] refresh_decoded;
+
+  always_comb begin
+    stages_open = '0;
+    for (int stage = 0; stage <= WriteStage; stage++) begin
+      if (stage_valid[stage]) stages_open[stage_entry[stage]] = 1'b1;
+    end
+    refresh_decoded = '0;
+    refresh_decoded[refresh] = 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight == stages_open)
+  else $error("in-flight mask %h off the stages %h", in_flight, stages_open);
+
+  assert property (@(posedge clk) disable iff (!rst_n) refresh_select == refresh_decoded)
+  else $error("refresh selection %h off the refresh position %0d", refresh_select, refresh);
 
   // a visit never reads a queue whose update is still in flight
   assert property (@(posedge clk) disable iff (!rst_n) visit |-> !in_flight[visit_entry])
@@ -139,7 +164,9 @@ bind mv_weight_lane mv_weight_checker #(
     .Entries   (Entries),
     .EntryWidth(EntryWidth),
     .CountWidth(CountWidth),
-    .StampWidth(StampWidth)
+    .StampWidth(StampWidth),
+    .Stages    (Stages),
+    .WriteStage(WriteStage)
 ) u_weight_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -151,6 +178,10 @@ bind mv_weight_lane mv_weight_checker #(
     .arrival_count  (arrival_count_q),
     .drop_count     (drop_count_q),
     .in_flight      (in_flight),
+    .stage_valid    (stage_valid_q),
+    .stage_entry    (stage_entry_q),
+    .refresh        (refresh_q),
+    .refresh_select (refresh_select_q),
     .visit_read     (stage_valid_q[0]),
     .interval_full  (interval_full),
     .arrivals       (arrivals_1_q),

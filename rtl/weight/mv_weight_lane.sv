@@ -121,7 +121,6 @@ module mv_weight_lane
   logic [Entries-1:0] served_candidates;
   entry_index_t scan_q;
   entry_index_t refresh_q;
-  entry_index_t refresh_next;
   logic [Entries-1:0] refresh_select_q;
   logic dirty_found;
   entry_index_t dirty_entry;
@@ -273,23 +272,25 @@ module mv_weight_lane
     end
   end
 
-  always_comb begin
-    refresh_next = refresh_q;
-    if (!clearing_q && refresh_slot) refresh_next = refresh_q + entry_index_t'(1);
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_q <= '0;
       refresh_q <= '0;
-      refresh_select_q <= Entries'(1);
-    end else begin
-      refresh_q <= refresh_next;
-      refresh_select_q <= '0;
-      refresh_select_q[refresh_next] <= 1'b1;
-      if (!clearing_q && !refresh_slot && !(served_slot && served_found) && dirty_found) begin
+    end else if (!clearing_q) begin
+      if (refresh_slot) refresh_q <= refresh_q + entry_index_t'(1);
+      if (!refresh_slot && !(served_slot && served_found) && dirty_found) begin
         scan_q <= dirty_entry + entry_index_t'(1);
       end
+    end
+  end
+
+  // refresh position decoded one cycle ahead, off the phase 1 choice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_select_q <= Entries'(1);
+    end else if (!clearing_q && refresh_slot) begin
+      refresh_select_q <= '0;
+      refresh_select_q[refresh_q+entry_index_t'(1)] <= 1'b1;
     end
   end
 
