@@ -56,6 +56,10 @@ holds at most 64 words, which is the formal build.
        of the build, also in the small and large builds
      - ``mv_weight_lane``
      - full proof
+   * - the lane with its registered in-flight mask and refresh selection
+       equals, in every cycle, a lane that decodes both from its stages
+     - ``mv_weight_lane``
+     - equivalence proof (``formal/mv_weight_lane_equiv.sh``)
 
 Admission
 ---------
@@ -566,6 +570,24 @@ that no lane is slower than the bound, not that a lane can be that slow
 copy of the lane that also gives phase 2 to a waiting head change, which
 leaves five rotation cycles a slot, the ``prove`` task does not pass, its
 induction step failing on the rotation progress assertion.
+
+The in-flight mask and the refresh selection are registers, loaded one
+cycle ahead from the visit, the stages before the state write and the next
+refresh position, so the phase 1 choice starts from flops.
+``formal/mv_weight_lane_equiv.sh`` takes a reference lane from a given
+commit, one that decodes both from the stage registers and the refresh
+position, and pairs every equally named signal of the two lanes. Yosys
+``equiv_simple`` and ``equiv_induct`` prove every pair equal when all pairs
+were equal in the four cycles before, and a SymbiYosys bounded check of
+depth 5 shows every pair equal from power-up in reset. For that check the
+flops without a reset start at zero on both sides. In the formal build all
+8,179 equivalence cells of the paired and merged signals are proven against
+the lane that decoded the mask. A copy whose registered mask leaves out stage 6
+fails the induction step on 64 of them.
+The script is not part of ``make formal``, because it needs the reference
+commit. The lane checker asserts in every cycle that the mask equals the
+decode of stages 0 to 7 and the selection the decode of the refresh
+position.
 
 Targets and engines
 -------------------
