@@ -580,10 +580,11 @@ position, and pairs every equally named signal of the two lanes. Yosys
 ``equiv_simple`` and ``equiv_induct`` prove every pair equal when all pairs
 were equal in the four cycles before, and a SymbiYosys bounded check of
 depth 5 shows every pair equal from power-up in reset. For that check the
-flops without a reset start at zero on both sides. In the formal build all
-8,179 equivalence cells of the paired and merged signals are proven against
-the lane that decoded the mask. A copy whose registered mask leaves out stage 6
-fails the induction step on 64 of them.
+flops without a reset start at zero on both sides. Against the lane that
+decoded the mask, every equivalence cell of the paired and merged signals is
+proven, 8,179 in the formal build, 13,924 in the small build and 13,991 in
+the large build, and every base case passes. A copy whose registered mask leaves out stage 6 fails the
+induction step of the formal build on 64 of them.
 The script is not part of ``make formal``, because it needs the reference
 commit. The lane checker asserts in every cycle that the mask equals the
 decode of stages 0 to 7 and the selection the decode of the refresh
