@@ -275,14 +275,27 @@ Input tile
 ----------
 
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
-the macros listed above. The figures in this section are from ``make
-synth-tile`` on the current design, whose weight lanes give phase 1 to the
-head change that has waited longest, counting each wait in slots
-(``doc/weights.rst``). The tile holds 491,207 cells and 369,778 um2. It
-misses timing by 16.4 ps, with a total negative slack of -56.3 ps, on 11 or
-more ``oldest_q`` registers of lanes 2 and 3. Synthesis took 4,852 s on
-the shared machine under a load of 11 to 15, with a peak of 2.5 GB in
-Yosys.
+the macros listed above. The weight lanes give phase 1 to the head change
+that has waited longest, counting each wait in slots (``doc/weights.rst``),
+and the current lanes register their in-flight mask and the refresh
+position as a one-hot. A run of ``make synth-tile`` on the first form of
+that change, whose one-hot was loaded in every cycle from the next refresh
+position,
+meets timing with a worst slack of +144.2 ps (``cfg_active`` to the
+next-pointer macros), a total negative slack of 0 and +184.5 ps between
+registers (``in_flight`` of lane 3 through the maximum of the waits to
+``oldest_q``, 39 cells). That tile holds 491,810 cells and 369,959 um2, and
+its synthesis took 2,355 s. The final form loads the one-hot only when the
+refresh moves, so that the two lanes pair register for register in the
+equivalence proof, and leaves the paths into ``oldest_q`` as they were.
+A run of ``make synth-tile`` on the final form had not finished when these
+figures were written.
+
+The table below is from the run before the in-flight mask was registered
+(491,207 cells and 369,778 um2). It missed timing by 16.4 ps, with a total
+negative slack of -56.3 ps, on 11 or more ``oldest_q`` registers of lanes 2
+and 3. Synthesis took 4,852 s on the shared machine under a load of 11 to
+15, with a peak of 2.5 GB in Yosys.
 
 .. list-table::
    :header-rows: 1
@@ -318,9 +331,9 @@ the oldest-first choice. In the first, the wait of each head change was the
 slot count less its stamp, and the subtraction in front of the maximum tree
 failed by -343.6 ps from the ``slot_count`` input and by -23.1 ps between
 registers. The wait is now counted in slots by each entry, so the tree starts
-from registers, and the in-flight mask in front of it is what remains.
-Before the oldest-first choice the tile met timing with +192.5 ps (Earlier
-runs). The miss is listed in the README.
+from registers, and the in-flight mask in front of it was what remained.
+The registered mask removes it. Before the oldest-first choice the tile
+met timing with +192.5 ps (Earlier runs).
 
 The figures from here to Earlier runs are from the run before the
 oldest-first choice (466,803 cells), and were not taken again. The worst
@@ -451,11 +464,17 @@ time. Only the last row is the current design.
      - not recorded
      - -343.6
      - not recorded
-   * - oldest waiting head change first, wait counted per entry (current)
+   * - oldest waiting head change first, wait counted per entry
      - 491,207
      - 369,778
      - -16.4
      - 11 or more (TNS -56.3 ps)
+   * - in-flight mask and refresh one-hot registered, one-hot loaded in
+       every cycle
+     - 491,810
+     - 369,959
+     - +144.2
+     - none
 
 The first of these runs failed on two paths of the weight generator. The VOQ key, the
 largest of eight class keys among the non-empty classes, was one ripple
