@@ -3013,17 +3013,28 @@ its reason. A survivor named in ``dv/known_issues.txt`` is an open defect,
 reported like a listed failing test and not failing the target, and any
 other survivor fails the target. ``--ids`` runs the named rows only.
 
-The table has 53 rows, 28 in control and 25 in data lines. The
-whole-table run of ``make mutants`` in the CI run covered the 51 rows that
-the table then held and gave 38 killed, 11 proved equivalent and the 2
-waived survivors, with no other survivor (CI run). M56 and M57, drawn from the lines
-changed for the per-memory double-bit mask, were added after that run.
+The table has 60 rows, 32 in control and 28 in data lines. The
+whole-table run of ``make mutants`` in the two-core CI run of the current
+design covered the 58 rows that the table then held and gave 44 killed, 12
+proved equivalent and the 2 waived survivors, with no other survivor (CI
+run). M58 and M59 come from the queue manager's bind without the served
+age bit, M61 from the weight lane's oldest-pick loop, and M62 and M63 from
+its wait counter. M64 and M65, drawn from the registered in-flight mask and
+the refresh one-hot of the lane, were added after that run and run alone
+with ``dv/mutants/run.py --ids``, and both were killed by ``test-weight``
+on the formal build. A row whose line has moved is
+found again by its text nearest to the line it was drawn from, so where the
+same text stands on several lines the row keeps the line number of its
+target: M61 and M09 were moved back onto the oldest-pick loop and the
+rotation's reset after lines were added above them.
 
-Two rows have left the table with their lines. M35 (the extension's
+Three rows have left the table with their lines. M35 (the extension's
 free-output mask) left when the mask moved into a register, and M47 puts
 the same fault on the new line. M02, on the picker's valid flag in
 ``mv_egress_drr``, left when its line was rewritten for the egress choice
-of the next cell when it is due.
+of the next cell when it is due. M60, on the subtraction of the head
+wait from the slot count in the weight lane, left when the wait became a
+counter of its own.
 
 Rows M39 to M47 were drawn from the lines changed for the length ceiling,
 the weight key pipeline, the register refusal during an apply, the

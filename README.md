@@ -163,14 +163,16 @@ proved equivalent by induction in all three builds
 (`formal/mv_weight_lane_equiv.sh`), after which `make test-weight`, the
 lints and nine small top-level cases passed.
 
-`dv/mutants/table.tsv` holds 58 deliberate test faults (one-line changes
-applied to a copy of the repository, never to the design). In that run
-44 were killed, 12 proved equivalent (`dv/mutants/equivalent.tsv`: ten by
-a yosys `equiv_simple` proof of the whole unit, one by eqy and one by
-SymbiYosys) and the 2 survivors waived with a reason in
-`dv/mutants/waivers.tsv` stood. `doc/verification.rst` (Checks against
-planted faults) lists further faults planted in scratch copies to show
-that the newer checks fail on the fault each is meant to catch.
+`dv/mutants/table.tsv` holds 60 deliberate test faults (one-line changes
+applied to a copy of the repository, never to the design). In that run the
+58 rows then in the table gave 44 killed, 12 proved equivalent
+(`dv/mutants/equivalent.tsv`: ten by a yosys `equiv_simple` proof of the
+whole unit, one by eqy and one by SymbiYosys) and the 2 survivors waived
+with a reason in `dv/mutants/waivers.tsv` stood. M64 and M65, drawn
+afterwards from the registered in-flight mask of the weight lane, were run
+alone and killed. `doc/verification.rst` (Checks against planted faults)
+lists further faults planted in scratch copies to show that the newer checks
+fail on the fault each is meant to catch.
 
 ## Known issues
 
