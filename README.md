@@ -160,8 +160,9 @@ three register and error cases changed, which they do not use
 (`doc/verification.rst`, Large-build results). These runs, and the CI run,
 were made before the weight lane's in-flight mask was registered, a change
 proved equivalent by induction in all three builds
-(`formal/mv_weight_lane_equiv.sh`), after which `make test-weight`, the
-lints and nine small top-level cases passed.
+(`formal/mv_weight_lane_equiv.sh`), after which the lints, `make test-
+weight`, the mutant rows of the weight lane and all 68 small-build top-level
+cases (in a model without coverage counters) passed.
 
 `dv/mutants/table.tsv` holds 60 deliberate test faults (one-line changes
 applied to a copy of the repository, never to the design). In that run the
