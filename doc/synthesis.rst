@@ -288,8 +288,7 @@ registers (``in_flight`` of lane 3 through the maximum of the waits to
 its synthesis took 2,355 s. The final form loads the one-hot only when the
 refresh moves, so that the two lanes pair register for register in the
 equivalence proof, and leaves the paths into ``oldest_q`` as they were.
-A run of ``make synth-tile`` on the final form had not finished when these
-figures were written.
+The final form has not been through ``make synth-tile``.
 
 The table below is from the run before the in-flight mask was registered
 (491,207 cells and 369,778 um2). It missed timing by 16.4 ps, with a total
