@@ -673,11 +673,8 @@ int scenario_apply_slot_start(Env& env, Options& options) {
     ApbResult apply = finish_access(ready, "CTRL.APPLY write");
     if (apply.error) env.model().error("round %d: CTRL.APPLY returned pslverr", round);
     env.model().apply(env.shadow(), apply.done_cycle);
-    run_to(copy - 2);
-    env.start_access(false, probe.address, 0);
-    uint32_t before = finish_access(copy, "read before the copy").data & probe.mask;
-    env.start_access(false, probe.address, 0);
-    uint32_t after = finish_access(copy + 3, "read after the copy").data & probe.mask;
+    uint32_t before = access_done_at(env, false, probe.address, 0, copy).data & probe.mask;
+    uint32_t after = access_done_at(env, false, probe.address, 0, copy + 3).data & probe.mask;
     env.poll_flush = true;
 
     env.drain(drain_limit());
