@@ -277,18 +277,24 @@ Input tile
 ``make synth-tile`` maps input tile 0 of the large build with its memories on
 the macros listed above. The weight lanes give phase 1 to the head change
 that has waited longest, counting each wait in slots (``doc/weights.rst``),
-and the current lanes register their in-flight mask and the refresh
-position as a one-hot. A run of ``make synth-tile`` on the first form of
-that change, whose one-hot was loaded in every cycle from the next refresh
-position,
-meets timing with a worst slack of +144.2 ps (``cfg_active`` to the
-next-pointer macros), a total negative slack of 0 and +184.5 ps between
-registers (``in_flight`` of lane 3 through the maximum of the waits to
-``oldest_q``, 39 cells). That tile holds 491,810 cells and 369,959 um2, and
-its synthesis took 2,355 s. The final form loads the one-hot only when the
-refresh moves, so that the two lanes pair register for register in the
-equivalence proof, and leaves the paths into ``oldest_q`` as they were.
-The final form has not been through ``make synth-tile``.
+and the lanes register their in-flight mask and the refresh position as
+a one-hot, loaded only when the refresh moves. ``make synth-tile`` on the
+current design meets timing with a worst slack of +106.7 ps between
+registers (the rate decay of lane 0 into ``backlog_decayed_q``, 39 cells),
++327.2 ps from the inputs (``cfg_active`` to the next-pointer macros) and a
+total negative slack of 0. The next worst paths between registers end in
+``oldest_q`` (+131.0 ps, 44 cells, from ``clearing_q``). The tile holds
+491,904 cells and 369,901 um2, and its synthesis took 1,339 s on a core of
+its own.
+
+A first form of the registered mask loaded the one-hot in every cycle from
+the next refresh position. It met timing with +144.2 ps (``cfg_active`` to
+the next-pointer macros) and +184.5 ps between registers (``in_flight`` of
+lane 3 through the maximum of the waits to ``oldest_q``, 39 cells), with
+491,810 cells, 369,959 um2 and 2,355 s of synthesis. The current form loads
+the one-hot only when the refresh moves, so that the two lanes pair
+register for register in the equivalence proof
+(``formal/mv_weight_lane_equiv.sh``).
 
 The table below is from the run before the in-flight mask was registered
 (491,207 cells and 369,778 um2). It missed timing by 16.4 ps, with a total
@@ -474,6 +480,11 @@ time. Only the last row is the current design.
      - 369,959
      - +144.2
      - none
+   * - one-hot loaded only when the refresh moves (current)
+     - 491,904
+     - 369,901
+     - +106.7
+     - none
 
 The first of these runs failed on two paths of the weight generator. The VOQ key, the
 largest of eight class keys among the non-empty classes, was one ripple
@@ -521,8 +532,8 @@ Every other port keeps the base input or output delay of 417 ps. The
 figures below are from one run of ``make synth-crossing`` on the netlists of
 ``make synth`` and ``make synth-tile`` on the current design, the runs of the
 two sections above. Every crossing path meets timing. Steps 1 and 3 report
-the tile's own worst path, the oldest-pick registers of the weight lanes at
--16.4 ps, which no port reaches. The tile side, from step 1:
+the tile's own worst path, the rate decay of a weight lane at +106.7 ps,
+which no port reaches. The tile side, from step 1:
 
 .. list-table::
    :header-rows: 1
@@ -532,7 +543,7 @@ the tile's own worst path, the oldest-pick registers of the weight lanes at
      - figure (ps)
    * - ``voq_len``
      - out
-     - arrives 108.6 after the clock edge
+     - arrives 108.7 after the clock edge
    * - ``voq_key``
      - out
      - arrives 98.0
@@ -541,22 +552,22 @@ the tile's own worst path, the oldest-pick registers of the weight lanes at
      - arrives 98.0
    * - ``fenced``
      - out
-     - arrives 135.5
+     - arrives 133.8
    * - ``match_out``
      - in
-     - needs 847.6 before the next edge
+     - needs 874.7 before the next edge
    * - ``match_valid``
      - in
-     - needs 367.3
+     - needs 365.9
    * - ``commit_bitmap``
      - in
-     - needs 883.0
+     - needs 883.2
    * - ``commit_valid``
      - in
      - needs 50.7
 
-The scheduler must therefore deliver ``match_out`` within 1,235.4 ps of the
-clock edge and ``commit_bitmap`` within 1,200.0 ps, wires included. The tile
+The scheduler must therefore deliver ``match_out`` within 1,208.3 ps of the
+clock edge and ``commit_bitmap`` within 1,199.8 ps, wires included. The tile
 outputs are registered and leave at least 1,940 ps for the scheduler's side.
 
 .. list-table::
@@ -566,28 +577,29 @@ outputs are registered and leave at least 1,940 ps for the scheduler's side.
      - worst slack (ps)
      - worst path
    * - 1, tile budget
-     - -16.4
-     - the tile's own worst path (oldest-pick register of lane 2), no port
-       on it
+     - +106.7
+     - the tile's own worst path (rate decay of lane 0), no port on it
    * - 2, scheduler with the tile's arrivals
-     - +271.7
+     - +244.6
      - ``out_enable`` (417 ps input delay) to ``match_out``, 13 cells.
-       Register to output +336.4 ps (credit counters of ``u_reserve`` to
+       Register to output +336.2 ps (credit counters of ``u_reserve`` to
        ``commit_bitmap``), input to register +728.7 ps (``voq_key`` into
        the accept arbiters)
    * - 3, tile with the scheduler's arrivals
-     - -16.4
+     - +106.7
      - the tile's own worst path. The worst crossing path runs from
        ``match_out`` through 17 cells to the extension-candidate registers
-       (``ext_q``) of the queue manager, +271.7 ps
+       (``ext_q``) of the queue manager, +244.6 ps
 
 Step 3 times the tile with the scheduler's arrivals (933.0 ps for
 ``match_valid``, 963.7 ps for ``match_out``, 663.9 ps for ``commit_valid``
 and 863.6 ps for ``commit_bitmap``). The tile's outputs leave registers
-with +385.6 ps or more. The crossing lost 24.6 ps against the run before
-the oldest-first choice (+296.3 ps), because the tile's ``match_out`` path
-to ``ext_q``, whose logic did not change, needs 847.6 ps instead of 823.0 ps
-in this mapping.
+with +385.3 ps or more. The crossing has less margin than in the run
+before the oldest-first choice (+296.3 ps) and the run with the tile at
+-16.4 ps (+271.7 ps), because the tile's ``match_out`` path to ``ext_q``,
+whose logic did not change, needs 874.7 ps in this mapping against 823.0 ps
+and 847.6 ps. The scheduler netlist is that of ``make synth`` on the
+current scheduler, whose design has not changed since.
 
 ``out_enable`` is ``cfg.out_active``, the active enables and the running
 flushes combined in ``mv_flush_ctrl``, and it fans out to the scheduler and
@@ -1189,9 +1201,9 @@ to ``out_last`` of a slice. At the other corners the worst hold slack is
 detailed router left 9,941 violations after its first pass and none after
 its fifth. The three runs were made on the current RTL of their blocks.
 
-Two units of the input tile, at the layout build, also pass ``make
-pnr-check``. They were run one after the other with 4 threads, beside the
-large-build cases and a CI run on the other cores.
+Three units of the input tile, at the layout build, also pass ``make
+pnr-check``. Each was run with 4 threads beside a CI run on two other
+cores, the first two also beside the large-build cases.
 
 .. list-table::
    :header-rows: 1
@@ -1199,40 +1211,59 @@ large-build cases and a CI run on the other cores.
    * - figure
      - ``ingress``
      - ``admission``
+     - ``voq``
    * - cells (fill and tap cells excluded)
      - 11,966
      - 17,452
+     - 27,893
    * - area
      - 1,831 um2
      - 2,511 um2
+     - 3,964 um2
    * - utilization
      - 42%
+     - 41%
      - 41%
    * - unrouted nets
      - none of 12,186
      - none of 17,547
+     - none of 28,335
    * - router violations
      - 0 (2,256 after the first pass)
      - 0 (3,725 after the first pass)
+     - 0 (8,813 after the first pass)
    * - worst setup slack at ``WC``
      - +853.7 ps, a beat register of ``u_ingress`` to ``head_ok_q``
      - +643.5 ps, ``alloc_class`` to ``head_q`` of ``u_admission``
+     - +41.1 ps, ``phase`` to a next-pointer flop of bank 2 of
+       ``u_voq_mgr``
    * - worst hold slack at ``BC``
      - +46.7 ps
      - +30.7 ps
+     - +46.6 ps
    * - other corners
      - hold +63.2 ps at ``WC``, setup +1,104.9 ps at ``BC``
      - hold +50.0 ps at ``WC``, setup +1,158.4 ps at ``BC``
+     - hold +59.4 ps at ``WC``, setup +875.6 ps at ``BC``
    * - run time
      - 0.25 h in the steps (931 s wall)
      - 0.81 h in the steps (2,970 s wall), of which detailed routing
        2,410 s
+     - 0.61 h in the steps (2,225 s wall), of which detailed routing
+       1,515 s
    * - peak memory
      - 4.9 GB
      - 6.4 GB
+     - 9.7 GB
 
-The queue manager, the weight generator and the cell buffer with the cell
-read have not finished a layout run of the current configuration, so
+The queue manager has the least setup margin of the three. Its worst path
+starts at ``phase`` with the 417 ps input delay and ends in a next-pointer
+flop, which the layout build keeps in flops rather than a macro. In the
+switch ``phase`` leaves a register of the slot counter. Its worst path
+between registers (``walk_cls_q`` to the flush pointer) has +349.3 ps.
+
+The weight generator and the cell buffer with the cell read have not
+finished a layout run of the current configuration, so
 ``make pnr-check`` fails on their missing reports. The units of the input
 tile were first taken to the end of the floorplan step only
 (``syn/pnr/run_pnr.sh <block> <work directory> floorplan``), to check their

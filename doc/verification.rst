@@ -1996,28 +1996,44 @@ The last row was measured before the cases and proofs added since (the
 register, error and flow-control rows of Where requests meet, the
 strengthened ``drr_apply`` and ``ecc_same_cycle``, ``apply_slot_start`` and
 the three visit-bound proofs of the weight lane). The current design was
-timed the same way, on a clean clone under ``taskset -c 0,1`` with empty
-``HOME`` and ``TMPDIR``, while four layout threads, the large-build cases
-and a tile synthesis ran on the other six cores (load average 11 to 12).
-It passed in 3,681 s (61.4 minutes), with 7,317 CPU seconds (user and
-system) over the whole process tree: every lint, 68 small-build cases,
+then timed twice the same way, on a clean clone under ``taskset -c 0,1``
+with empty ``HOME`` and ``TMPDIR``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - load on the other six cores
+     - wall
+     - CPU (user and system, whole process tree)
+   * - four layout threads, the large-build cases and a tile synthesis
+       (load average 11 to 12)
+     - 3,681 s (61.4 minutes)
+     - 7,317 s
+   * - a layout on four cores for the first 37 minutes, then nothing
+     - 3,054 s (50.9 minutes)
+     - 5,932 s
+
+Both runs passed every lint, 68 small-build cases,
 ``unicast_short_large``, every unit bench, ``test-sched``, ``elab``,
 ``formal``, ``coverage`` (100.0% of lines and branches, 51 cover points)
-and ``mutants`` (58 rows: 44 killed, 12 proved equivalent, 2 waived). An
-earlier run of the same tests, in which M61 landed on the wrong loop after
-the wait counter moved its line and was neither proved nor killed, failed
-in ``mutants`` after 4,025 s. The stages were not timed.
+and ``mutants``, and every figure that the cases print was the same in
+both. The first ran the table of 58 rows (44 killed, 12 proved equivalent,
+2 waived), the second the table of 60 rows (46 killed, 12 proved
+equivalent, 2 waived). The stages were not timed. An earlier run of the
+same tests, in which M61 landed on the wrong loop after the wait counter
+moved its line and was neither proved nor killed, failed in ``mutants``
+after 4,025 s.
 
-The current design therefore misses the budget of 60 minutes on two cores
-by 1.4 minutes on the loaded machine, and the requirement's aim of half an
-hour. Its CPU time alone, at 7,317 s, would fill two cores for 61 minutes.
-The small-build cases, the lint of the large build, the large model of
-``test-top-large-short`` and the four proofs on ``mv_weight_gen`` are the
-largest parts.
+The current design therefore meets the budget of 60 minutes on two cores
+when the other cores carry no more than a layout, and misses it by 1.4
+minutes when they are oversubscribed. It misses the requirement's aim of
+half an hour. The small-build cases, the lint of the large build, the
+large model of ``test-top-large-short`` and the four proofs on
+``mv_weight_gen`` are the largest parts.
 
-With the default jobs, the CI service ran ``.ci/run`` in 1,700 s and
-1,813 s on the two designs before the bind change, on a machine whose core
-count is not known here.
+With the default jobs, the CI service ran ``.ci/run`` of the current
+design in 927 s, and of the two designs before the bind change in 1,700 s
+and 1,813 s, on machines whose core count is not known here.
 
 Results
 -------

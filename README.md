@@ -128,8 +128,8 @@ comparison.
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met: `target_lossless_large` at the lossless `ALPHA` 0 with the line card reacting after 12 slots: 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,286,708 input slots, 279,308 of 317,713 flood cells dropped. At the longest reaction time that `HEADROOM` covers (127 cycles) and `ALPHA` 15 (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 34 cells. The small-build twins lose none (7,972 and 14,379 lossless cells) | `make test-top-large` (`target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_small`, `flow_reaction_max_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,079) and 100.0% of branches (748) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count. All 51 cover points hit | `make coverage` (inside `.ci/run`) |
-| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst, no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +144.2 ps worst (from `cfg_active` to the next-pointer macros), +184.5 ps between registers, no failing endpoint, 491,810 cells, 369,959 um2 with its memories on ASAP7 macros, on the first form of the weight lanes' registered in-flight mask (the final form, proved equivalent to it, has not been synthesized). Scheduler to tile crossing met: +271.7 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, with the tile before the registered mask. Egress unit met: +125.3 ps worst, 39,833 cells. Crossbar met: +1,447.6 ps worst, 1,396,992 cells. Group table met: +889.9 ps worst, 20,413 cells. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
-| 480 MHz after layout: every net routed, no router DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner | met for three blocks at the small build's size, each with every net routed, no router violation and no failing endpoint: egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). Two units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (11,966 cells, setup +853.7 ps, hold +46.7 ps) and the admission unit with its free list and reference counts (17,452 cells, setup +643.5 ps, hold +30.7 ps). See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
+| 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst, no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +106.7 ps worst (between registers, the rate decay of a weight lane), +327.2 ps from the inputs, no failing endpoint, 491,904 cells, 369,901 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met: +244.6 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`. Egress unit met: +125.3 ps worst, 39,833 cells. Crossbar met: +1,447.6 ps worst, 1,396,992 cells. Group table met: +889.9 ps worst, 20,413 cells. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
+| 480 MHz after layout: every net routed, no router DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner | met for three blocks at the small build's size, each with every net routed, no router violation and no failing endpoint: egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). Two units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (11,966 cells, setup +853.7 ps, hold +46.7 ps) the admission unit with its free list and reference counts (17,452 cells, setup +643.5 ps, hold +30.7 ps) and the queue manager (27,893 cells, setup +41.1 ps, hold +46.6 ps). See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
 | formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list, the reference counts with merged service and flush decrements and scheduler booking, beside the proofs of ingress record readiness and of the weight lane's visit bound in all three builds. The queue order of the queue manager is bounded to depth 20 (see Known issues) | `make formal` |
 
 The share rows measure 10,000 slots after a warm-up that lets the rate
@@ -153,43 +153,31 @@ switch (`from_empty`), which the targets do not judge.
 The small-build rows, `test-sched` and the coverage figures come from the
 two-core `.ci/run` of the current design (`doc/verification.rst`, CI run),
 in which every test passed. The large-build rows come from one run of every
-large case by the runner of `make test-top-large` on the current design, in
-which 57 of the 58 cases passed and `target_share124_large` failed as
-listed. The four long share cases ran with the testbench before the last
-three register and error cases changed, which they do not use
-(`doc/verification.rst`, Large-build results). These runs, and the CI run,
-were made before the weight lane's in-flight mask was registered, a change
-proved equivalent by induction in all three builds
-(`formal/mv_weight_lane_equiv.sh`), after which the lints, `make test-
-weight`, the mutant rows of the weight lane and all 68 small-build top-level
-cases (in a model without coverage counters) passed.
+large case by the runner of `make test-top-large`, in which 57 of the 58
+cases passed and `target_share124_large` failed as listed. The four long
+share cases ran with the testbench before the last three register and error
+cases changed, which they do not use (`doc/verification.rst`, Large-build
+results). The large-build runs were made before the weight lane's in-flight
+mask was registered, a change proved equivalent by induction in all three
+builds (`formal/mv_weight_lane_equiv.sh`).
 
 `dv/mutants/table.tsv` holds 60 deliberate test faults (one-line changes
-applied to a copy of the repository, never to the design). In that run the
-58 rows then in the table gave 44 killed, 12 proved equivalent
-(`dv/mutants/equivalent.tsv`: ten by a yosys `equiv_simple` proof of the
-whole unit, one by eqy and one by SymbiYosys) and the 2 survivors waived
-with a reason in `dv/mutants/waivers.tsv` stood. M64 and M65, drawn
-afterwards from the registered in-flight mask of the weight lane, were run
-alone and killed. `doc/verification.rst` (Checks against planted faults)
+applied to a copy of the repository, never to the design). In that run
+they gave 46 killed, 12 proved equivalent (`dv/mutants/equivalent.tsv`: ten
+by a yosys `equiv_simple` proof of the whole unit, one by eqy and one by
+SymbiYosys) and the 2 survivors waived with a reason in
+`dv/mutants/waivers.tsv`. `doc/verification.rst` (Checks against planted faults)
 lists further faults planted in scratch copies to show that the newer checks
 fail on the fault each is meant to catch.
 
 ## Known issues
 
 - The requirement's aim of half an hour for CI is not met. The two-core
-  `.ci/run` of the current design (`taskset -c 0,1`, clean clone, empty `HOME` and `TMPDIR`) passed
-  in 61.4 minutes, 1.4 minutes over the 60 that the project allows, with
-  7,317 CPU seconds over the whole run, while layout, large-build cases and
-  synthesis loaded the other six cores of the machine. The design before
-  the latest added cases and proofs took 52.9 minutes. With the default
-  jobs the CI service ran earlier designs in 1,700 s and 1,813 s.
-- `make synth-tile` met 480 MHz with +144.2 ps on the first form of the
-  registered in-flight mask of the weight lanes (internal worst path +184.5
-  ps, 491,810 cells). The final form, which loads the refresh one-hot only
-  when the refresh moves, has not been through `make synth-tile`, and `make
-  synth-crossing` was last run with the tile before the registered mask
-  (+271.7 ps on every crossing path, the tile itself then at -16.4 ps).
+  `.ci/run` of the current design (`taskset -c 0,1`, clean clone, empty
+  `HOME` and `TMPDIR`) passed in 50.9 minutes (5,932 CPU seconds) with a
+  layout on four of the other cores, and in 61.4 minutes when the other six
+  cores were oversubscribed. With the default jobs the CI service ran it in
+  927 s.
 - The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
   worst input error of 22.1%, so `RATE_CFG` resets to k = 12, where the
   target is met. The rate time constant of 1,024 slots at k = 10 is too
@@ -213,9 +201,9 @@ fail on the fault each is meant to catch.
   (`make pnr-synth-tile`), far past the 40,000 cells above which a block
   is laid out at reduced size or unit by unit, so the scheduler, the
   crossbar and the egress unit are laid out at the small build's size and
-  the tile unit by unit. The queue manager, the weight generator and the
-  cell buffer with the cell read have not been laid out to the end (a
-  cell-read run was stopped in global routing with overflow left). The
+  the tile unit by unit. The weight generator and the cell buffer with
+  the cell read have not been laid out to the end (a cell-read run was
+  stopped in global routing with overflow left). The
   egress unit at the large build's 512-bit beat did not finish its
   detailed routing in two attempts (best: global routing +1.18 ps, 12,189
   violations after the first pass at 13.2 GB). The gate-level checks run
