@@ -1262,8 +1262,19 @@ flop, which the layout build keeps in flops rather than a macro. In the
 switch ``phase`` leaves a register of the slot counter. Its worst path
 between registers (``walk_cls_q`` to the flush pointer) has +349.3 ps.
 
-The weight generator and the cell buffer with the cell read have not
-finished a layout run of the current configuration, so
+The weight generator finished its first layout run (6 threads, beside a
+tile synthesis and two small builds) with every one of its 53,969 nets
+routed and no router violation, in 0.82 h of steps (2,977 s wall) and 17.0
+GB, but it fails ``make pnr-check`` on setup. Its worst path at ``WC``
+runs from ``class_len`` (417 ps input delay) to ``voq_key_q`` of VOQ 0 at
+-110.3 ps, with 36 failing endpoints, all on that key. Its worst path
+between registers (the rate decay, ``power_q`` to ``share``) has +49.0 ps.
+Hold meets at both corners (+9.9 ps at ``BC``, +37.4 ps at ``WC``) and
+setup at ``BC`` (+840.9 ps). The key's compare of the eight class keys
+must be split further in the RTL, because the constraint stands.
+
+The cell buffer with the cell read has not finished a layout run of the
+current configuration, so
 ``make pnr-check`` fails on their missing reports. The units of the input
 tile were first taken to the end of the floorplan step only
 (``syn/pnr/run_pnr.sh <block> <work directory> floorplan``), to check their

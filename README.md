@@ -201,13 +201,29 @@ fail on the fault each is meant to catch.
   (`make pnr-synth-tile`), far past the 40,000 cells above which a block
   is laid out at reduced size or unit by unit, so the scheduler, the
   crossbar and the egress unit are laid out at the small build's size and
-  the tile unit by unit. The weight generator and the cell buffer with
-  the cell read have not been laid out to the end (a cell-read run was
-  stopped in global routing with overflow left). The
+  the tile unit by unit. The weight generator's first layout routed
+  every net with no router violation but fails setup at the slow corner
+  by 110.3 ps on 36 endpoints, all from `class_len` (417 ps input delay)
+  into the VOQ key of VOQ 0, so its key compare must be split further in
+  the RTL. The cell buffer with the cell read has not been laid out to the
+  end (a cell-read run was stopped in global routing with overflow left).
+  The
   egress unit at the large build's 512-bit beat did not finish its
   detailed routing in two attempts (best: global routing +1.18 ps, 12,189
   violations after the first pass at 13.2 GB). The gate-level checks run
   on the synthesized netlists of the blocks, not on the routed ones.
+- Weaknesses of the top-level checks found by reading the model and
+  harness, not yet shown by a failing run: after a `STAT_CLEAR` under
+  traffic the model drops every later event of a cell whose first beat came
+  before the clear, so only `stat_clear_traffic` (with its own bounds)
+  checks a clear under traffic; the per-input flushed and per-output
+  discarded counters have upper bounds only, and a fenced input's flushed
+  count and buffer use are not checked at the end of a run; the expected
+  ECC counts assume every flipped word is read; the harness's copy of the
+  flow-control registers follows a write that returned `pslverr`; and
+  `RATE_CFG`, `CLASS_TIER`, `AGE_LIMIT` and the DRR quanta are not in the
+  model's configuration, so an apply of them under traffic is checked for
+  loss, order and counts only.
 - The gate-level case of the tile units (`on_off_mixed_pnr`) runs at a
   mean load of 0.25 and uses at most 3 of the 64 buffer cells, so no
   admission threshold, `xoff`, full buffer, flush or memory-error path runs
