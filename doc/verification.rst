@@ -1995,9 +1995,10 @@ system).
 The last row was measured before the cases and proofs added since (the
 register, error and flow-control rows of Where requests meet, the
 strengthened ``drr_apply`` and ``ecc_same_cycle``, ``apply_slot_start`` and
-the three visit-bound proofs of the weight lane). The current design was
-then timed twice the same way, on a clean clone under ``taskset -c 0,1``
-with empty ``HOME`` and ``TMPDIR``:
+the three visit-bound proofs of the weight lane). Two later runs were
+timed the same way, on a clean clone under ``taskset -c 0,1`` with empty
+``HOME`` and ``TMPDIR``, the first on the design before the weight lane's
+in-flight mask was registered and the second on the current design:
 
 .. list-table::
    :header-rows: 1
@@ -2025,8 +2026,8 @@ moved its line and was neither proved nor killed, failed in ``mutants``
 after 4,025 s.
 
 The current design therefore meets the budget of 60 minutes on two cores
-when the other cores carry no more than a layout, and misses it by 1.4
-minutes when they are oversubscribed. It misses the requirement's aim of
+when the other cores carry no more than a layout. The design before it
+missed the budget by 1.4 minutes with the other cores oversubscribed. It misses the requirement's aim of
 half an hour. The small-build cases, the lint of the large build, the
 large model of ``test-top-large-short`` and the four proofs on
 ``mv_weight_gen`` are the largest parts.

@@ -175,8 +175,9 @@ fail on the fault each is meant to catch.
 - The requirement's aim of half an hour for CI is not met. The two-core
   `.ci/run` of the current design (`taskset -c 0,1`, clean clone, empty
   `HOME` and `TMPDIR`) passed in 50.9 minutes (5,932 CPU seconds) with a
-  layout on four of the other cores, and in 61.4 minutes when the other six
-  cores were oversubscribed. With the default jobs the CI service ran it in
+  layout on four of the other cores. The design before the weight lane's
+  registered in-flight mask took 61.4 minutes with the other six cores
+  oversubscribed. With the default jobs the CI service ran it in
   927 s.
 - The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
   worst input error of 22.1%, so `RATE_CFG` resets to k = 12, where the
