@@ -1076,7 +1076,8 @@ In the egress unit the beat data goes from ``in_data`` straight to the write
 data pins of the macros, so 1,024 macro pins needed that delay.
 
 The flow runs at 40% core utilization and a placement density of 0.55, with a
-macro halo of 2 um. Timing is taken at two corners: ``WC`` (SS, 0.63 V,
+macro halo of 2 um. The ``cellread`` block has a floorplan of its own,
+described with its results below. Timing is taken at two corners: ``WC`` (SS, 0.63 V,
 100 C) and ``BC`` (FF, 0.77 V, 25 C). The macros have one Liberty view for
 both corners.
 
@@ -1261,12 +1262,34 @@ placement and with wire load models, is:
      - +1,333.9
      - the beat register of ``u_cell_buffer`` to ``xbar_data``
 
-A layout run of the ``cellread`` block (2 threads, beside the scheduler's
-run) placed it in 13,114 um2 at 41% utilization, and its global router was
-still removing overflow after 21 of its 30 extra iterations and 30 minutes.
-The run was stopped there to leave memory to the scheduler's detailed
-router, so whether the wide data buses of its eight macros route is not
-known.
+The ``cellread`` block is not laid out at the common utilization. Each of
+its eight banks (``fakeram7_64x256``, 33.25 by 46.8 um) has all 521 signal
+pins on one edge in metal 4, and the read and write data buses take every
+metal 4 track of their part of that edge. Every data bit reaches all eight
+banks, through the write data and the read multiplexer. An earlier run let
+the macro placer pack the banks with the 2 um halo at 41% utilization
+(13,114 um2), and its global router was still removing overflow after 21 of
+its 30 extra iterations and 30 minutes when it was stopped.
+
+The banks are now placed by ``syn/pnr/cellread/macros.tcl`` in two columns
+of four. The left column is mirrored, so the pin edges of every pair face a
+32.4 um channel, which also holds the standard cells. The die is set to
+112.32 by 216 um (``DIE_AREA`` and ``CORE_AREA``) in place of
+``CORE_UTILIZATION``, with margins of 4.32 um around the banks. The ports
+are kept off the left and right edges (``PLACE_PINS_ARGS``), because metal 4
+is blocked over the banks.
+
+With this floorplan the block was run with ``syn/pnr/run_pnr.sh cellread``
+on one thread (``NUM_CORES=1``), beside the weight generator's layout. The
+design area after clock tree synthesis is 13,167 um2 at 58% utilization, and
+the clock tree step inserted 1,150 hold buffers. The global router removed
+all overflow in its first extra iteration and took 59 s, with at most 35%
+of any layer used (metal 3). The worst setup slack after global routing is
++445.1 ps, and no hold violation was left. The detailed router took 4.9 GB on
+one thread, and its first pass left 2,775 violations after 15 minutes. The
+run was stopped 28 s into the second pass, because its memory kept growing
+on the shared machine. Whether detailed routing ends without violations is
+not known, and ``make pnr-check`` fails on the block's missing reports.
 
 The weight generator has the least margin. Its worst path starts at
 ``class_len`` with the 417 ps input delay, and its worst path between
