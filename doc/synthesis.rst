@@ -1276,7 +1276,7 @@ must be split further in the RTL, because the constraint stands.
 
 The cell buffer with the cell read has not finished a layout run of the
 current configuration, so
-``make pnr-check`` fails on their missing reports. The units of the input
+``make pnr-check`` fails on its missing report. The units of the input
 tile were first taken to the end of the floorplan step only
 (``syn/pnr/run_pnr.sh <block> <work directory> floorplan``), to check their
 configurations and constraints. Their worst setup slack there, before

@@ -207,7 +207,9 @@ fail on the fault each is meant to catch.
   by 110.3 ps on 36 endpoints, all from `class_len` (417 ps input delay)
   into the VOQ key of VOQ 0, so its key compare must be split further in
   the RTL. The cell buffer with the cell read has not been laid out to the
-  end (a cell-read run was stopped in global routing with overflow left).
+  end. With its banks placed by hand its global routing clears, and its
+  run was stopped in the second detailed-routing pass (2,775 violations
+  after the first) to keep the memory of the machine for another layout.
   The
   egress unit at the large build's 512-bit beat did not finish its
   detailed routing in two attempts (best: global routing +1.18 ps, 12,189
