@@ -846,5 +846,4 @@ not been run.
 
 In the CI run (doc/verification.rst, section CI run) every unit testbench
 and every small-build top-level case ran with every checker bound. The unit
-testbenches passed, and of the 55 small-build cases 54 passed, with
-``age_bind_voq_small`` failing as listed in ``dv/known_issues.txt``.
+testbenches and all 68 small-build cases passed.

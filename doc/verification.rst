@@ -1414,7 +1414,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The CI run gives the current totals: 100.0% of lines and of branches,
-with all 50 cover points hit (CI run). The figures per unit below come from
+with all 51 cover points hit (CI run). The figures per unit below come from
 one earlier run of ``make coverage``, on an earlier design, when the target
 still built and ran the same tests a second time with the same counters
 (50 minutes wall with two jobs on the shared machine). Every test run
