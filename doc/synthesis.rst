@@ -1271,8 +1271,11 @@ runs from ``class_len`` (417 ps input delay) to ``voq_key_q`` of VOQ 0 at
 -110.3 ps, with 36 failing endpoints, all on that key. Its worst path
 between registers (the rate decay, ``power_q`` to ``share``) has +49.0 ps.
 Hold meets at both corners (+9.9 ps at ``BC``, +37.4 ps at ``WC``) and
-setup at ``BC`` (+840.9 ps). The key's compare of the eight class keys
-must be split further in the RTL, because the constraint stands.
+setup at ``BC`` (+840.9 ps). In the tile ``class_len`` leaves registers of
+the queue manager, so the path has more time in the switch than the unit's
+constraints give it, but the constraint stands and the key's compare of the
+eight class keys must be split further in the RTL. At the floorplan step
+this path had +31.8 ps (table below).
 
 The cell buffer with the cell read has not finished a layout run of the
 current configuration, so
@@ -1331,14 +1334,7 @@ of any layer used (metal 3). The worst setup slack after global routing is
 one thread, and its first pass left 2,775 violations after 15 minutes. The
 run was stopped 28 s into the second pass, because its memory kept growing
 on the shared machine. Whether detailed routing ends without violations is
-not known, and ``make pnr-check`` fails on the block's missing reports.
-
-The weight generator has the least margin. Its worst path starts at
-``class_len`` with the 417 ps input delay, and its worst path between
-registers (the decay of ``backlog_decayed_q``) has +254.3 ps. In the tile
-``class_len`` leaves registers of the queue manager, so the path has more
-time in the switch than the unit's constraints give it. Wires added in
-layout may still make it fail, and a failure must be fixed in the RTL.
+not known.
 
 Earlier runs
 ~~~~~~~~~~~~
