@@ -61,42 +61,44 @@ module mv_weight_gen
     end
   end
 
-  // voq key, the largest key among the non-empty classes, as a tree of pairs
-  localparam int TreeLevels = $clog2(NumClasses);
-  localparam int CompareWidth = 1 << $clog2(KeyWidth);
-
-  // the comparison is a prefix tree over bit pairs, because a ripple
-  // comparison in each of the three levels does not fit the cycle
-  function automatic key_t larger(input key_t first, input key_t second);
-    logic [CompareWidth-1:0] above;
-    logic [CompareWidth-1:0] same;
-    above = '0;
-    same = '1;
-    above[KeyWidth-1:0] = second & ~first;
-    same[KeyWidth-1:0] = ~(second ^ first);
-    for (int width = CompareWidth / 2; width >= 1; width = width / 2) begin
-      for (int pair = 0; pair < width; pair++) begin
-        above[pair] = above[2*pair+1] || (same[2*pair+1] && above[2*pair]);
-        same[pair]  = same[2*pair+1] && same[2*pair];
-      end
-    end
-    return above[0] ? second : first;
-  endfunction
-
+  // voq key, the largest key among the non-empty classes
+  //
+  // Every pair of keys is compared ahead of the class lengths, which arrive
+  // late from the queue manager, so a length only gates the selection.
+  // Classes with equal keys may both be selected, and their OR is the same key.
   for (genvar output_index = 0; output_index < NumPorts; output_index++) begin : g_voq
-    key_t level[TreeLevels+1][NumClasses];
+    logic [NumClasses-1:0] nonempty;
+    logic [NumClasses-1:0] covers[NumClasses];
+    logic [NumClasses-1:0] selected;
+    key_t voq_key_d;
     key_t voq_key_q;
 
     always_comb begin
       for (int class_index = 0; class_index < NumClasses; class_index++) begin
-        level[0][class_index] = (weight.class_len[output_index][class_index] != '0) ?
-            weight.class_key[output_index][class_index] : '0;
+        nonempty[class_index] = (weight.class_len[output_index][class_index] != '0);
       end
-      for (int depth = 0; depth < TreeLevels; depth++) begin
-        level[depth+1] = '{default: '0};
-        for (int pair = 0; pair < (NumClasses >> (depth + 1)); pair++) begin
-          level[depth+1][pair] = larger(level[depth][2*pair], level[depth][2*pair+1]);
+
+      // pairwise order of the keys, one comparison per pair
+      for (int row = 0; row < NumClasses; row++) begin
+        covers[row][row] = 1'b1;
+        for (int column = row + 1; column < NumClasses; column++) begin
+          covers[row][column] =
+              !(weight.class_key[output_index][column] > weight.class_key[output_index][row]);
+          covers[column][row] =
+              !covers[row][column] ||
+              (weight.class_key[output_index][column] == weight.class_key[output_index][row]);
         end
+      end
+
+      // a class is selected when no other non-empty class has a larger key
+      for (int row = 0; row < NumClasses; row++) begin
+        selected[row] = nonempty[row] && ((covers[row] | ~nonempty) == '1);
+      end
+
+      voq_key_d = '0;
+      for (int class_index = 0; class_index < NumClasses; class_index++) begin
+        voq_key_d = voq_key_d |
+            (selected[class_index] ? weight.class_key[output_index][class_index] : '0);
       end
     end
 
@@ -104,7 +106,7 @@ module mv_weight_gen
       if (!rst_n) begin
         voq_key_q <= '0;
       end else begin
-        voq_key_q <= level[TreeLevels][0];
+        voq_key_q <= voq_key_d;
       end
     end
 
