@@ -857,7 +857,7 @@ is set, and ``make pnr-check`` reads the sign-off figures of every block in
      - layout
      - ``mv_weight_gen``
      - one lane of 32 queues
-     - 51,990
+     - 54,975
      - none
    * - ``cellread``
      - layout
@@ -870,7 +870,7 @@ The cell counts are those of the synthesis step of each layout run, macros
 included. The layout build (``MV_BUILD_PNR``, ``rtl/pnr.f``) has 4 ports of
 256 bits, 64 buffer cells per input (one ``fakeram7_64x256`` per beat bank),
 8 egress cells and 16 groups. It is the smallest useful build of the whole
-switch, and it maps to 633,475 cells (``make pnr-synth-switch``), far past
+switch, and it maps to 668,986 cells (``make pnr-synth-switch``), far past
 the 40,000 cells above which the requirements lay a block out at a reduced
 size or unit by unit. The switch is therefore not laid out whole.
 
@@ -880,7 +880,7 @@ egress unit is laid out at the small build's 256-bit beat. At the large
 build's 512-bit beat (39,833 cells) its detailed routing did not finish in
 the time that a run had on the shared machine (see Earlier runs below).
 
-The input tile of the layout build holds 115,206 cells (``make
+The input tile of the layout build holds 124,348 cells (``make
 pnr-synth-tile``). That is far above 40,000 cells, and above the roughly
 60,000 cells that one layout run can take in the 23 GB of the machine (about
 18 GB at that size), so the tile is laid out unit by unit at the layout
@@ -891,7 +891,7 @@ ports. The ingress block also holds the replicator and the group table,
 which serves the other three inputs through its ``peer_`` ports. It keeps a
 bundle of its own for the table, because the ingress unit drives the whole
 request vector of its bundle. The cell buffer is laid out with the cell read
-unit. The weight generator is the largest unit at 51,990 cells, and its run
+unit. The weight generator is the largest unit at 54,975 cells, and its run
 must have the machine to itself.
 
 Whole switch and input tile
@@ -915,8 +915,10 @@ script therefore turns those x drivers into open wires and flattens the
 egress units into ``mv_switch``. Their beat buffers and deficit round robin
 stay modules of their own.
 
-The switch run took 13.3 minutes and 3.5 GB, and the tile run 8.1 minutes
-and 0.6 GB.
+On the current RTL the switch run took 835 s and 3.6 GB, and the tile run
+955 s and 0.6 GB, both on a machine loaded by layouts and simulations. The
+VOQ key selection of the weight generator compares every pair of class keys
+of a VOQ, so it is about twice its earlier size.
 
 .. list-table:: Whole switch of the layout build by module
    :header-rows: 1
@@ -928,39 +930,39 @@ and 0.6 GB.
      - area (um2)
    * - ``mv_weight_gen`` (one lane)
      - 4
-     - 53,316
-     - 213,264
-     - 27,860
+     - 62,063
+     - 248,252
+     - 31,939
    * - ``mv_voq_mgr``
      - 4
-     - 28,679
-     - 114,716
-     - 15,356
+     - 29,027
+     - 116,108
+     - 15,572
    * - ``mv_admission`` with free list and reference counts
      - 4
-     - 18,570
-     - 74,280
-     - 10,014
+     - 18,929
+     - 75,716
+     - 10,229
    * - ``mv_ingress`` with its elastic buffer
      - 4
-     - 11,411
-     - 45,644
-     - 6,597
+     - 11,370
+     - 45,480
+     - 6,601
    * - ``mv_cell_buffer`` (8 macros each)
      - 4
      - 3,310
      - 13,240
-     - 49,888
+     - 49,887
    * - ``mv_csr`` with the statistics counters
      - 1
-     - 67,520
-     - 67,520
-     - 9,635
+     - 67,469
+     - 67,469
+     - 9,630
    * - ``mv_egress_drr``
      - 4
-     - 12,509
-     - 50,036
-     - 5,655
+     - 11,862
+     - 47,448
+     - 5,369
    * - egress beat buffer (4 ``fakeregfile_64x64`` each)
      - 4
      - 5
@@ -973,26 +975,26 @@ and 0.6 GB.
      - 2,432
    * - ``mv_scheduler``
      - 1
-     - 6,277
-     - 6,277
-     - 810
+     - 6,298
+     - 6,298
+     - 813
    * - ``mv_switch`` (the rest of the egress units, the replicators, cell
        read units, group table, slot timer, flush control and crossbar
        selection)
      - 1
-     - 30,522
-     - 30,522
-     - 4,048
+     - 30,999
+     - 30,999
+     - 4,139
    * - total
      -
      -
-     - 633,475
-     - 135,964
+     - 668,986
+     - 140,282
 
-The 48 macros take 52,227 um2 of the area. The four input tiles hold
-461,144 cells in their kept modules, 73% of the switch. The statistics
-counters of ``mv_csr`` (62,559 cells) are flops in this build, as are the
-weight lane's state memory (13,736 cells) and the next pointers of the queue
+The 48 macros take 52,226 um2 of the area. The four input tiles hold
+498,796 cells in their kept modules, 75% of the switch. The statistics
+counters of ``mv_csr`` (62,594 cells) are flops in this build, as are the
+weight lane's state memory (14,548 cells) and the next pointers of the queue
 manager, because each of these memories holds 4,096 bits or fewer.
 
 .. list-table:: Input tile of the layout build by unit
@@ -1001,19 +1003,19 @@ manager, because each of these memories holds 4,096 bits or fewer.
    * - unit
      - cells
      - area (um2)
-   * - ``mv_weight_gen`` (lane 20,116, rate decay 13,156, state memory
-       14,218, logarithms 1,245, selection 4,798)
-     - 53,533
-     - 6,988
+   * - ``mv_weight_gen`` (lane 23,557, rate decay 13,156, state memory
+       14,548, logarithms 1,245, VOQ key selection 9,117)
+     - 61,623
+     - 7,918
    * - ``mv_voq_mgr``
-     - 28,064
-     - 3,776
-   * - ``mv_admission`` (free list 4,288, reference counts 4,607)
-     - 18,743
-     - 2,535
+     - 29,146
+     - 3,899
+   * - ``mv_admission`` (free list 4,297, reference counts 4,607)
+     - 18,716
+     - 2,536
    * - ``mv_ingress`` (elastic buffer 8,280)
-     - 11,435
-     - 1,656
+     - 11,432
+     - 1,654
    * - ``mv_cell_buffer`` (8 ``fakeram7_64x256``)
      - 3,310
      - 12,472
@@ -1021,8 +1023,8 @@ manager, because each of these memories holds 4,096 bits or fewer.
      - 121
      - 19
    * - total
-     - 115,206
-     - 27,446
+     - 124,348
+     - 28,498
 
 The laid-out units hold slightly different counts, because each is mapped
 flat on its own, and the ingress block adds the replicator and the group
@@ -1527,9 +1529,9 @@ jobs.
      - 3,876
      - 311
    * - ``weight``
-     - 55,095
-     - 7,159
-     - 603
+     - 54,975
+     - 7,404
+     - 267
    * - ``cellread``
      - 3,344 (8 macros)
      - 12,476
@@ -1610,6 +1612,13 @@ jobs.
      - passes, control outputs known for 512 cycles after reset
      -
      - 2.6 / 0.9
+
+The weight generator's netlist above is that of its current RTL, taken from
+the synthesis step of its second layout run, and the cell read's netlist is
+that of its layout run. Both passed both checks again on those netlists
+(``make pnr-gate-weight`` and ``make pnr-gate-cellread``), with the case in
+21.1 s (8.2 s CPU) and 14.6 s (3.4 s CPU). The other rows of the table are
+from the earlier run.
 
 The target times of the top-level cases include the Verilator build of the
 switch around the netlist, and those of the scheduler and the crossbar also

@@ -198,7 +198,7 @@ fail on the fault each is meant to catch.
   was undecided after 23 minutes and abc pdr after 29. The admission
   unit's own properties are bounded (depth 48, outside CI).
 - Layout is not complete. The whole switch of the layout build maps to
-  633,475 cells (`make pnr-synth-switch`) and one input tile to 115,206
+  668,986 cells (`make pnr-synth-switch`) and one input tile to 124,348
   (`make pnr-synth-tile`), far past the 40,000 cells above which a block
   is laid out at reduced size or unit by unit, so the scheduler, the
   crossbar and the egress unit are laid out at the small build's size and
