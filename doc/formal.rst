@@ -590,6 +590,16 @@ commit. The lane checker asserts in every cycle that the mask equals the
 decode of stages 0 to 7 and the selection the decode of the refresh
 position.
 
+The VOQ key of the weight generator compares every pair of class keys and
+lets the class lengths, which arrive late from the queue manager, gate only
+the selection. It replaced a tree of pairwise maxima over the keys of the
+non-empty classes. The whole ``mv_weight_gen`` of the formal build, with the
+rate decay, the logarithms and the state memory as the same black boxes on
+both sides, was proved equal to the generator with the tree by the yosys
+proof that ``dv/mutants/run.py`` uses for its ``equiv`` method (every one of
+5,130 equivalence cells proven, 308 s). The proof was run once from the
+command line and is not part of ``make formal``.
+
 Targets and engines
 -------------------
 
