@@ -426,6 +426,15 @@ Tests
    * - ``flow_reaction_alpha6_small``
      - the same at the reset ALPHA 6 of class 3
      - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``target_lossless_reset_{small,large}``
+     - ``target_lossless`` with every register at reset apart from
+       ``LOSSLESS``, so class 3 at the reset ALPHA 6
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``flow_reaction_max_reset_large``
+     - ``flow_reaction_max_large`` with every register at reset apart from
+       ``LOSSLESS`` (ALPHA 6 and the reset pool of 1,760 cells) for 6,000
+       slots
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
    * - ``flow_xoff_lone_{small,large}``
      - ``flow_reaction_max`` with input 1 sending class 3 alone, so that
        its counts are known closely enough to check ``xoff`` at the limit
@@ -1044,6 +1053,13 @@ instead, the free pool stays near zero while the flood lasts and the
 lossless limit near its reserved minimum, so ``xoff`` falls only after the
 class has freed its headroom cells and ``XON_HYST`` more.
 ``flow_reaction_alpha6_small`` repeats the case at the reset ``ALPHA``.
+``target_lossless_reset`` and ``flow_reaction_max_reset_large`` run the
+target case and the large reaction case with every register at reset apart
+from ``LOSSLESS``. At ``ALPHA`` 6 on both classes the lossless class reaches
+its limit only when its shared use is near a third of the pool, because the
+flood stays at a limit equal to the free pool. That is about 587 cells in
+the large build, so the large reaction case runs 6,000 slots instead of
+3,000.
 With ``lone_input`` set, that input sends no flood cells. Its class 3 cells
 still wait behind the flood of the other inputs for output 0, but its counts
 hold nothing else, so the model can tell when the limit is reached
@@ -2062,13 +2078,27 @@ rows are in Large-build results.
      - 15.1 slots for class 7 over 8,130 cells (mean 7.9, largest 23.1),
        measured output load 0.800, no cell lost
    * - small build, a lossless class while a lossy class floods the same
-       inputs
+       inputs, at the reset settings
+     - ``target_lossless_reset_small``, ``flow_reaction_alpha6_small``
+     - no lossless cell lost, ``xoff`` rose
+     - 7,962 and 14,366 lossless cells, none lost, 58,887 of 72,038 and
+       36,983 of 45,385 flood cells dropped. ``xoff`` never rose in
+       ``target_lossless_reset_small``, which fails and is listed, and rose
+       491 times in ``flow_reaction_alpha6_small`` (133,769 input slots,
+       longest pause 16 cells)
+   * - small build, a lossless class while a lossy class floods the same
+       inputs, class 3 at ALPHA 2 and 15
      - ``target_lossless_small``, ``flow_reaction_max_small``
      - no lossless cell lost
      - 7,972 and 14,379 lossless cells, none lost, 63,154 and 35,043 flood
        cells dropped
 
-The directed and diagnostic figures of the same run are listed below.
+The figures at the reset settings come from ``dv/run_tests.py --builds
+small --only target_lossless_reset_small flow_reaction_alpha6_small``, the
+runner of ``make test-top``, on the small model of the current design, not
+from the CI run.
+
+The directed and diagnostic figures of the CI run are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2236,10 +2266,21 @@ The target rows gave:
   0.281 and 0.562, worst 7.2% (input 1).
 * ``target_share124_large`` (k = 10): 0.177, 0.291 and 0.532, worst 22.1%
   (input 19), not met and listed.
-* ``target_lossless_large``: 6,293 lossless cells over 10,000 slots, none
-  lost, ``xoff`` high on 1,286,708 input slots, 279,308 of 317,713 flood
-  cells dropped. ``flow_reaction_max_large``: 14,258 lossless cells, none
-  lost, 83,747 of 89,474 flood cells dropped.
+* ``target_lossless_large`` (class 3 at ALPHA 0): 6,293 lossless cells over
+  10,000 slots, none lost, ``xoff`` high on 1,286,708 input slots, 279,308
+  of 317,713 flood cells dropped. ``flow_reaction_max_large`` (ALPHA 15,
+  256-cell pool): 14,258 lossless cells, none lost, 83,747 of 89,474 flood
+  cells dropped.
+* At the reset settings, ``target_lossless_reset_large``: 6,504 lossless
+  cells over 10,000 slots, none lost, 277,307 of 313,498 flood cells
+  dropped, but ``xoff`` never rose, so the case fails and is listed.
+  ``flow_reaction_max_reset_large``: 28,719 lossless cells over 6,000
+  slots, none lost, ``xoff`` rising 80 times and high on 758,778 input
+  slots, the longest pause 32 cells, 145,419 of 174,182 flood cells
+  dropped. These two cases ran alone on the current design, by
+  ``dv/run_tests.py --builds large --timeout 5400 --only
+  target_lossless_reset_large flow_reaction_max_reset_large`` on the model
+  of ``make topdv-large`` with two workers (827 and 1,045 CPU seconds).
 * ``starvation_output_large``: probes left their input 332, 360 and 360
   slots after reaching the head. ``starvation_class_large``: probes started
   after 332, 361 and 361 slots (bound 380 for both).
