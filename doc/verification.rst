@@ -430,6 +430,10 @@ Tests
      - ``target_lossless`` with every register at reset apart from
        ``LOSSLESS``, so class 3 at the reset ALPHA 6
      - no lossless cell lost, ``xoff`` rose, lossy cells dropped
+   * - ``target_lossless_paused_reset_{small,large}``
+     - ``target_lossless_reset`` with class 3 cells for output 0 at 30%
+       (small) and 15% (large) load, enough to reach the limit
+     - no lossless cell lost, ``xoff`` rose, lossy cells dropped
    * - ``flow_reaction_max_reset_large``
      - ``flow_reaction_max_large`` with every register at reset apart from
        ``LOSSLESS`` (ALPHA 6 and the reset pool of 1,760 cells) for 6,000
@@ -1059,7 +1063,9 @@ from ``LOSSLESS``. At ``ALPHA`` 6 on both classes the lossless class reaches
 its limit only when its shared use is near a third of the pool, because the
 flood stays at a limit equal to the free pool. That is about 587 cells in
 the large build, so the large reaction case runs 6,000 slots instead of
-3,000.
+3,000. The target case's load builds far less than that, and
+``target_lossless_paused_reset`` keeps its 10,000 slots and 12-slot
+reaction with the load of the reaction cases, all to output 0.
 With ``lone_input`` set, that input sends no flood cells. Its class 3 cells
 still wait behind the flood of the other inputs for output 0, but its counts
 hold nothing else, so the model can tell when the limit is reached
@@ -2079,13 +2085,14 @@ rows are in Large-build results.
        measured output load 0.800, no cell lost
    * - small build, a lossless class while a lossy class floods the same
        inputs, at the reset settings
-     - ``target_lossless_reset_small``, ``flow_reaction_alpha6_small``
+     - ``target_lossless_paused_reset_small``,
+       ``target_lossless_reset_small``
      - no lossless cell lost, ``xoff`` rose
-     - 7,962 and 14,366 lossless cells, none lost, 58,887 of 72,038 and
-       36,983 of 45,385 flood cells dropped. ``xoff`` never rose in
-       ``target_lossless_reset_small``, which fails and is listed, and rose
-       491 times in ``flow_reaction_alpha6_small`` (133,769 input slots,
-       longest pause 16 cells)
+     - 24,051 lossless cells over 10,000 slots, none lost, ``xoff`` rising
+       1,141 times and high on 233,927 input slots, longest pause 12 cells,
+       65,024 of 77,364 flood cells dropped. ``target_lossless_reset_small``
+       lost none of 7,962 lossless cells, with 58,887 of 72,038 flood cells
+       dropped, but ``xoff`` never rose, so it fails and is listed
    * - small build, a lossless class while a lossy class floods the same
        inputs, class 3 at ALPHA 2 and 15
      - ``target_lossless_small``, ``flow_reaction_max_small``
@@ -2094,9 +2101,11 @@ rows are in Large-build results.
        cells dropped
 
 The figures at the reset settings come from ``dv/run_tests.py --builds
-small --only target_lossless_reset_small flow_reaction_alpha6_small``, the
-runner of ``make test-top``, on the small model of the current design, not
-from the CI run.
+small --only target_lossless_paused_reset_small target_lossless_reset_small
+flow_reaction_alpha6_small``, the runner of ``make test-top``, on the small
+model of the current design with one worker (198, 80 and 123 CPU
+seconds), not from the CI run. In that run ``flow_reaction_alpha6_small``
+passed with 14,366 lossless cells, none lost, and 491 rises of ``xoff``.
 
 The directed and diagnostic figures of the CI run are listed below.
 
@@ -2271,16 +2280,19 @@ The target rows gave:
   of 317,713 flood cells dropped. ``flow_reaction_max_large`` (ALPHA 15,
   256-cell pool): 14,258 lossless cells, none lost, 83,747 of 89,474 flood
   cells dropped.
-* At the reset settings, ``target_lossless_reset_large``: 6,504 lossless
-  cells over 10,000 slots, none lost, 277,307 of 313,498 flood cells
-  dropped, but ``xoff`` never rose, so the case fails and is listed.
+* At the reset settings, ``target_lossless_paused_reset_large``: 47,889
+  lossless cells over 10,000 slots, none lost, ``xoff`` rising 1,233 times
+  and high on 1,426,095 input slots, the longest pause 12 cells, 271,341 of
+  301,665 flood cells dropped. ``target_lossless_reset_large``: 6,504
+  lossless cells over 10,000 slots, none lost, 277,307 of 313,498 flood
+  cells dropped, but ``xoff`` never rose, so the case fails and is listed.
   ``flow_reaction_max_reset_large``: 28,719 lossless cells over 6,000
   slots, none lost, ``xoff`` rising 80 times and high on 758,778 input
   slots, the longest pause 32 cells, 145,419 of 174,182 flood cells
-  dropped. These two cases ran alone on the current design, by
-  ``dv/run_tests.py --builds large --timeout 5400 --only
-  target_lossless_reset_large flow_reaction_max_reset_large`` on the model
-  of ``make topdv-large`` with two workers (827 and 1,045 CPU seconds).
+  dropped. These three cases ran alone on the current design, by
+  ``dv/run_tests.py --builds large --timeout 5400 --only NAME`` on the
+  model of ``make topdv-large`` with at most two workers (1,404, 765 and
+  1,003 CPU seconds).
 * ``starvation_output_large``: probes left their input 332, 360 and 360
   slots after reaching the head. ``starvation_class_large``: probes started
   after 332, 361 and 361 slots (bound 380 for both).

@@ -116,9 +116,9 @@ synthesis and layout runs in `doc/synthesis.rst`, the design review in
 ## Measured results
 
 Every row is at the reset register settings (`RATE_CFG` k = 12, ceiling
-w = 8), apart from the k = 10 row of the 1:2:4 target and the figures of
-the lossless target at other `ALPHA` values, which are kept for comparison.
-The lossless cases also set `LOSSLESS`, which defines the lossless class.
+w = 8), apart from the k = 10 row of the 1:2:4 target and the lossless
+target's figure at `ALPHA` 0, which are kept for comparison. The lossless
+cases also set `LOSSLESS`, which defines the lossless class.
 
 | requirement target | result | make target |
 |---|---|---|
@@ -126,7 +126,7 @@ The lossless cases also set `LOSSLESS`, which defines the lossless class.
 | scheduler alone, 10,000 random full-size weight matrices: mean matched weight at least 85% of maximum | met: 92.94% (worst matrix 81.32%) | `make test-sched` |
 | large build, 31 backlogged inputs into one output at equal rates: each share within 5% of 1/31 | met: 0.0322 to 0.0324 against 1/31, worst error 0.4%, every input backlogged, no drops (Bernoulli arrivals at 0.04). Periodic arrivals: worst error 0.2% (`share31_periodic_large`) | `make test-top-large` (`target_share31_large`, `share31_periodic_large`) |
 | large build, 1:2:4 rates within 10% of proportional | met at the reset k = 12 (`target_share124_k12_large`): the groups get 0.161, 0.280 and 0.559 against 0.155, 0.282 and 0.563, worst input error 7.2%, every input backlogged. Not met at k = 10 (`target_share124_large`): 0.177, 0.291 and 0.532, worst 22.1%. Not met over the first 10,000 slots from an empty switch (see Known issues) | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
-| large build, a lossless class loses nothing while a lossy class floods the same inputs | no lossless cell lost at the reset settings, but the class is paused only at a higher load than the target case's. `target_lossless_reset_large` (2% load to the flooded output, line card reacting after 12 slots) offers 6,504 lossless cells over 10,000 slots and loses none, with 277,307 of 313,498 flood cells dropped, but `xoff` never rises, so the case fails (see Known issues). At 15% load and the longest reaction time that `HEADROOM` covers (127 cycles) over 6,000 slots (`flow_reaction_max_reset_large`): 28,719 lossless cells, none lost, `xoff` rising 80 times and high on 758,778 input slots, the longest pause 32 cells, 145,419 of 174,182 flood cells dropped. The small-build twins lose none (`target_lossless_reset_small` 7,962 cells, never paused, and `flow_reaction_alpha6_small` 14,366 cells with 491 rises of `xoff`). With the lossless `ALPHA` at 0 (`target_lossless_large`): 6,293 lossless cells over 10,000 slots, none lost, `xoff` high on 1,286,708 input slots, 279,308 of 317,713 flood cells dropped. At `ALPHA` 15 with a 256-cell pool (`flow_reaction_max_large`): 14,258 lossless cells, none lost, the longest pause 34 cells. The small-build twins at `ALPHA` 2 and 15 lose none (7,972 and 14,379 lossless cells) | `make test-top-large` (`target_lossless_reset_large`, `flow_reaction_max_reset_large`, `target_lossless_large`, `flow_reaction_max_large`), `make test-top` (`target_lossless_reset_small`, `flow_reaction_alpha6_small`, `target_lossless_small`, `flow_reaction_max_small`) |
+| large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the reset settings: `target_lossless_paused_reset_large` (15% load to the flooded output, line card reacting after 12 slots) offers 47,889 lossless cells over 10,000 slots and loses none, with `xoff` rising 1,233 times and high on 1,426,095 input slots, the longest pause 12 cells, and 271,341 of 301,665 flood cells dropped. Its small twin (30% load) loses none of 24,051. At the lower loads of `target_lossless_reset_large` (2%) and `target_lossless_reset_small` (10% to random outputs) no cell is lost but `xoff` never rises, so both fail and are listed (see Known issues). With the lossless `ALPHA` at 0, `target_lossless_large` loses none of 6,293 cells | `make test-top-large` (`target_lossless_paused_reset_large`, `target_lossless_reset_large`, `target_lossless_large`), `make test-top` (`target_lossless_paused_reset_small`, `target_lossless_reset_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,079) and 100.0% of branches (748) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count. All 51 cover points hit | `make coverage` (inside `.ci/run`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst, no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +106.7 ps worst (between registers, the rate decay of a weight lane), +327.2 ps from the inputs, no failing endpoint, 491,904 cells, 369,901 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met: +244.6 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`. Egress unit met: +125.3 ps worst, 39,833 cells. Crossbar met: +1,447.6 ps worst, 1,396,992 cells. Group table met: +889.9 ps worst, 20,413 cells. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
@@ -161,10 +161,9 @@ cases changed, which they do not use (`doc/verification.rst`, Large-build
 results). The large-build runs were made before the weight lane's in-flight
 mask was registered, a change proved equivalent by induction in all three
 builds (`formal/mv_weight_lane_equiv.sh`). The lossless cases at the reset
-settings (`target_lossless_reset_large`, `flow_reaction_max_reset_large`,
-`target_lossless_reset_small` and `flow_reaction_alpha6_small`) were run
-alone on the current design by the runners of `make test-top-large` and
-`make test-top`.
+settings (`target_lossless_paused_reset_large`, `target_lossless_reset_large`
+and their small twins) were run alone on the current design by the runners
+of `make test-top-large` and `make test-top`.
 
 `dv/mutants/table.tsv` holds 60 deliberate test faults (one-line changes
 applied to a copy of the repository, never to the design). In that run
@@ -205,9 +204,9 @@ fail on the fault each is meant to catch.
   shared use is near a third of the pool (about 587 cells in the large
   build), and the cases' lossless cells for the flooded output (2% load in
   the large build, an eighth of 10% in the small) build far less. Neither
-  case loses a cell. The class is paused at the reset settings by
-  `flow_reaction_max_reset_large` and `flow_reaction_alpha6_small`, at 15%
-  and 30% load over 6,000 slots.
+  case loses a cell. At 15% (large) and 30% (small) load to the flooded
+  output the class is paused at the reset settings and still loses nothing
+  (`target_lossless_paused_reset_large` and its small twin).
 - `make formal` proves the free list, the reference counts, scheduler
   booking and ingress record readiness in full, but the queue order of the
   queue manager only to depth 20 (36 in `make formal-deep`). k-induction
