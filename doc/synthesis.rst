@@ -1204,11 +1204,11 @@ to ``out_last`` of a slice. At the other corners the worst hold slack is
 detailed router left 9,941 violations after its first pass and none after
 its fifth. The three runs were made on the current RTL of their blocks.
 
-Four units of the input tile, at the layout build, also pass ``make
+The five units of the input tile, at the layout build, also pass ``make
 pnr-check``. The first three were run with 4 threads beside a CI run on two
 other cores, the first two also beside the large-build cases. The cell
-buffer with the cell read was run with 5 threads beside the large-build
-cases and unit builds.
+buffer with the cell read was run with 5 threads and the weight generator
+with 4, beside the large-build cases and unit builds.
 
 .. list-table::
    :header-rows: 1
@@ -1218,47 +1218,56 @@ cases and unit builds.
      - ``admission``
      - ``voq``
      - ``cellread``
+     - ``weight``
    * - cells (fill and tap cells excluded)
      - 11,966
      - 17,452
      - 27,893
      - 5,990 and 8 macros
+     - 53,323
    * - area
      - 1,831 um2
      - 2,511 um2
      - 3,964 um2
      - 13,167 um2
+     - 7,541 um2
    * - utilization
      - 42%
      - 41%
      - 41%
      - 58%
+     - 41%
    * - unrouted nets
      - none of 12,186
      - none of 17,547
      - none of 28,335
      - none of 8,315
+     - none of 53,356
    * - router violations
      - 0 (2,256 after the first pass)
      - 0 (3,725 after the first pass)
      - 0 (8,813 after the first pass)
      - 0 (3,428 after the first pass)
+     - 0 (13,651 after the first pass)
    * - worst setup slack at ``WC``
      - +853.7 ps, a beat register of ``u_ingress`` to ``head_ok_q``
      - +643.5 ps, ``alloc_class`` to ``head_q`` of ``u_admission``
      - +41.1 ps, ``phase`` to a next-pointer flop of bank 2 of
        ``u_voq_mgr``
      - +432.3 ps, ``read_beat_q`` of ``u_cell_buffer`` to ``xbar_data``
+     - +39.2 ps, ``power_q`` to ``share`` in the rate decay of the lane
    * - worst hold slack at ``BC``
      - +46.7 ps
      - +30.7 ps
      - +46.6 ps
      - +11.6 ps, ``cbuf_wr_data`` to the write data of a bank
+     - +23.2 ps
    * - other corners
      - hold +63.2 ps at ``WC``, setup +1,104.9 ps at ``BC``
      - hold +50.0 ps at ``WC``, setup +1,158.4 ps at ``BC``
      - hold +59.4 ps at ``WC``, setup +875.6 ps at ``BC``
      - hold +77.6 ps at ``WC``, setup +1,076.6 ps at ``BC``
+     - hold +48.4 ps at ``WC``, setup +1,017.5 ps at ``BC``
    * - run time
      - 0.25 h in the steps (931 s wall)
      - 0.81 h in the steps (2,970 s wall), of which detailed routing
@@ -1267,11 +1276,14 @@ cases and unit builds.
        1,515 s
      - 0.32 h in the steps (1,180 s wall), of which detailed routing
        920 s
+     - 2.17 h in the steps (7,497 s wall), of which detailed routing
+       5,046 s
    * - peak memory
      - 4.9 GB
      - 6.4 GB
      - 9.7 GB
      - 6.8 GB
+     - 16.6 GB
 
 The queue manager has the least setup margin of the three. Its worst path
 starts at ``phase`` with the 417 ps input delay and ends in a next-pointer
@@ -1279,22 +1291,19 @@ flop, which the layout build keeps in flops rather than a macro. In the
 switch ``phase`` leaves a register of the slot counter. Its worst path
 between registers (``walk_cls_q`` to the flush pointer) has +349.3 ps.
 
-The weight generator finished its first layout run (6 threads, beside a
-tile synthesis and two small builds) with every one of its 53,969 nets
-routed and no router violation, in 0.82 h of steps (2,977 s wall) and 17.0
-GB, but it fails ``make pnr-check`` on setup. Its worst path at ``WC``
-runs from ``class_len`` (417 ps input delay) to ``voq_key_q`` of VOQ 0 at
--110.3 ps, with 36 failing endpoints, all on that key. Its worst path
-between registers (the rate decay, ``power_q`` to ``share``) has +49.0 ps.
-Hold meets at both corners (+9.9 ps at ``BC``, +37.4 ps at ``WC``) and
-setup at ``BC`` (+840.9 ps). In the tile ``class_len`` leaves registers of
-the queue manager, so the path has more time in the switch than the unit's
-constraints give it, but the constraint stands and the key's compare of the
-eight class keys must be split further in the RTL. At the floorplan step
-this path had +31.8 ps (table below).
+The weight generator passes on its second layout run. Its first run (6
+threads, 0.82 h of steps, 17.0 GB) routed every net with no router
+violation but failed setup at ``WC`` by 110.3 ps on 36 endpoints, all on
+the paths from ``class_len`` (417 ps input delay) to ``voq_key_q`` of VOQ 0,
+through the length checks and a three-level tree of key comparisons. The
+VOQ key selection now compares every pair of class keys in parallel with
+the length checks, so a length only gates the selection (``doc/formal.rst``
+gives the proof that the result is unchanged). The worst path of the second
+run, between registers in the rate decay, is the one that limited the first
+run between registers (+49.0 ps there). The second run took longer in
+detailed routing, with 4 threads on a machine loaded by simulations.
 
-The units of the input
-tile were first taken to the end of the floorplan step only
+The units of the input tile were first taken to the end of the floorplan step only
 (``syn/pnr/run_pnr.sh <block> <work directory> floorplan``), to check their
 configurations and constraints. Their worst setup slack there, before
 placement and with wire load models, is:
@@ -1315,8 +1324,8 @@ placement and with wire load models, is:
      - +766.7
      - ``link_fenced`` to a next-pointer flop
    * - ``weight``
-     - +31.8
-     - ``class_len`` to ``voq_key_q``
+     - +31.8, and +120.1 with the pairwise key selection
+     - ``class_len`` to ``voq_key_q``, now ``power_q`` to ``share``
    * - ``cellread``
      - +1,333.9
      - the beat register of ``u_cell_buffer`` to ``xbar_data``
@@ -1645,12 +1654,19 @@ checks pass on a netlist of that RTL.
 Not run
 -------
 
-* Every synthesis figure is before placement at the slow corner. Only the
-  egress unit has been laid out to its end at both corners. The scheduler
-  and the crossbar were last taken to global routing and the clock tree on
-  earlier RTL, and the units of the input tile to the floorplan step.
-* The control and statistics unit and the whole switch were not laid out,
-  so no path between units was placed and routed.
+* ``make pnr`` was not run as one command. Each block was laid out by the
+  command that ``make pnr-layout`` runs for it, one or two at a time, and
+  checked by ``make pnr-check`` on its own reports.
+* The blocks are laid out at the small build's or the layout build's size.
+  The whole switch, the control and statistics unit and the large build's
+  units were not laid out, so no path between units was placed and routed.
+  The egress unit at the large build's 512-bit beat did not finish its
+  detailed routing in two attempts (Earlier runs).
+* The gate-level checks run on the synthesized netlists of the layout runs,
+  not on the routed ones.
+* ``make synth-crossing`` was not run again after the change of the VOQ key
+  selection. The key still leaves the tile from ``voq_key_q``, so the
+  crossing paths start at the same registers.
 * The gate-level case of the input tile's units runs at the layout build
   only, at a mean offered load of 0.25, and ends with at most 3 of the 64
   buffer cells of an input in use. No admission threshold, ``xoff`` or full
