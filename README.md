@@ -130,7 +130,7 @@ cases also set `LOSSLESS`, which defines the lossless class.
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,079) and 100.0% of branches (748) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count. All 51 cover points hit | `make coverage` (inside `.ci/run`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst, no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +106.7 ps worst (between registers, the rate decay of a weight lane), +327.2 ps from the inputs, no failing endpoint, 491,904 cells, 369,901 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met: +244.6 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`. Egress unit met: +125.3 ps worst, 39,833 cells. Crossbar met: +1,447.6 ps worst, 1,396,992 cells. Group table met: +889.9 ps worst, 20,413 cells. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
-| 480 MHz after layout: every net routed, no router DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner | met for three blocks at the small build's size, each with every net routed, no router violation and no failing endpoint: egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). Three units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (11,966 cells, setup +853.7 ps, hold +46.7 ps), the admission unit with its free list and reference counts (17,452 cells, setup +643.5 ps, hold +30.7 ps) and the queue manager (27,893 cells, setup +41.1 ps, hold +46.6 ps). See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
+| 480 MHz after layout: every net routed, no router DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner | met for the scheduler, the crossbar and the egress unit at the small build's size, each with every net routed, no router violation and no failing endpoint: egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). The five units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (11,966 cells, setup +853.7 ps, hold +46.7 ps), the admission unit with its free list and reference counts (17,452 cells, setup +643.5 ps, hold +30.7 ps), the queue manager (27,893 cells, setup +41.1 ps, hold +46.6 ps), the weight generator (53,323 cells, setup +39.2 ps, hold +23.2 ps, on its second run) and the cell buffer with the cell read (5,990 cells and 8 macros, setup +432.3 ps, hold +11.6 ps). The egress unit at the large build's 512-bit beat did not finish in two attempts (see Known issues). See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
 | formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list, the reference counts with merged service and flush decrements and scheduler booking, beside the proofs of ingress record readiness and of the weight lane's visit bound in all three builds. The queue order of the queue manager is bounded to depth 20 (see Known issues) | `make formal` |
 
 The share rows measure 10,000 slots after a warm-up that lets the rate
@@ -212,24 +212,16 @@ fail on the fault each is meant to catch.
   queue manager only to depth 20 (36 in `make formal-deep`). k-induction
   was undecided after 23 minutes and abc pdr after 29. The admission
   unit's own properties are bounded (depth 48, outside CI).
-- Layout is not complete. The whole switch of the layout build maps to
-  668,986 cells (`make pnr-synth-switch`) and one input tile to 124,348
-  (`make pnr-synth-tile`), far past the 40,000 cells above which a block
-  is laid out at reduced size or unit by unit, so the scheduler, the
-  crossbar and the egress unit are laid out at the small build's size and
-  the tile unit by unit. The weight generator's first layout routed
-  every net with no router violation but fails setup at the slow corner
-  by 110.3 ps on 36 endpoints, all from `class_len` (417 ps input delay)
-  into the VOQ key of VOQ 0, so its key compare must be split further in
-  the RTL. The cell buffer with the cell read has not been laid out to the
-  end. With its banks placed by hand its global routing clears, and its
-  run was stopped in the second detailed-routing pass (2,775 violations
-  after the first) to keep the memory of the machine for another layout.
-  The
-  egress unit at the large build's 512-bit beat did not finish its
-  detailed routing in two attempts (best: global routing +1.18 ps, 12,189
-  violations after the first pass at 13.2 GB). The gate-level checks run
-  on the synthesized netlists of the blocks, not on the routed ones.
+- Layout covers blocks at reduced sizes only. The whole switch of the
+  layout build maps to 668,986 cells (`make pnr-synth-switch`) and one
+  input tile to 124,348 (`make pnr-synth-tile`), far past the 40,000 cells
+  above which a block is laid out at reduced size or unit by unit, so the
+  scheduler, the crossbar and the egress unit are laid out at the small
+  build's size and the tile unit by unit. The egress unit at the large
+  build's 512-bit beat did not finish its detailed routing in two attempts
+  (best: global routing +1.18 ps, 12,189 violations after the first pass
+  at 13.2 GB). The gate-level checks run on the synthesized netlists of
+  the blocks, not on the routed ones.
 - Weaknesses of the top-level checks found by reading the model and
   harness, not yet shown by a failing run: after a `STAT_CLEAR` under
   traffic the model drops every later event of a cell whose first beat came
