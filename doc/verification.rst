@@ -39,7 +39,10 @@ Testbench
        ``GROUP_DATA`` and ``STAT_LOW`` (at most 64), and that ``GROUP_DATA``
        waits for the group-table sweep. While the model knows of a flush that
        has not ended, it reads ``FLUSH_BUSY`` whenever the bus is free and
-       tells the model when each output's bit falls.
+       tells the model when each output's bit falls. Every access is checked
+       against the ``pslverr`` that the register map gives it (see below),
+       and the harness keeps a copy of the shadow registers that changes
+       only with accepted writes.
    * - generators
      - ``dv/tb/traffic.cpp``
      - Bernoulli unicast with uniform or single-output destinations,
@@ -240,6 +243,20 @@ removed when the copy was certainly queued, did not leave, and that flush
 was seen to end. ``corrected`` and
 ``uncorrectable`` must equal the errors injected. Selections outside the
 table must read zero.
+
+``pslverr`` is expected on an access to an unlisted or unaligned address,
+on a write to a read-only register, on a ``DRR_QUANTUM`` write of zero, on a
+``CTRL.APPLY`` write while the shadow ``LOSSLESS`` marks a class whose shadow
+``RESERVED_MIN`` is zero, and on a ``LOSSLESS`` or ``RESERVED_MIN`` write that
+would leave such a class while an apply is pending. An apply is pending from
+the cycle after the ``pready`` of an accepted ``CTRL.APPLY`` write up to the
+cycle before the slot start of its copy, and the write is judged at the
+cycle in which its ``penable`` rises. Every other access must complete
+without ``pslverr``. The copy of the shadow registers follows the accepted
+writes only, so a refused write changes neither the copy nor the
+configuration that the model is given at the next apply. At the end of every
+case ``OUT_ENABLE``, ``LOSSLESS``, ``XON_HYST``, ``ALPHA``, ``RESERVED_MIN``
+and ``HEADROOM`` are read back and compared with the copy.
 
 Port checks run in every cycle:
 
@@ -551,7 +568,10 @@ Tests
        and 6 on tier 7 and the others on tier 0 with cells sent behind a
        presented cell of either tier (see Tier order), reset values of the
        new registers, unaligned addresses, an ``ERR_INJECT`` read, refused
-       ``DRR_QUANTUM`` write and refused apply, ``OUT_ENABLE`` with and
+       ``DRR_QUANTUM`` write and refused apply, a ``RESERVED_MIN[1]`` write
+       of zero and a ``LOSSLESS`` write marking class 2 (whose reserved
+       minimum is zero) with class 1 lossless and ``penable`` two cycles
+       before the copy of a pending apply, ``OUT_ENABLE`` with and
        without apply, an ``OUT_ENABLE`` write with ``pready`` in the
        slot-start cycle of a pending copy and one a cycle earlier, tiers
        swapped in the shadow and then applied, quanta, rate and age changed
@@ -563,7 +583,9 @@ Tests
        input 5 and the free list of input 2
      - ``BUF_USED`` 0 then 1, departure orders 0134 and 62 from arrival
        orders other than those, unaligned accesses refused, strict priority
-       follows the active tiers only, a refused apply changes nothing,
+       follows the active tiers only, a refused apply changes nothing, both
+       writes during the pending apply are refused and leave the shadow
+       registers as they were,
        ``OUT_ACTIVE`` does not change before the slot start, and the write
        in the slot-start cycle waits for the next apply while the earlier
        one is copied. Input 1 is never fenced and its error counters and
@@ -2825,8 +2847,12 @@ the rules in every cycle of the admissions.
 Checks against planted faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each fault below was planted in a scratch copy of the RTL, never in the
-design, and the case named failed on that copy with the message shown.
+Each fault below was planted in a scratch copy of the repository, never in
+the design or the testbench of the repository, and the case named failed on
+that copy with the message shown. A fault in the RTL changes the design. A
+fault in the testbench's view changes what the harness sees of the design
+(or what it takes a write to have done), so that the case meets the port
+behaviour of a design that breaks the rule named.
 
 .. list-table::
    :header-rows: 1
@@ -2942,6 +2968,22 @@ design, and the case named failed on that copy with the message shown.
      - double-bit free-list word: irq 1 in cycle 54929 and 1 in cycle
        54930, expected the rise in 54930, and ECC_FIRST reads 0x80000000,
        expected valid, memory 0, input 0, address 34
+   * - ``registers_shadow_small``, ``apply_slot_start_small``
+     - testbench view, ``dv/tb/harness.cpp``: the copy of the shadow
+       registers follows every write, also one that returned ``pslverr``
+     - write to 0x010 (data 0x00000001, penable at cycle 5008) returned
+       pslverr 0, expected 1 (CTRL.APPLY with a lossless class whose shadow
+       RESERVED_MIN is zero), and in ``apply_slot_start_small`` the same
+       message at cycles 11236 and 15135
+   * - ``registers_shadow_small``, ``apply_slot_start_small``
+     - testbench view, ``dv/tb/harness.cpp``: every ``LOSSLESS`` and
+       ``RESERVED_MIN`` write seen as accepted, as from a design that
+       stores a refused write
+     - write to 0x044 (data 0x00000000, penable at cycle 4974) returned
+       pslverr 0, expected 1 (RESERVED_MIN write leaving a lossless class
+       without reserved cells while an apply is pending), and in
+       ``apply_slot_start_small`` the same message for the ``LOSSLESS``
+       write at 0x028 with penable at cycle 9095
    * - ``test_scan_order`` (``test-weight``, formal build)
      - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
        lowest-numbered of the oldest head changes instead of the first at or

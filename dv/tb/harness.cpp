@@ -117,6 +117,8 @@ void Env::reset(int low_cycles) {
   apb_poll_ = false;
   int_enable_ = 0;
   flush_poll_previous_ = -1;
+  shadow_ = ActiveConfig();
+  apply_done_ = apply_copy_ = -1;
   for (int index = 0; index < low_cycles; ++index) step();
   rst_n_ = true;
   model_.reset_end(cycle_);
@@ -277,6 +279,13 @@ void Env::sample_apb() {
   apb_result_.data = top_->prdata;
   apb_result_.error = top_->pslverr;
   apb_result_.done_cycle = cycle_;
+  ApbVerdict verdict = apb_verdict(apb_write_, apb_address_, apb_data_, apb_access_start_);
+  if (verdict.error != apb_result_.error)
+    model_.error("%s 0x%03x (data 0x%08x, penable at cycle %lld) returned pslverr %d, expected %d (%s)",
+                 apb_write_ ? "write to" : "read of", apb_address_ & 0xFFF, apb_data_,
+                 static_cast<long long>(apb_access_start_), apb_result_.error, verdict.error, verdict.rule);
+  // the copy follows the port, and a refused write changes nothing
+  if (apb_write_ && !apb_result_.error) shadow_written(apb_address_ & 0xFFF, apb_data_);
   // irq follows an INT_ENABLE write from its pready cycle
   if (apb_write_ && apb_address_ == reg::kIntEnable && !top_->pslverr) int_enable_ = apb_data_ & reg::kIntAll;
   bool quantum = apb_address_ >= reg::kDrrQuantum && apb_address_ < reg::kDrrQuantum + 4 * kClasses;
@@ -444,15 +453,86 @@ ApbResult Env::access(bool write, uint32_t address, uint32_t data) {
   return apb_result_;
 }
 
-uint32_t Env::read(uint32_t address) {
-  ApbResult result = access(false, address, 0);
-  if (result.error) model_.error("read of 0x%03x returned pslverr", address);
-  return result.data;
+// every access is checked against the register map where it completes
+uint32_t Env::read(uint32_t address) { return access(false, address, 0).data; }
+
+void Env::write(uint32_t address, uint32_t data) { access(true, address, data); }
+
+ApbVerdict Env::apb_verdict(bool write, uint32_t address, uint32_t data, int64_t penable) const {
+  address &= 0xFFF;
+  auto in_array = [&](uint32_t base, int count) { return address >= base && address < base + 4u * count; };
+  auto refused = [](const char* rule) {
+    ApbVerdict verdict;
+    verdict.error = true;
+    verdict.rule = rule;
+    return verdict;
+  };
+  bool read_only = address == reg::kId || address == reg::kBuild || address == reg::kBuild2 || address == reg::kStatus ||
+                   address == reg::kFenced || address == reg::kEccFirst || address == reg::kEccCorrected ||
+                   address == reg::kOutActive || address == reg::kFlushBusy || address == reg::kStatLow ||
+                   address == reg::kStatHigh || in_array(reg::kBufUsed, kPorts);
+  bool writable = address == reg::kCtrl || address == reg::kIntStatus || address == reg::kIntEnable ||
+                  address == reg::kOutEnable || address == reg::kClassTier || address == reg::kLossless ||
+                  address == reg::kRateCfg || address == reg::kAgeLimit || address == reg::kXonHyst ||
+                  address == reg::kAlpha || in_array(reg::kReservedMin, kClasses) ||
+                  in_array(reg::kDrrQuantum, kClasses) || address == reg::kGroupIndex || address == reg::kGroupData ||
+                  address == reg::kErrInject || in_array(reg::kHeadroom, kClasses) || address == reg::kStatSelect;
+  if ((address & 3) || (!read_only && !writable)) return refused("unlisted address");
+  if (!write) return ApbVerdict();
+  if (read_only) return refused("read-only register");
+  if (in_array(reg::kDrrQuantum, kClasses) && (data & 0xFFF) == 0) return refused("zero DRR_QUANTUM");
+
+  // a lossless class without reserved cells never reaches the active set
+  auto unreserved = [](uint32_t marks, const std::array<int, kClasses>& reserved) {
+    for (int cls = 0; cls < kClasses; ++cls)
+      if (((marks >> cls) & 1) && reserved[cls] == 0) return true;
+    return false;
+  };
+  if (address == reg::kCtrl && (data & reg::kCtrlApply) && unreserved(shadow_.lossless, shadow_.reserved_min))
+    return refused("CTRL.APPLY with a lossless class whose shadow RESERVED_MIN is zero");
+  if (!apply_pending(penable)) return ApbVerdict();
+  if (address == reg::kLossless && unreserved(data & 0xFF, shadow_.reserved_min))
+    return refused("LOSSLESS write leaving a lossless class without reserved cells while an apply is pending");
+  if (in_array(reg::kReservedMin, kClasses)) {
+    std::array<int, kClasses> reserved = shadow_.reserved_min;
+    reserved[(address - reg::kReservedMin) / 4] = static_cast<int>(data & 0xFFF);
+    if (unreserved(shadow_.lossless, reserved))
+      return refused("RESERVED_MIN write leaving a lossless class without reserved cells while an apply is pending");
+  }
+  return ApbVerdict();
 }
 
-void Env::write(uint32_t address, uint32_t data) {
-  ApbResult result = access(true, address, data);
-  if (result.error) model_.error("write of 0x%08x to 0x%03x returned pslverr", data, address);
+void Env::shadow_written(uint32_t address, uint32_t data) {
+  auto in_array = [&](uint32_t base) { return address >= base && address < base + 4u * kClasses; };
+  if (address == reg::kOutEnable) shadow_.out_enable = data & kPortMask;
+  else if (address == reg::kLossless) shadow_.lossless = data & 0xFF;
+  else if (address == reg::kXonHyst) shadow_.xon_hyst = static_cast<int>(data & 0xFFF);
+  else if (in_array(reg::kReservedMin)) shadow_.reserved_min[(address - reg::kReservedMin) / 4] = static_cast<int>(data & 0xFFF);
+  else if (in_array(reg::kHeadroom)) shadow_.headroom[(address - reg::kHeadroom) / 4] = static_cast<int>(data & 0xFFF);
+  else if (address == reg::kAlpha)
+    for (int cls = 0; cls < kClasses; ++cls) shadow_.alpha[cls] = static_cast<int>((data >> (4 * cls)) & 0xF);
+  else if (address == reg::kCtrl && (data & reg::kCtrlApply)) {
+    apply_done_ = cycle_;
+    apply_copy_ = model_.next_slot_start(cycle_ + 1);
+  }
+}
+
+void Env::check_shadow_copy() {
+  auto compare = [&](uint32_t address, uint32_t expected, const char* name) {
+    uint32_t seen = read(address);
+    if (seen != expected)
+      model_.error("%s (0x%03x) reads 0x%08x, the copy of accepted writes holds 0x%08x", name, address, seen, expected);
+  };
+  compare(reg::kOutEnable, static_cast<uint32_t>(shadow_.out_enable), "OUT_ENABLE");
+  compare(reg::kLossless, shadow_.lossless, "LOSSLESS");
+  compare(reg::kXonHyst, static_cast<uint32_t>(shadow_.xon_hyst), "XON_HYST");
+  uint32_t alpha = 0;
+  for (int cls = 0; cls < kClasses; ++cls) alpha |= static_cast<uint32_t>(shadow_.alpha[cls]) << (4 * cls);
+  compare(reg::kAlpha, alpha, "ALPHA");
+  for (int cls = 0; cls < kClasses; ++cls) {
+    compare(reg::kReservedMin + 4 * cls, static_cast<uint32_t>(shadow_.reserved_min[cls]), "RESERVED_MIN");
+    compare(reg::kHeadroom + 4 * cls, static_cast<uint32_t>(shadow_.headroom[cls]), "HEADROOM");
+  }
 }
 
 void Env::expect_read(uint32_t address, uint32_t expected, const char* name) {
@@ -476,15 +556,12 @@ void Env::write_group(int group, uint64_t bitmap) {
               static_cast<unsigned long long>(bitmap), static_cast<long long>(result.done_cycle));
 }
 
-void Env::set_out_enable(uint64_t mask) {
-  write(reg::kOutEnable, static_cast<uint32_t>(mask));
-  shadow_.out_enable = mask & kPortMask;
-}
+bool Env::set_out_enable(uint64_t mask) { return !access(true, reg::kOutEnable, static_cast<uint32_t>(mask)).error; }
 
 bool Env::apply_config() {
   ApbResult result = access(true, reg::kCtrl, 1);
   if (result.error) {
-    model_.error("CTRL write returned pslverr");
+    model_.error("CTRL.APPLY write returned pslverr, so no copy was made");
     return false;
   }
   model_.apply(shadow_, result.done_cycle);
@@ -620,6 +697,7 @@ void Env::check_buffers_free() {
 }
 
 int Env::finish(bool expect_no_drops) {
+  check_shadow_copy();
   model_.print_xoff_tally(test_name);
   model_.require_xoff_checks();
   model_.final_check(expect_no_drops);
@@ -668,32 +746,26 @@ void Env::flush_busy_seen(uint32_t busy, int64_t cycle) {
   flush_poll_previous_ = cycle;
 }
 
-void Env::set_lossless(uint32_t mask) {
-  write(reg::kLossless, mask);
-  shadow_.lossless = mask & 0xFF;
+bool Env::set_lossless(uint32_t mask) { return !access(true, reg::kLossless, mask).error; }
+
+bool Env::set_reserved_min(int cls, int cells) {
+  return !access(true, reg::kReservedMin + 4 * cls, static_cast<uint32_t>(cells)).error;
 }
 
-void Env::set_reserved_min(int cls, int cells) {
-  write(reg::kReservedMin + 4 * cls, static_cast<uint32_t>(cells));
-  shadow_.reserved_min[cls] = cells & 0xFFF;
+bool Env::set_headroom(int cls, int cells) {
+  return !access(true, reg::kHeadroom + 4 * cls, static_cast<uint32_t>(cells)).error;
 }
 
-void Env::set_headroom(int cls, int cells) {
-  write(reg::kHeadroom + 4 * cls, static_cast<uint32_t>(cells));
-  shadow_.headroom[cls] = cells & 0xFFF;
-}
-
-void Env::set_alpha(int cls, int value) {
-  shadow_.alpha[cls] = value & 0xF;
+bool Env::set_alpha(int cls, int value) {
   uint32_t packed = 0;
-  for (int index = 0; index < kClasses; ++index) packed |= static_cast<uint32_t>(shadow_.alpha[index]) << (4 * index);
-  write(reg::kAlpha, packed);
+  for (int index = 0; index < kClasses; ++index) {
+    int field = index == cls ? value & 0xF : shadow_.alpha[index];
+    packed |= static_cast<uint32_t>(field) << (4 * index);
+  }
+  return !access(true, reg::kAlpha, packed).error;
 }
 
-void Env::set_xon_hyst(int cells) {
-  write(reg::kXonHyst, static_cast<uint32_t>(cells));
-  shadow_.xon_hyst = cells & 0xFFF;
-}
+bool Env::set_xon_hyst(int cells) { return !access(true, reg::kXonHyst, static_cast<uint32_t>(cells)).error; }
 
 void Env::inject_error(int input, int memory, bool double_bit) {
   ApbResult result = access(true, reg::kErrInject, reg::err_inject(memory, input, double_bit));
@@ -787,6 +859,7 @@ void Env::check_counters() {
   for (int cls = 0; cls < kClasses; ++cls)
     in_range("flushed + discarded over all ports", -1, cls, removed[cls], expected.removed_total[cls].low,
              expected.removed_total[cls].high);
+
 
   // selections outside the table read zero
   in_range("set 8", 0, 0, read_counter(8, 0, 0), 0, 0);

@@ -75,6 +75,12 @@ struct ApbResult {
   int waits = 0;
 };
 
+// pslverr that the register map gives for an access, with the rule that refuses it
+struct ApbVerdict {
+  bool error = false;
+  const char* rule = "accepted";
+};
+
 // cover points seen at the ports, written into the coverage data of a coverage build
 enum Cover {
   kCoverGroupRewriteWaiting,
@@ -109,14 +115,19 @@ class Env {
   bool access_busy() const { return apb_state_ != ApbState::Idle || apb_queued_; }
   const ApbResult& last_access() const { return apb_result_; }
   void write_group(int group, uint64_t bitmap);
-  void set_out_enable(uint64_t mask);
   bool apply_config();
-  void set_lossless(uint32_t mask);
-  void set_reserved_min(int cls, int cells);
-  void set_headroom(int cls, int cells);
-  void set_alpha(int cls, int value);
-  void set_xon_hyst(int cells);
+  // shadow writes, true when accepted
+  bool set_out_enable(uint64_t mask);
+  bool set_lossless(uint32_t mask);
+  bool set_reserved_min(int cls, int cells);
+  bool set_headroom(int cls, int cells);
+  bool set_alpha(int cls, int value);
+  bool set_xon_hyst(int cells);
   void inject_error(int input, int memory, bool double_bit);
+  ApbVerdict apb_verdict(bool write, uint32_t address, uint32_t data, int64_t penable) const;
+  bool apply_pending(int64_t penable) const { return apply_done_ < penable && penable < apply_copy_; }
+  // the shadow registers read back against the copy that follows every accepted write
+  void check_shadow_copy();
 
   // statistics, flush and interrupt checks against the model
   uint64_t read_counter(int set, int port, int field);
@@ -173,6 +184,7 @@ class Env {
   void check_idle_outputs();
   void poll_flush_busy();
   void flush_busy_seen(uint32_t busy, int64_t cycle);
+  void shadow_written(uint32_t address, uint32_t data);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmv_switch> top_;
@@ -198,6 +210,9 @@ class Env {
   ApbResult user_result_;
   uint32_t int_enable_ = 0;
   int64_t flush_poll_previous_ = -1;
+  // pready of the last accepted CTRL.APPLY write and the slot start of its copy
+  int64_t apply_done_ = -1;
+  int64_t apply_copy_ = -1;
 
   void register_covers();
   uint32_t covers_[kCoverCount] = {};

@@ -595,6 +595,39 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.set_out_enable(kPortMask);
   env.apply_config();
 
+  // A RESERVED_MIN or LOSSLESS write that would leave class 1 lossless without reserved cells, with penable while an
+  // apply is pending, is refused and leaves both the shadow and the active set as they were.
+  {
+    const int marked = 1;
+    const int unmarked = 2;
+    env.set_lossless(bit(marked));
+    env.set_reserved_min(unmarked, 0);
+    env.apply_config();
+    const ActiveConfig before = env.shadow();
+    env.poll_flush = false;
+    for (int round = 0; round < 2; ++round) {
+      int64_t copy = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+      ApbResult pending = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, copy - kSlot + 1);
+      env.model().apply(env.shadow(), pending.done_cycle);
+      env.run(copy - 3 - env.cycle());
+      bool accepted = round == 0 ? env.set_reserved_min(marked, 0)
+                                 : env.set_lossless(static_cast<uint32_t>(bit(marked) | bit(unmarked)));
+      const char* what = round == 0 ? "RESERVED_MIN[1] write of 0" : "LOSSLESS write marking class 2";
+      std::printf("RESULT %s %s with penable at %+lld from the copy at %lld: %s\n", env.test_name.c_str(), what,
+                  static_cast<long long>(env.last_access().done_cycle - 1 - copy), static_cast<long long>(copy),
+                  accepted ? "accepted" : "refused");
+      if (accepted) env.model().error("%s while an apply was pending was not refused", what);
+      env.run(2 * kSlot);
+    }
+    env.poll_flush = true;
+    env.expect_read(reg::kReservedMin + 4 * marked, static_cast<uint32_t>(before.reserved_min[marked]),
+                    "RESERVED_MIN[1] after a refused write");
+    env.expect_read(reg::kLossless, before.lossless, "LOSSLESS after a refused write");
+    env.set_reserved_min(unmarked, kBufferCells / 64);
+    env.set_lossless(0);
+    env.apply_config();
+  }
+
   // a shadow write alone changes nothing, the apply lands on a slot start
   env.set_out_enable(kPortMask & ~bit(2));
   env.run(20 * kSlot);

@@ -222,8 +222,7 @@ fail on the fault each is meant to catch.
   checks a clear under traffic; the per-input flushed and per-output
   discarded counters have upper bounds only, and a fenced input's flushed
   count and buffer use are not checked at the end of a run; the expected
-  ECC counts assume every flipped word is read; the harness's copy of the
-  flow-control registers follows a write that returned `pslverr`; and
+  ECC counts assume every flipped word is read; and
   `RATE_CFG`, `CLASS_TIER`, `AGE_LIMIT` and the DRR quanta are not in the
   model's configuration, so an apply of them under traffic is checked for
   loss, order and counts only.
