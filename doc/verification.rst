@@ -144,6 +144,16 @@ once on every required output, every partly served cell is complete,
 nothing has left for a quiet period of E + 4L + 16 slots, and ``BUF_USED``
 reads zero at every input that is not fenced. A queued copy holds its
 cell's buffer, so zero ``BUF_USED`` also means that every queue is empty.
+A fenced input frees no buffer, so after a drain its ``BUF_USED`` (read
+with the counters and wherever the buffers are checked) must lie between
+two bounds. The lower bound counts the cells that were certainly admitted
+and certainly queued on an output that was never flushed, and that never
+left there. The upper bound counts every cell that may have been admitted
+before the ``FENCED`` read, less those certainly freed before the earliest
+possible fence: a malformed cell whose last beat came before it, and a cell
+each of whose copies was presented on ``tx_tvalid`` or removed by a flush
+that ended before it. The exact value depends on which copies had left the
+input when the fence rose, which the specification does not fix.
 
 ``xoff`` is compared with the model in every cycle after reset, for every
 input and class. The Flow control section raises ``xoff`` three cycles
@@ -234,13 +244,37 @@ the last event. ``malformed`` and ``served`` must be exact. ``accepted`` and
 their sum must equal the well-formed cells offered, or that number plus the
 cells found malformed after the first beat (the Admission and Statistics
 sections leave open whether such a cell also counts as dropped).
-``flushed`` and ``discarded`` are bounded per port and class by the copies
-that may have been removed, and their sum per class over all ports must lie
-between the copies certainly and possibly removed. Only a flush removes a
-copy, also at a fenced input, so a copy counts as possibly removed when its
-output left service after the start of its enqueue window, and as certainly
-removed when the copy was certainly queued, did not leave, and that flush
-was seen to end. ``corrected`` and
+Only a flush removes a copy, also at a fenced input, so a copy counts as
+possibly removed when its output left service after the start of its
+enqueue window, and as certainly removed when the copy was certainly queued,
+did not leave, and that flush was seen to end. The sum of ``flushed`` and
+``discarded`` per class over all ports must lie between the copies certainly
+and possibly removed. Each removed copy counts once, as flushed at its input
+when it was still queued there or as discarded at its output when it had
+left its input, and the specification does not say when a queued copy
+leaves, only that it leaves no earlier than L slots after it was queued. The
+split between the two counters is therefore not exact, and the checks keep
+the tightest bounds that the specification gives:
+
+* ``flushed`` per input and class lies between a lower bound and the
+  copies that may have been removed. A certainly removed copy that was
+  queued fewer than L - 1 slots before its flush began was still in its
+  queue then and counts as flushed. Of the other certainly removed copies
+  for an output, at most E per flush of that output may have left, because
+  a flush finds at most E cells in the egress buffer, the ones in flight
+  included. The lower bound takes these two terms per output. A fenced
+  input is bounded in the same way, because its copies for a flushed output
+  count as flushed when the flush starts (or the fence rises), and those it
+  had sent before are discarded.
+* ``flushed`` summed over every input and class has the same bounds with
+  the E cells of each flush shared by every input and class, which is
+  tighter than the sum of the per-port bounds.
+* ``discarded`` per output and class is at most the copies that may have
+  been removed there and at most E per flush of the output, and its sum over
+  the classes of one output is at most E per flush. The lower bound is zero,
+  since every copy may still have been in its queue.
+
+``corrected`` and
 ``uncorrectable`` must equal the errors injected. Selections outside the
 table must read zero.
 
@@ -2984,6 +3018,24 @@ behaviour of a design that breaks the rule named.
        without reserved cells while an apply is pending), and in
        ``apply_slot_start_small`` the same message for the ``LOSSLESS``
        write at 0x028 with penable at cycle 9095
+   * - ``flush_unicast_small``, ``flush_multicast_partial_small``,
+       ``flush_fenced_small``, ``counters_mixed_small``
+     - testbench view, ``dv/tb/harness.cpp``: every copy removed by a
+       flush counted as discarded at the flushed output instead of flushed
+       at its input, which keeps every per-class sum
+     - counter flushed over all inputs and classes reads 0, expected 254 to
+       318, and counter discarded over all classes of port 2 reads 318,
+       expected 0 to 64 (``flush_unicast_small``). In
+       ``counters_mixed_small`` counter flushed port 2 class 2 reads 0,
+       expected 1 to 21. The per-class sums passed
+   * - ``flow_fenced_small``, ``ecc_double_nextptr_small``
+     - testbench view, ``dv/tb/harness.cpp``: ``BUF_USED`` of a fenced
+       input reads 0, as from a design that frees the cells of a fenced
+       input
+     - BUF_USED[1] of the fenced input reads 0 after the drain, expected
+       400 to 512 (``flow_fenced_small``) and 1 to 79
+       (``ecc_double_nextptr_small``). ``flush_fenced_small`` passed, its
+       bounds being 0 to 13
    * - ``test_scan_order`` (``test-weight``, formal build)
      - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
        lowest-numbered of the oldest head changes instead of the first at or

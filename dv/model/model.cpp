@@ -298,6 +298,13 @@ bool Model::flushable(int output, int64_t from) const {
   return false;
 }
 
+int64_t Model::flush_start_after(int output, int64_t from) const {
+  int64_t start = kNever;
+  for (const OutPeriod& period : out_[output])
+    if (period.from >= from) start = std::min(start, period.from);
+  return start;
+}
+
 bool Model::resolved(int output, int64_t from, int64_t to) const {
   for (const OutPeriod& period : out_[output]) {
     if (period.from <= from && period.back_early() > to) return true;
@@ -379,6 +386,52 @@ int Model::lower_bound_used(int input, int cls) const {
   int slack = 0;
   for (int output = 0; output < kPorts; ++output) slack += std::min(egress_now_[output], sure_copies_[input][output]);
   return std::max(0, sure_[input][cls] - slack);
+}
+
+void Model::fenced_buffer_bounds(int input, int64_t& low, int64_t& high) const {
+  low = high = 0;
+  int64_t fence = fence_from_[input];
+  for (const CellRecord& cell : records_) {
+    if (cell.input != input || cell.lost || cell.closed || cell.first_cycle < 0) continue;
+    if (!offered_to_admission(cell.kind) || cell.must_drop || cell.first_cycle >= fence_seen_[input]) continue;
+    std::vector<Expectation> options = expectations(cell);
+    int64_t from = 0;
+    int64_t to = 0;
+    if (cell.last_cycle >= 0) enqueue_window(cell, from, to);
+
+    // a copy certainly queued, never sent and never flushed keeps the cell in the buffer
+    bool kept = cell.must_admit && !options.empty();
+    for (const Expectation& expectation : options) {
+      uint64_t waiting = expectation.queued & ~cell.departed;
+      bool unflushed = false;
+      for (int output = 0; output < kPorts; ++output)
+        if ((waiting & bit(output)) && !flushable(output, from)) unflushed = true;
+      kept &= unflushed;
+    }
+    if (kept) ++low;
+
+    // freed before the earliest fence: released at the last beat, or every copy gone by then
+    bool gone = false;
+    if (cell.kind != CellKind::Good) {
+      gone = cell.last_cycle >= 0 && cell.last_cycle < fence;
+    } else if (cell.last_cycle >= 0 && !options.empty()) {
+      gone = true;
+      for (const Expectation& expectation : options) {
+        if (cell.departed & ~expectation.may) continue;
+        if (expectation.may == 0 && to >= fence) gone = false;
+        for (int output = 0; output < kPorts; ++output) {
+          if (!(expectation.may & bit(output))) continue;
+          bool copy_gone = false;
+          for (const Departure& departure : cell.departures)
+            if (departure.output == output && departure.present < fence) copy_gone = true;
+          for (const OutPeriod& period : out_[output])
+            if (!(cell.departed & bit(output)) && period.from >= from && period.done_late < fence) copy_gone = true;
+          gone &= copy_gone;
+        }
+      }
+    }
+    if (!gone) ++high;
+  }
 }
 
 // copies committed to an output and not yet sent: at most one more per slot, less every cell sent, at most E, and no
@@ -983,6 +1036,11 @@ CounterExpectation Model::counters() const {
   result.corrected = injected_single_;
   result.uncorrectable = injected_double_;
   for (auto& row : result.served) row.fill(0);
+  std::vector<std::array<uint64_t, kClasses>> at_input(kPorts);
+  for (auto& row : at_input) row.fill(0);
+  std::vector<std::array<std::vector<uint64_t>, kClasses>> left_unsure(kPorts);
+  for (auto& row : left_unsure)
+    for (auto& outputs : row) outputs.assign(kPorts, 0);
 
   for (const CellRecord& cell : records_) {
     if (cell.lost || cell.first_cycle < stat_from_) continue;
@@ -1035,26 +1093,64 @@ CounterExpectation Model::counters() const {
     int definite_copies = INT32_MAX;
     int possible_copies = 0;
     uint64_t possible_outputs = 0;
+    uint64_t definite_outputs = kPortMask;
+    bool any_option = false;
     for (const Expectation& expectation : options) {
       if (cell.departed & ~expectation.may) continue;
-      int definite = queued_definite ? popcount(expectation.queued & removed & ~cell.departed) : 0;
+      any_option = true;
+      uint64_t definite_set = queued_definite ? expectation.queued & removed & ~cell.departed : 0;
       int possible = queued_possible ? popcount(expectation.may & removable & ~cell.departed) : 0;
-      definite_copies = std::min(definite_copies, definite);
+      definite_copies = std::min(definite_copies, popcount(definite_set));
+      definite_outputs &= definite_set;
       possible_copies = std::max(possible_copies, possible);
       if (queued_possible) possible_outputs |= expectation.may & removable & ~cell.departed;
     }
     if (definite_copies == INT32_MAX) definite_copies = 0;
+    if (!any_option) definite_outputs = 0;
     result.flushed[input][cls].high += possible_copies;
     result.removed_total[cls].low += definite_copies;
     result.removed_total[cls].high += possible_copies;
-    for (int output = 0; output < kPorts; ++output)
+    for (int output = 0; output < kPorts; ++output) {
       if (possible_outputs & bit(output)) ++result.discarded[output][cls].high;
+      if (!(definite_outputs & bit(output))) continue;
+      // a copy queued fewer than L - 1 slots before its flush began was still in its queue then
+      if (flush_start_after(output, from) < from + static_cast<int64_t>(kEngines - 1) * kSlot)
+        ++at_input[input][cls];
+      else
+        ++left_unsure[input][cls][output];
+    }
   }
+
+  // Every removed copy counts once, as flushed at its input or, when it had left the input, as discarded at its
+  // output. A flush finds at most E cells in the egress buffer, committed ones included, so at most E of the copies
+  // that may have left count as discarded.
+  std::vector<uint64_t> egress_room(kPorts, 0);
+  for (int output = 0; output < kPorts; ++output)
+    for (const OutPeriod& period : out_[output])
+      if (period.back_late() > stat_from_) egress_room[output] += kEgressCells;
+  auto beyond = [](uint64_t copies, uint64_t room) { return copies > room ? copies - room : 0; };
   for (int input = 0; input < kPorts; ++input)
     for (int cls = 0; cls < kClasses; ++cls) {
-      // copies of a fenced input are counted as flushed even without a departure record
-      if (possibly_fenced(input)) result.flushed[input][cls].high += kBufferCells;
+      CounterRange& flushed = result.flushed[input][cls];
+      flushed.low = at_input[input][cls];
+      for (int output = 0; output < kPorts; ++output)
+        flushed.low += beyond(left_unsure[input][cls][output], egress_room[output]);
+      result.flushed_total.low += at_input[input][cls];
+      result.flushed_total.high += flushed.high;
     }
+  result.discarded_output.resize(kPorts);
+  for (int output = 0; output < kPorts; ++output) {
+    uint64_t unsure = 0;
+    for (int input = 0; input < kPorts; ++input)
+      for (int cls = 0; cls < kClasses; ++cls) unsure += left_unsure[input][cls][output];
+    result.flushed_total.low += beyond(unsure, egress_room[output]);
+    for (int cls = 0; cls < kClasses; ++cls) {
+      CounterRange& discarded = result.discarded[output][cls];
+      discarded.high = std::min(discarded.high, egress_room[output]);
+      result.discarded_output[output].high += discarded.high;
+    }
+    result.discarded_output[output].high = std::min(result.discarded_output[output].high, egress_room[output]);
+  }
   return result;
 }
 

@@ -119,6 +119,9 @@ struct CounterExpectation {
   std::vector<std::array<uint64_t, kClasses>> served;
   std::vector<std::array<CounterRange, kClasses>> discarded;
   std::array<CounterRange, kClasses> removed_total{};
+  // flushed over every input and class, and discarded over every class of each output
+  CounterRange flushed_total;
+  std::vector<CounterRange> discarded_output;
   std::vector<std::array<uint64_t, 3>> corrected;
   std::vector<std::array<uint64_t, 3>> uncorrectable;
   std::vector<std::array<uint64_t, kClasses>> offered;
@@ -194,6 +197,8 @@ class Model {
   uint64_t departures_from(int input, int output) const { return served_[input][output]; }
   int64_t upper_bound_used(int input) const;
   int lower_bound_used(int input, int cls) const;
+  // buffer cells that a fenced input holds at the end of a drained run, which it never frees
+  void fenced_buffer_bounds(int input, int64_t& low, int64_t& high) const;
   uint64_t possible_lossless_drops() const { return possible_lossless_drops_; }
 
   void final_check(bool expect_no_drops);
@@ -265,6 +270,8 @@ class Model {
   bool definitely_in_window(int output, int64_t from, int64_t to) const;
   bool flushable(int output, int64_t from) const;
   bool resolved(int output, int64_t from, int64_t to) const;
+  // slot start of the first flush of the output that began at or after the cycle
+  int64_t flush_start_after(int output, int64_t from) const;
   void enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) const;
   bool freed(const CellRecord& cell) const;
   void release(CellRecord& cell);

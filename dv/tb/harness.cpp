@@ -690,10 +690,26 @@ void Env::drain(int64_t limit_cycles) {
 
 void Env::check_buffers_free() {
   for (int input = 0; input < kPorts; ++input) {
-    if (model_.possibly_fenced(input)) continue;
+    if (model_.possibly_fenced(input)) {
+      check_fenced_buffer(input);
+      continue;
+    }
     uint32_t used = read(reg::kBufUsed + 4 * input) & 0xFFFF;
     if (used != 0) model_.error("BUF_USED[%d] reads %u after the drain, expected 0", input, used);
   }
+}
+
+// a fenced input frees nothing, so after a drain it holds what it held when the fence rose
+void Env::check_fenced_buffer(int input) {
+  uint32_t used = read(reg::kBufUsed + 4 * input) & 0xFFFF;
+  int64_t low = 0;
+  int64_t high = 0;
+  model_.fenced_buffer_bounds(input, low, high);
+  std::printf("RESULT %s BUF_USED[%d] of the fenced input %u, expected %lld to %lld\n", test_name.c_str(), input, used,
+              static_cast<long long>(low), static_cast<long long>(high));
+  if (used < low || used > high)
+    model_.error("BUF_USED[%d] of the fenced input reads %u after the drain, expected %lld to %lld", input, used,
+                 static_cast<long long>(low), static_cast<long long>(high));
 }
 
 int Env::finish(bool expect_no_drops) {
@@ -815,6 +831,7 @@ void Env::check_counters() {
                    static_cast<unsigned long long>(high));
   };
   std::array<uint64_t, kClasses> removed{};
+  std::vector<uint64_t> discarded_output(kPorts, 0);
   uint64_t total_accepted = 0;
   uint64_t total_dropped = 0;
   uint64_t total_flushed = 0;
@@ -839,6 +856,7 @@ void Env::check_counters() {
       in_range("discarded", port, cls, discarded, expected.discarded[port][cls].low,
                expected.discarded[port][cls].high);
       removed[cls] += flushed + discarded;
+      discarded_output[port] += discarded;
       total_accepted += accepted;
       total_dropped += dropped;
       total_flushed += flushed;
@@ -859,7 +877,14 @@ void Env::check_counters() {
   for (int cls = 0; cls < kClasses; ++cls)
     in_range("flushed + discarded over all ports", -1, cls, removed[cls], expected.removed_total[cls].low,
              expected.removed_total[cls].high);
+  in_range("flushed over all inputs and classes", -1, -1, total_flushed, expected.flushed_total.low,
+           expected.flushed_total.high);
+  for (int port = 0; port < kPorts; ++port)
+    in_range("discarded over all classes", port, -1, discarded_output[port], expected.discarded_output[port].low,
+             expected.discarded_output[port].high);
 
+  for (int input = 0; input < kPorts; ++input)
+    if (model_.possibly_fenced(input)) check_fenced_buffer(input);
 
   // selections outside the table read zero
   in_range("set 8", 0, 0, read_counter(8, 0, 0), 0, 0);

@@ -152,6 +152,7 @@ class Env {
 
   void drain(int64_t limit_cycles);
   void check_buffers_free();
+  void check_fenced_buffer(int input);
   int finish(bool expect_no_drops);
 
   int64_t cycle() const { return cycle_; }
