@@ -102,8 +102,10 @@ per cell offered:
   output may be in service in that window, and a copy that does not leave
   while a later period runs is counted as flushed or discarded;
 * the inputs that may be fenced, from the ``ERR_INJECT`` write of a
-  double-bit error. Their cells are no longer required, and a cell that
-  arrives after ``FENCED`` shows the input must not leave.
+  double-bit error that no later injection to the same memory and input
+  replaced while the input held no cell. Their cells are no longer
+  required, and a cell that arrives after ``FENCED`` shows the input must
+  not leave.
 
 A reset ends every record. A cell that was still held is lost and must not
 leave afterwards. A cell that had finished keeps the expectation it had just
@@ -274,9 +276,45 @@ the tightest bounds that the specification gives:
   the classes of one output is at most E per flush. The lower bound is zero,
   since every copy may still have been in its queue.
 
-``corrected`` and
-``uncorrectable`` must equal the errors injected. Selections outside the
-table must read zero.
+``corrected`` and ``uncorrectable`` count the flipped words that are read
+(Memory errors), and the model counts a flip only where it knows the read
+(``dv/model/ecc.cpp``). It takes every ``ERR_INJECT`` write seen on the bus
+that names a memory and an input of the build, and places the flip on the
+first word of that memory and input written after the write, unless a later
+injection to the same memory and input comes first and replaces it. Each
+write of a word is given the cycles in which it may fall, from the records
+of the cells:
+
+* a free-list word is written when a cell is freed, between its enqueue
+  slot and the first beat of its last copy on ``tx_tvalid`` (or the end of
+  the flush that removed it, or the last beat of a malformed cell), and the
+  word at position p is read by allocation C + p. The position of the
+  flipped word is the number of frees before the injection, and the
+  allocations are the cells offered to admission that were certainly
+  admitted (the rules decide it, or a copy left) or may have been;
+* a reference count is written in the enqueue slot of its cell and at
+  every decrement, a copy leaving its queue no earlier than L - 1 slots
+  after that slot and no later than its first beat on ``tx_tvalid``. The
+  word of the enqueue is read by the first decrement, and a decrement's word
+  only by a later decrement, so the only decrement of a unicast cell writes
+  a word that is never read. Decrements of one commit merge, so only the
+  decrement of a single copy is a sure write;
+* a next pointer is written by the enqueue of copy k of a queue (input,
+  output and class) while the queue holds two or more copies, and read when
+  copy k - 2 leaves with copy k + 1 already queued. A copy cannot leave
+  while k + 1 - E cells have not been presented on the output since it was
+  queued, where k copies ahead of it were still waiting, because the egress
+  buffer holds at most E cells. This bound is used only on an output that
+  was never flushed, since a flush frees the buffer unseen.
+
+A flip is counted for certain when a write certainly falls after the
+injection and before the next one, and every write that may be the first
+after the injection is certainly read. It may count when any of those writes
+may be read. Nothing is read at an input after its fence, so a flip whose
+read may fall after a double-bit word of the same input was found may not
+count. A fence seen in ``FENCED`` comes from a found double-bit word, so
+where only one double-bit flip of the input may have been found, it was.
+Selections outside the table must read zero.
 
 ``pslverr`` is expected on an access to an unlisted or unaligned address,
 on a write to a read-only register, on a ``DRR_QUANTUM`` write of zero, on a
@@ -546,14 +584,22 @@ Tests
        ``BUF_USED`` frozen, recovery after reset
    * - ``ecc_single_{small,large}``
      - rounds of one single-bit error in each memory, each brought to a
-       read, three rounds in the small build and two in the large build
+       read, three rounds in the small build and two in the large build.
+       Then three flips whose words are never read: a free-list word that
+       fewer than C allocations follow, the count written by the only
+       decrement of a unicast cell (injected between its enqueue slot and
+       its earliest leave, L - 1 slots later), and a link written into a
+       queue of three copies that never holds four, each cell waiting
+       behind a full egress buffer
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
        no fence, no cell lost, ``irq`` for a free-list word at t + 4, where
        t is the first beat of the cell that the pointer reuse order names
        (the C-th cell after the injection), ``ECC_CORRECTED`` read with
        ``penable`` at t + 5 without the word in the first and third rounds
-       and at t + 6 with it in the second, then after ``STAT_CLEAR`` the
-       corrected counters zero and ``ECC_CORRECTED`` unchanged
+       and at t + 6 with it in the second. The three unread flips leave
+       ``ECC_CORRECTED`` and the counters as they were, and after
+       ``STAT_CLEAR`` the corrected counters are zero and ``ECC_CORRECTED``
+       unchanged
    * - ``ecc_same_cycle_{small,large}``
      - a single-bit error in a free-list word and a double-bit error in a
        reference count of input 1, with the cell that takes the free-list
@@ -3036,6 +3082,14 @@ behaviour of a design that breaks the rule named.
        400 to 512 (``flow_fenced_small``) and 1 to 79
        (``ecc_double_nextptr_small``). ``flush_fenced_small`` passed, its
        bounds being 0 to 13
+   * - ``ecc_single_small``
+     - testbench view, ``dv/tb/harness.cpp``: each corrected counter reads
+       the number of single-bit ``ERR_INJECT`` writes that named its input
+       and memory and were not replaced, as from a design that counts a flip
+       whether or not its word is read
+     - counter corrected port 0 class 0 reads 4, expected 3, and the same
+       for classes (memories) 1 and 2. ``ecc_same_cycle_small`` passed, every
+       flip of it being read or possibly read
    * - ``test_scan_order`` (``test-weight``, formal build)
      - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
        lowest-numbered of the oldest head changes instead of the first at or

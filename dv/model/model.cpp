@@ -76,8 +76,7 @@ Model::Model()
       out_(kPorts),
       fence_from_(kPorts, kNever),
       fence_seen_(kPorts, kNever),
-      injected_single_(kPorts),
-      injected_double_(kPorts),
+      last_busy_(kPorts, -1),
       xoff_state_(kPorts),
       recent_admitted_(kPorts),
       recent_freed_(kPorts),
@@ -137,8 +136,8 @@ void Model::reset_begin(int64_t cycle) {
   requested_enable_ = kPortMask;
   std::fill(fence_from_.begin(), fence_from_.end(), kNever);
   std::fill(fence_seen_.begin(), fence_seen_.end(), kNever);
-  for (auto& row : injected_single_) row.fill(0);
-  for (auto& row : injected_double_) row.fill(0);
+  injections_.clear();
+  std::fill(last_busy_.begin(), last_busy_.end(), -1);
   for (auto& row : xoff_state_) row.fill(XoffState());
   recent_admits_.clear();
   xoff_history_.clear();
@@ -313,20 +312,6 @@ bool Model::resolved(int output, int64_t from, int64_t to) const {
   return false;
 }
 
-void Model::error_injected(int input, int memory, bool double_bit, int64_t cycle) {
-  if (double_bit) {
-    ++injected_double_[input][memory];
-    fence_from_[input] = std::min(fence_from_[input], cycle);
-    for (uint64_t tag : held_) {
-      CellRecord& cell = records_[tag];
-      if (cell.input == input) drop_sure(cell);
-    }
-    revisit(cycle);
-  } else {
-    ++injected_single_[input][memory];
-  }
-}
-
 void Model::fence_seen(int input, int64_t cycle) {
   if (fence_from_[input] >= kNever) error("input %d reads fenced though no double-bit error was injected", input);
   if (cycle < fence_seen_[input])
@@ -335,11 +320,7 @@ void Model::fence_seen(int input, int64_t cycle) {
   fence_seen_[input] = std::min(fence_seen_[input], cycle);
 }
 
-void Model::stat_clear(int64_t cycle) {
-  stat_from_ = cycle;
-  for (auto& row : injected_single_) row.fill(0);
-  for (auto& row : injected_double_) row.fill(0);
-}
+void Model::stat_clear(int64_t cycle) { stat_from_ = cycle; }
 
 std::vector<const ActiveConfig*> Model::configs_between(int64_t from, int64_t to) const {
   std::vector<const ActiveConfig*> result;
@@ -719,6 +700,7 @@ void Model::first_beat(uint64_t tag, int64_t cycle) {
   }
 
   ++held_upper_[cell.input][cls];
+  last_busy_[cell.input] = kNever;
   if (cell.possibly_head) ++head_upper_[cell.input][cls];
   cell.counted = true;
   held_.insert(tag);
@@ -826,6 +808,7 @@ void Model::release(CellRecord& cell) {
   if (!cell.counted) return;
   cell.counted = false;
   --held_upper_[cell.input][cell.header.cls];
+  if (upper_bound_used(cell.input) == 0) last_busy_[cell.input] = clock_;
   if (cell.possibly_head) --head_upper_[cell.input][cell.header.cls];
 
   // the free happened before the model saw the last copy leave, and xoff may show it up to two slots later
@@ -1033,8 +1016,16 @@ CounterExpectation Model::counters() const {
   result.discarded.resize(kPorts);
   result.offered.resize(kPorts);
   for (auto& row : result.offered) row.fill(0);
-  result.corrected = injected_single_;
-  result.uncorrectable = injected_double_;
+  result.corrected.resize(kPorts);
+  result.uncorrectable.resize(kPorts);
+  // a corrected or uncorrectable word counts when it is read
+  for (const FlipOutcome& flip : flip_outcomes()) {
+    if (flip.injection.replaced || !flip.found_possible || flip.read_late < stat_from_) continue;
+    auto& range = (flip.injection.double_bit ? result.uncorrectable : result.corrected)[flip.injection.input]
+                                                                                       [flip.injection.memory];
+    range.high += 1;
+    range.low += flip.found_certain && flip.read_early >= stat_from_;
+  }
   for (auto& row : result.served) row.fill(0);
   std::vector<std::array<uint64_t, kClasses>> at_input(kPorts);
   for (auto& row : at_input) row.fill(0);

@@ -111,6 +111,25 @@ struct CounterRange {
   uint64_t high = 0;
 };
 
+// an ERR_INJECT write that names a memory and an input of the build
+struct Injection {
+  int input = 0;
+  int memory = 0;
+  bool double_bit = false;
+  int64_t cycle = 0;
+  // a later write to the same memory and input came before any word could take this flip
+  bool replaced = false;
+};
+
+// whether the word that took a flip was read, and the cycles in which that read may fall
+struct FlipOutcome {
+  Injection injection;
+  bool found_certain = false;
+  bool found_possible = false;
+  int64_t read_early = kNever;
+  int64_t read_late = kNever;
+};
+
 struct CounterExpectation {
   std::vector<std::array<CounterRange, kClasses>> accepted;
   std::vector<std::array<CounterRange, kClasses>> dropped;
@@ -122,8 +141,8 @@ struct CounterExpectation {
   // flushed over every input and class, and discarded over every class of each output
   CounterRange flushed_total;
   std::vector<CounterRange> discarded_output;
-  std::vector<std::array<uint64_t, 3>> corrected;
-  std::vector<std::array<uint64_t, 3>> uncorrectable;
+  std::vector<std::array<CounterRange, 3>> corrected;
+  std::vector<std::array<CounterRange, 3>> uncorrectable;
   std::vector<std::array<uint64_t, kClasses>> offered;
   uint64_t known_lossless_drops = 0;
   uint64_t lossless_offered = 0;
@@ -158,6 +177,8 @@ class Model {
   bool possibly_fenced(int input) const { return fence_from_[input] < kNever; }
   void stat_clear(int64_t cycle);
   CounterExpectation counters() const;
+  std::vector<FlipOutcome> flip_outcomes() const;
+  void print_flips(const std::string& name) const;
   uint64_t served_since(int output, int cls, int64_t cycle) const;
 
   // first cycle in which INT_STATUS[2] shows a malformed cell
@@ -251,6 +272,18 @@ class Model {
     bool head_era = false;
     bool head_steady = false;
   };
+  // one write of a protected word, and whether the word is read before it is written again
+  struct WordWrite {
+    static constexpr int kUnread = 0;
+    static constexpr int kMaybe = 1;
+    static constexpr int kSurely = 2;
+    int64_t early = 0;
+    int64_t late = kNever;
+    bool sure = false;
+    int read = kUnread;
+    int64_t read_early = kNever;
+    int64_t read_late = kNever;
+  };
   struct RecentCell {
     int64_t until;
     int input;
@@ -277,6 +310,14 @@ class Model {
   void release(CellRecord& cell);
   void drop_sure(CellRecord& cell);
   void revisit(int64_t cycle);
+  std::vector<const CellRecord*> allocations(int input) const;
+  bool surely_allocated(const CellRecord& cell) const;
+  bool copy_leave(const CellRecord& cell, int output, int64_t& early, int64_t& late) const;
+  bool exact_set(const CellRecord& cell, uint64_t& set) const;
+  void free_list_writes(int input, std::vector<WordWrite>& writes) const;
+  void free_list_reads(int input, int64_t injected, std::vector<WordWrite>& writes) const;
+  void count_writes(int input, std::vector<WordWrite>& writes) const;
+  void link_writes(int input, std::vector<WordWrite>& writes) const;
 
   std::vector<CellRecord> records_;
   std::vector<uint64_t> input_sequence_;
@@ -298,8 +339,9 @@ class Model {
   uint64_t requested_enable_ = kPortMask;
   std::vector<int64_t> fence_from_;
   std::vector<int64_t> fence_seen_;
-  std::vector<std::array<uint64_t, 3>> injected_single_;
-  std::vector<std::array<uint64_t, 3>> injected_double_;
+  std::vector<Injection> injections_;
+  // the last cycle in which the model may have held a cell of the input
+  std::vector<int64_t> last_busy_;
   std::vector<std::array<XoffState, kClasses>> xoff_state_;
   std::deque<RecentCell> recent_admits_;
   std::deque<RecentCell> recent_frees_;

@@ -286,6 +286,12 @@ void Env::sample_apb() {
                  static_cast<long long>(apb_access_start_), apb_result_.error, verdict.error, verdict.rule);
   // the copy follows the port, and a refused write changes nothing
   if (apb_write_ && !apb_result_.error) shadow_written(apb_address_ & 0xFFF, apb_data_);
+  // an injection naming memory 3 or an input of N or more flips nothing
+  if (apb_write_ && !apb_result_.error && (apb_address_ & 0xFFF) == reg::kErrInject) {
+    int memory = static_cast<int>((apb_data_ >> 8) & 3);
+    int input = static_cast<int>((apb_data_ >> 16) & 0x1F);
+    if (memory < reg::kMemories && input < kPorts) model_.error_injected(input, memory, apb_data_ & 1, cycle_);
+  }
   // irq follows an INT_ENABLE write from its pready cycle
   if (apb_write_ && apb_address_ == reg::kIntEnable && !top_->pslverr) int_enable_ = apb_data_ & reg::kIntAll;
   bool quantum = apb_address_ >= reg::kDrrQuantum && apb_address_ < reg::kDrrQuantum + 4 * kClasses;
@@ -784,9 +790,7 @@ bool Env::set_alpha(int cls, int value) {
 bool Env::set_xon_hyst(int cells) { return !access(true, reg::kXonHyst, static_cast<uint32_t>(cells)).error; }
 
 void Env::inject_error(int input, int memory, bool double_bit) {
-  ApbResult result = access(true, reg::kErrInject, reg::err_inject(memory, input, double_bit));
-  if (result.error) model_.error("ERR_INJECT write returned pslverr");
-  model_.error_injected(input, memory, double_bit, result.done_cycle);
+  write(reg::kErrInject, reg::err_inject(memory, input, double_bit));
 }
 
 uint64_t Env::read_counter(int set, int port, int field) {
@@ -814,6 +818,7 @@ void Env::stat_clear() {
 void Env::check_counters() {
   run(16 * kSlot + 4);
   CounterExpectation expected = model_.counters();
+  model_.print_flips(test_name);
   int mismatches = 0;
   auto in_range = [&](const char* name, int port, int cls, uint64_t seen, uint64_t low, uint64_t high) {
     if (seen >= low && seen <= high) return;
@@ -869,9 +874,9 @@ void Env::check_counters() {
     in_range("malformed with a class field", port, 5, class_field, expected.malformed[port], expected.malformed[port]);
     for (int memory = 0; memory < reg::kMemories; ++memory) {
       in_range("corrected", port, memory, read_counter(reg::kSetCorrected, port, memory),
-               expected.corrected[port][memory], expected.corrected[port][memory]);
+               expected.corrected[port][memory].low, expected.corrected[port][memory].high);
       in_range("uncorrectable", port, memory, read_counter(reg::kSetUncorrectable, port, memory),
-               expected.uncorrectable[port][memory], expected.uncorrectable[port][memory]);
+               expected.uncorrectable[port][memory].low, expected.uncorrectable[port][memory].high);
     }
   }
   for (int cls = 0; cls < kClasses; ++cls)

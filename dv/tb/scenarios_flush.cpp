@@ -26,8 +26,9 @@ void expected_interrupts(Env& env, uint32_t& must, uint32_t& may) {
   for (int input = 0; input < kPorts; ++input) {
     if (counters.malformed[input]) must |= reg::kIntMalformed;
     for (int memory = 0; memory < reg::kMemories; ++memory) {
-      if (counters.corrected[input][memory]) may |= reg::kIntCorrected;
-      if (counters.uncorrectable[input][memory]) must |= reg::kIntUncorrectable;
+      if (counters.corrected[input][memory].high) may |= reg::kIntCorrected;
+      if (counters.uncorrectable[input][memory].low) must |= reg::kIntUncorrectable;
+      if (counters.uncorrectable[input][memory].high) may |= reg::kIntUncorrectable;
     }
   }
   for (int output = 0; output < kPorts; ++output)

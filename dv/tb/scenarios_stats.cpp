@@ -454,6 +454,38 @@ int scenario_ecc_single(Env& env, Options& options) {
       env.model().error("cell %llu was lost with only single-bit errors injected", static_cast<unsigned long long>(tag));
       break;
     }
+
+  // Three flips whose words are never read, so none of them counts: a free-list word that fewer than C allocations
+  // follow, the count written by the only decrement of a unicast cell, and a link written into a queue that never
+  // holds four cells. Each cell waits behind a full egress buffer, so that it is queued before the flip.
+  const int stalled = kPorts - 2;
+  env.inject_error(victim, reg::kMemFreeList, false);
+  fill_egress(env, kPorts - 1, output, stalled, 9, 5);
+  std::vector<uint64_t> unread;
+  unread.push_back(env.send(victim, unicast(stalled, 4)));
+  env.run_until([&] { return env.model().record(unread.back()).last_cycle >= 0; }, 100 * kSlot, "the unicast cell");
+
+  // The count is written in the enqueue slot, and the cell leaves no earlier than L slots after it, so an injection
+  // completing four cycles into the next slot falls between the two writes.
+  int64_t queued = env.model().next_slot_start(env.model().record(unread.back()).last_cycle + kEnqueueDelay);
+  access_done_at(env, true, reg::kErrInject, reg::err_inject(reg::kMemRefCount, victim, false), queued + kSlot + 4);
+  env.run(10 * kSlot);
+  env.tx(stalled).ready_probability = 1;
+  env.drain(drain_limit());
+  fill_egress(env, kPorts - 1, output, stalled, 9, 5);
+  for (int index = 0; index < 2; ++index) unread.push_back(env.send(victim, unicast(stalled, 6)));
+  wait_received(env, 100 * kSlot);
+  env.run(10 * kSlot);
+  env.inject_error(victim, reg::kMemNextPointer, false);
+  unread.push_back(env.send(victim, unicast(stalled, 6)));
+  wait_received(env, 100 * kSlot);
+  env.run(10 * kSlot);
+  env.tx(stalled).ready_probability = 1;
+  env.drain(drain_limit());
+  for (uint64_t tag : unread)
+    if (env.model().record(tag).departed == 0) env.model().error("a cell sent after the unread flips was lost");
+  env.expect_read(reg::kEccCorrected, static_cast<uint32_t>(injected), "ECC_CORRECTED after three flips never read");
+
   env.check_buffers_free();
   env.check_counters();
   env.check_int_status(reg::kIntCorrected, 0);

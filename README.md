@@ -219,8 +219,7 @@ fail on the fault each is meant to catch.
   harness, not yet shown by a failing run: after a `STAT_CLEAR` under
   traffic the model drops every later event of a cell whose first beat came
   before the clear, so only `stat_clear_traffic` (with its own bounds)
-  checks a clear under traffic; the expected
-  ECC counts assume every flipped word is read; and
+  checks a clear under traffic; and
   `RATE_CFG`, `CLASS_TIER`, `AGE_LIMIT` and the DRR quanta are not in the
   model's configuration, so an apply of them under traffic is checked for
   loss, order and counts only.
