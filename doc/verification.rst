@@ -241,7 +241,21 @@ its limit was possible at the upper bounds) and no ``xoff`` level or rise
 was checked against the limit fails.
 
 The counters are checked by ``Env::check_counters`` at least 16 slots after
-the last event. ``malformed`` and ``served`` must be exact. ``accepted`` and
+the last event. Each event is given the cycles in which it may fall: the
+last beat on ``tx_tvalid`` for ``served``, the last beat up to the cycle in
+which ``INT_STATUS[2]`` rises for ``malformed``, the enqueue slot for
+``accepted`` and for a drop of an empty destination set, the first four
+cycles after the first beat for a drop at admission or at a fenced input,
+the flush period for ``flushed`` and ``discarded``, and the cycles of the
+read for ``corrected`` and ``uncorrectable``. A ``STAT_CLEAR`` is placed at
+its write, as seen on the bus. An event that ends more than two cycles
+before the ``pready`` of the write is cleared, an event that starts after
+the clear is done counts, and an event between the two may or may not
+count. The clear is done by the ``penable`` of the first ``CTRL`` or
+``STATUS`` read that shows it no longer running, and 72 cycles after the
+write at the latest. A write while a clear may still run extends that
+clear. Reset clears every counter at once. Without a clear every event
+counts, and ``malformed`` and ``served`` must then be exact. ``accepted`` and
 ``dropped`` must lie between the cells certainly and possibly queued, and
 their sum must equal the well-formed cells offered, or that number plus the
 cells found malformed after the first beat (the Admission and Statistics
@@ -565,17 +579,19 @@ Tests
        second write, every counter zero after it
    * - ``stat_clear_traffic_{small,large}``
      - Bernoulli unicast of classes 0 and 1 at load 0.5 among up to eight
-       ports, and in each of three rounds ``CTRL.STAT_CLEAR`` written under
-       the traffic, a served counter read through ``STAT_LOW`` and
-       ``STAT_HIGH`` at once after the write, then 60 more slots of traffic
-       and a drain
+       ports, one cell in twenty of a malformed kind, and in each of three
+       rounds ``CTRL.STAT_CLEAR`` written under the traffic, a served
+       counter read through ``STAT_LOW`` and ``STAT_HIGH`` at once after the
+       write, then 60 more slots of traffic and a drain
      - the read during the clear either the count before it or a count
        restarted from zero, with ``STAT_HIGH`` zero, the clear done within
        72 cycles, and after the drain every served and accepted counter of
        those ports and classes between the events after the clear ended and
        the events from the write on (Statistics, and Where requests meet,
        events during a ``STAT_CLEAR``). The round fails when too few events
-       came before the clear, or none after it, to tell the counts apart
+       came before the clear, or none after it, to tell the counts apart.
+       Then every counter against the model (``Env::check_counters``) with
+       the clear at its write
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
      - a double-bit error in one memory of one input, with the word brought
        to a read, under traffic on every other input
@@ -3090,6 +3106,20 @@ behaviour of a design that breaks the rule named.
      - counter corrected port 0 class 0 reads 4, expected 3, and the same
        for classes (memories) 1 and 2. ``ecc_same_cycle_small`` passed, every
        flip of it being read or possibly read
+   * - ``stat_clear_traffic_small``
+     - testbench view, ``dv/tb/harness.cpp``: each malformed counter reads
+       also the malformed cells of its input whose ``INT_STATUS[2]`` cycle
+       came before the last clear, as from a clear that leaves set 3
+     - counter malformed port 0 class 0 reads 9, expected 2, in the
+       ``Env::check_counters`` of the first round. ``stat_read_small``
+       passed, having no malformed cell before its clear
+   * - ``stat_clear_traffic_small``
+     - model, ``dv/model/model.cpp``: the counters leave out every event of
+       a cell whose first beat came before the clear was done, which was
+       the rule before the clear was placed at its write
+     - counter accepted port 0 class 0 reads 16, expected 15, and counter
+       served port 0 class 0 reads 16, expected 14, on the design. So the
+       earlier rule could not be checked under traffic
    * - ``test_scan_order`` (``test-weight``, formal build)
      - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
        lowest-numbered of the oldest head changes instead of the first at or
@@ -3134,9 +3164,8 @@ with ``+only=scan_order``, and the case passed on the design there. The
 rotation fault stops the bench at the lane checker's bound on the wait for
 a visit before the case reaches its own checks, so the visit-order message
 comes from a second copy whose build leaves out
-``rtl/weight/mv_weight_checker.sv``. The row for
-``stat_clear_traffic_small`` above covers the clear under traffic, and no
-other fault was planted for it.
+``rtl/weight/mv_weight_checker.sv``. The rows for
+``stat_clear_traffic_small`` above cover the clear under traffic.
 
 Mutants
 -------

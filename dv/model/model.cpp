@@ -156,7 +156,9 @@ void Model::reset_begin(int64_t cycle) {
 
 void Model::reset_end(int64_t first_cycle) {
   slot_origin_ = first_cycle;
-  stat_from_ = first_cycle;
+  clear_start_ = first_cycle;
+  clear_done_ = first_cycle - 1;
+  clear_open_ = false;
   applies_.clear();
   ApplyEvent initial;
   initial.copy = initial.settled = first_cycle;
@@ -320,7 +322,18 @@ void Model::fence_seen(int input, int64_t cycle) {
   fence_seen_[input] = std::min(fence_seen_[input], cycle);
 }
 
-void Model::stat_clear(int64_t cycle) { stat_from_ = cycle; }
+void Model::stat_clear_written(int64_t cycle) {
+  // a write while a clear may still run joins it or starts another, and events between may count or not
+  if (cycle > clear_done_) clear_start_ = cycle - 2;
+  clear_done_ = cycle + kStatClearCycles;
+  clear_open_ = true;
+}
+
+void Model::stat_clear_seen_done(int64_t penable) {
+  if (!clear_open_) return;
+  clear_done_ = std::min(clear_done_, penable);
+  clear_open_ = false;
+}
 
 std::vector<const ActiveConfig*> Model::configs_between(int64_t from, int64_t to) const {
   std::vector<const ActiveConfig*> result;
@@ -994,7 +1007,7 @@ uint64_t Model::served_since(int output, int cls, int64_t cycle) const {
   for (const CellRecord& cell : records_) {
     if (cell.lost || cell.header.cls != cls || !(cell.departed & bit(output))) continue;
     for (const Departure& departure : cell.departures)
-      if (departure.output == output && departure.cycle >= stat_from_ && departure.end <= cycle) ++count;
+      if (departure.output == output && departure.cycle > clear_done_ && departure.end <= cycle) ++count;
   }
   return count;
 }
@@ -1006,27 +1019,36 @@ int64_t Model::malformed_flag_cycle(uint64_t tag) const {
   return std::max(cell.last_cycle, cell.first_cycle + kSlot - 1) + 9;
 }
 
+// an event in these cycles against the last counter clear: cleared, perhaps counted, or counted
+Model::ClearSide Model::clear_side(int64_t early, int64_t late) const {
+  if (late < clear_start_) return ClearSide::Before;
+  if (early > clear_done_) return ClearSide::After;
+  return ClearSide::During;
+}
+
 CounterExpectation Model::counters() const {
   CounterExpectation result;
   result.accepted.resize(kPorts);
   result.dropped.resize(kPorts);
   result.flushed.resize(kPorts);
-  result.malformed.assign(kPorts, 0);
+  result.malformed.resize(kPorts);
   result.served.resize(kPorts);
   result.discarded.resize(kPorts);
   result.offered.resize(kPorts);
-  for (auto& row : result.offered) row.fill(0);
   result.corrected.resize(kPorts);
   result.uncorrectable.resize(kPorts);
+  auto count = [](CounterRange& range, ClearSide side, bool certain = true, bool possible = true) {
+    range.low += certain && possible && side == ClearSide::After;
+    range.high += possible && side != ClearSide::Before;
+  };
+
   // a corrected or uncorrectable word counts when it is read
   for (const FlipOutcome& flip : flip_outcomes()) {
-    if (flip.injection.replaced || !flip.found_possible || flip.read_late < stat_from_) continue;
+    if (flip.injection.replaced || !flip.found_possible) continue;
     auto& range = (flip.injection.double_bit ? result.uncorrectable : result.corrected)[flip.injection.input]
                                                                                        [flip.injection.memory];
-    range.high += 1;
-    range.low += flip.found_certain && flip.read_early >= stat_from_;
+    count(range, clear_side(flip.read_early, flip.read_late), flip.found_certain);
   }
-  for (auto& row : result.served) row.fill(0);
   std::vector<std::array<uint64_t, kClasses>> at_input(kPorts);
   for (auto& row : at_input) row.fill(0);
   std::vector<std::array<std::vector<uint64_t>, kClasses>> left_unsure(kPorts);
@@ -1034,18 +1056,17 @@ CounterExpectation Model::counters() const {
     for (auto& outputs : row) outputs.assign(kPorts, 0);
 
   for (const CellRecord& cell : records_) {
-    if (cell.lost || cell.first_cycle < stat_from_) continue;
+    if (cell.lost || cell.closed || cell.first_cycle < slot_origin_) continue;
     int input = cell.input;
     int cls = cell.header.cls;
-    for (const Departure& departure : cell.departures)
-      if (cell.kind == CellKind::Good) ++result.served[departure.output][cls];
+    if (cell.kind == CellKind::Good)
+      for (const Departure& departure : cell.departures)
+        count(result.served[departure.output][cls], clear_side(departure.end, departure.end));
+    if (cell.last_cycle < 0) continue;
     if (cell.kind != CellKind::Good) {
-      if (cell.last_cycle < 0) continue;
-      ++result.malformed[input];
+      count(result.malformed[input], clear_side(cell.last_cycle, malformed_flag_cycle(cell.tag)));
       continue;
     }
-    if (cell.last_cycle < 0) continue;
-    ++result.offered[input][cls];
 
     std::vector<Expectation> options = expectations(cell);
     bool queued_possible = cell.departed != 0;
@@ -1055,31 +1076,50 @@ CounterExpectation Model::counters() const {
       if (expectation.queued == 0) queued_definite = cell.departed != 0;
     }
     if (cell.must_drop && cell.departed == 0) queued_possible = false;
-    auto& accepted = result.accepted[input][cls];
-    auto& dropped = result.dropped[input][cls];
-    accepted.low += queued_definite;
-    accepted.high += queued_possible;
-    dropped.low += !queued_possible;
-    dropped.high += !queued_definite;
 
-    bool lossless = false;
-    for (const ActiveConfig* config : configs_between(cell.first_cycle, cell.first_cycle))
-      lossless |= config->is_lossless(cls);
-    if (lossless) ++result.lossless_offered;
-    bool determinate = !options.empty() && !possibly_fenced(input);
-    for (const Expectation& expectation : options)
-      determinate &= expectation.must == expectation.may && expectation.must != 0;
-    if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
-
-    // only a flush of the output removes a copy, also at a fenced input
+    // queued in the enqueue slot, dropped at admission a few cycles after the first beat or with an empty set there
     int64_t from = 0;
     int64_t to = 0;
     enqueue_window(cell, from, to);
+    int64_t decided_early = queued_definite ? from : cell.first_cycle;
+    int64_t decided_late = cell.must_drop && !queued_possible ? cell.first_cycle + 4 : to + 2;
+    ClearSide decided = clear_side(decided_early, decided_late);
+    count(result.offered[input][cls], decided);
+    count(result.accepted[input][cls], decided, queued_definite, queued_possible);
+    count(result.dropped[input][cls], decided, !queued_possible, !queued_definite);
+
+    if (cell.first_cycle > clear_done_) {
+      bool lossless = false;
+      for (const ActiveConfig* config : configs_between(cell.first_cycle, cell.first_cycle))
+        lossless |= config->is_lossless(cls);
+      if (lossless) ++result.lossless_offered;
+      bool determinate = !options.empty() && !possibly_fenced(input);
+      for (const Expectation& expectation : options)
+        determinate &= expectation.must == expectation.may && expectation.must != 0;
+      if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
+    }
+
+    // only a flush of the output removes a copy, also at a fenced input, and it counts the copy while it runs
     uint64_t removable = 0;
     uint64_t removed = 0;
+    std::array<ClearSide, 64> side{};
     for (int output = 0; output < kPorts; ++output) {
       if (flushable(output, from)) removable |= bit(output);
       if (resolved(output, from, to)) removed |= bit(output);
+      int64_t early = kNever;
+      int64_t late = 0;
+      for (const OutPeriod& period : out_[output]) {
+        if (period.back_late() <= from) continue;
+        early = std::min(early, std::max(period.from, from));
+        late = std::max(late, period.done_late);
+      }
+      side[output] = early < kNever ? clear_side(early, late) : ClearSide::Before;
+    }
+    uint64_t counted = 0;
+    uint64_t maybe_counted = 0;
+    for (int output = 0; output < kPorts; ++output) {
+      if (side[output] == ClearSide::After) counted |= bit(output);
+      if (side[output] != ClearSide::Before) maybe_counted |= bit(output);
     }
     int definite_copies = INT32_MAX;
     int possible_copies = 0;
@@ -1089,12 +1129,12 @@ CounterExpectation Model::counters() const {
     for (const Expectation& expectation : options) {
       if (cell.departed & ~expectation.may) continue;
       any_option = true;
-      uint64_t definite_set = queued_definite ? expectation.queued & removed & ~cell.departed : 0;
-      int possible = queued_possible ? popcount(expectation.may & removable & ~cell.departed) : 0;
+      uint64_t definite_set = queued_definite ? expectation.queued & removed & counted & ~cell.departed : 0;
+      uint64_t possible_set = queued_possible ? expectation.may & removable & maybe_counted & ~cell.departed : 0;
       definite_copies = std::min(definite_copies, popcount(definite_set));
       definite_outputs &= definite_set;
-      possible_copies = std::max(possible_copies, possible);
-      if (queued_possible) possible_outputs |= expectation.may & removable & ~cell.departed;
+      possible_copies = std::max(possible_copies, popcount(possible_set));
+      possible_outputs |= possible_set;
     }
     if (definite_copies == INT32_MAX) definite_copies = 0;
     if (!any_option) definite_outputs = 0;
@@ -1118,7 +1158,7 @@ CounterExpectation Model::counters() const {
   std::vector<uint64_t> egress_room(kPorts, 0);
   for (int output = 0; output < kPorts; ++output)
     for (const OutPeriod& period : out_[output])
-      if (period.back_late() > stat_from_) egress_room[output] += kEgressCells;
+      if (period.back_late() >= clear_start_) egress_room[output] += kEgressCells;
   auto beyond = [](uint64_t copies, uint64_t room) { return copies > room ? copies - room : 0; };
   for (int input = 0; input < kPorts; ++input)
     for (int cls = 0; cls < kClasses; ++cls) {

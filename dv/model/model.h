@@ -134,8 +134,8 @@ struct CounterExpectation {
   std::vector<std::array<CounterRange, kClasses>> accepted;
   std::vector<std::array<CounterRange, kClasses>> dropped;
   std::vector<std::array<CounterRange, kClasses>> flushed;
-  std::vector<uint64_t> malformed;
-  std::vector<std::array<uint64_t, kClasses>> served;
+  std::vector<CounterRange> malformed;
+  std::vector<std::array<CounterRange, kClasses>> served;
   std::vector<std::array<CounterRange, kClasses>> discarded;
   std::array<CounterRange, kClasses> removed_total{};
   // flushed over every input and class, and discarded over every class of each output
@@ -143,7 +143,7 @@ struct CounterExpectation {
   std::vector<CounterRange> discarded_output;
   std::vector<std::array<CounterRange, 3>> corrected;
   std::vector<std::array<CounterRange, 3>> uncorrectable;
-  std::vector<std::array<uint64_t, kClasses>> offered;
+  std::vector<std::array<CounterRange, kClasses>> offered;
   uint64_t known_lossless_drops = 0;
   uint64_t lossless_offered = 0;
 };
@@ -175,7 +175,9 @@ class Model {
   void error_injected(int input, int memory, bool double_bit, int64_t cycle);
   void fence_seen(int input, int64_t cycle);
   bool possibly_fenced(int input) const { return fence_from_[input] < kNever; }
-  void stat_clear(int64_t cycle);
+  // a STAT_CLEAR write completing in the cycle, and a CTRL read with penable in the cycle that shows the clear done
+  void stat_clear_written(int64_t cycle);
+  void stat_clear_seen_done(int64_t penable);
   CounterExpectation counters() const;
   std::vector<FlipOutcome> flip_outcomes() const;
   void print_flips(const std::string& name) const;
@@ -284,6 +286,8 @@ class Model {
     int64_t read_early = kNever;
     int64_t read_late = kNever;
   };
+  enum class ClearSide { Before, During, After };
+  ClearSide clear_side(int64_t early, int64_t late) const;
   struct RecentCell {
     int64_t until;
     int input;
@@ -360,7 +364,10 @@ class Model {
   int64_t clock_ = 0;
   XoffTally xoff_tally_;
   std::deque<std::pair<int64_t, std::vector<uint8_t>>> xoff_history_;
-  int64_t stat_from_ = 0;
+  // events before clear_start_ are cleared, events after clear_done_ are counted, and those between may be
+  int64_t clear_start_ = 0;
+  int64_t clear_done_ = -1;
+  bool clear_open_ = false;
   int64_t slot_origin_ = 0;
   uint64_t dropped_ = 0;
   uint64_t possible_lossless_drops_ = 0;

@@ -286,6 +286,14 @@ void Env::sample_apb() {
                  static_cast<long long>(apb_access_start_), apb_result_.error, verdict.error, verdict.rule);
   // the copy follows the port, and a refused write changes nothing
   if (apb_write_ && !apb_result_.error) shadow_written(apb_address_ & 0xFFF, apb_data_);
+  // a counter clear starts with its write and is done by the first read that shows it no longer running
+  if (!apb_result_.error && (apb_address_ & 0xFFF) == reg::kCtrl && apb_write_ && (apb_data_ & reg::kCtrlStatClear))
+    model_.stat_clear_written(cycle_);
+  if (!apb_result_.error && !apb_write_ && (apb_address_ & 0xFFF) == reg::kCtrl && !(top_->prdata & reg::kCtrlStatClear))
+    model_.stat_clear_seen_done(apb_access_start_);
+  if (!apb_result_.error && !apb_write_ && (apb_address_ & 0xFFF) == reg::kStatus &&
+      !(top_->prdata & reg::kStatusClearRunning))
+    model_.stat_clear_seen_done(apb_access_start_);
   // an injection naming memory 3 or an input of N or more flips nothing
   if (apb_write_ && !apb_result_.error && (apb_address_ & 0xFFF) == reg::kErrInject) {
     int memory = static_cast<int>((apb_data_ >> 8) & 3);
@@ -811,7 +819,6 @@ void Env::stat_clear() {
       break;
     }
   }
-  model_.stat_clear(cycle_);
 }
 
 // every counter against the model, read at least 16 slots after the last event
@@ -854,10 +861,10 @@ void Env::check_counters() {
       in_range("accepted", port, cls, accepted, accept.low, accept.high);
       in_range("dropped", port, cls, dropped, drop.low, drop.high);
       // every well-formed offered cell is either accepted or dropped
-      uint64_t offered = expected.offered[port][cls];
-      in_range("accepted + dropped", port, cls, accepted + dropped, offered, offered);
+      const CounterRange& offered = expected.offered[port][cls];
+      in_range("accepted + dropped", port, cls, accepted + dropped, offered.low, offered.high);
       in_range("flushed", port, cls, flushed, expected.flushed[port][cls].low, expected.flushed[port][cls].high);
-      in_range("served", port, cls, served, expected.served[port][cls], expected.served[port][cls]);
+      in_range("served", port, cls, served, expected.served[port][cls].low, expected.served[port][cls].high);
       in_range("discarded", port, cls, discarded, expected.discarded[port][cls].low,
                expected.discarded[port][cls].high);
       removed[cls] += flushed + discarded;
@@ -868,10 +875,11 @@ void Env::check_counters() {
       total_served += served;
       total_discarded += discarded;
     }
-    in_range("malformed", port, 0, read_counter(reg::kSetMalformed, port, 0), expected.malformed[port],
-             expected.malformed[port]);
+    in_range("malformed", port, 0, read_counter(reg::kSetMalformed, port, 0), expected.malformed[port].low,
+             expected.malformed[port].high);
     uint64_t class_field = read_counter(reg::kSetMalformed, port, 5);
-    in_range("malformed with a class field", port, 5, class_field, expected.malformed[port], expected.malformed[port]);
+    in_range("malformed with a class field", port, 5, class_field, expected.malformed[port].low,
+             expected.malformed[port].high);
     for (int memory = 0; memory < reg::kMemories; ++memory) {
       in_range("corrected", port, memory, read_counter(reg::kSetCorrected, port, memory),
                expected.corrected[port][memory].low, expected.corrected[port][memory].high);

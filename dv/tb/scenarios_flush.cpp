@@ -24,7 +24,7 @@ int other_output(int avoid_a, int avoid_b) {
 void expected_interrupts(Env& env, uint32_t& must, uint32_t& may) {
   CounterExpectation counters = env.model().counters();
   for (int input = 0; input < kPorts; ++input) {
-    if (counters.malformed[input]) must |= reg::kIntMalformed;
+    if (counters.malformed[input].low) must |= reg::kIntMalformed;
     for (int memory = 0; memory < reg::kMemories; ++memory) {
       if (counters.corrected[input][memory].high) may |= reg::kIntCorrected;
       if (counters.uncorrectable[input][memory].low) must |= reg::kIntUncorrectable;

@@ -1008,9 +1008,16 @@ int scenario_stat_clear_traffic(Env& env, Options& options) {
   const int64_t lag = 16 * kSlot;
   const int ports = std::min(kPorts, 8);
   std::vector<uint64_t> tags;
+  // one cell in twenty is malformed, so that the malformed counters also meet the clear
+  const CellKind malformed_kinds[] = {CellKind::HeaderCheck, CellKind::Reserved, CellKind::DestRange, CellKind::Length,
+                                      CellKind::Keep,        CellKind::User,     CellKind::EarlyEnd,  CellKind::LateEnd};
   auto traffic = [&] {
-    for (int input = 0; input < ports; ++input)
-      if (env.random().chance(load)) tags.push_back(env.send(input, unicast(env.random().below(ports), env.random().below(classes))));
+    for (int input = 0; input < ports; ++input) {
+      if (!env.random().chance(load)) continue;
+      Header header = unicast(env.random().below(ports), env.random().below(classes));
+      CellKind kind = env.random().chance(0.05) ? malformed_kinds[env.random().below(8)] : CellKind::Good;
+      tags.push_back(env.send(input, header, kind));
+    }
   };
 
   // events with a cycle in [from, to]: last beats sent for served, enqueue slots for accepted
@@ -1114,6 +1121,9 @@ int scenario_stat_clear_traffic(Env& env, Options& options) {
     std::printf("RESULT %s round %d: clear written at %lld, done by %lld, %llu events after it, %d counter errors\n",
                 env.test_name.c_str(), round, static_cast<long long>(write), static_cast<long long>(done),
                 static_cast<unsigned long long>(total), env.model().errors() - errors);
+
+    // every counter of the model, with each event of a cell placed before, during or after the clear
+    env.check_counters();
     if (total == 0) env.model().error("round %d: no event after the clear, so a cleared count was not told from a restarted one", round);
     previous_write = write;
     previous_done = done;

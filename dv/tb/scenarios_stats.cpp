@@ -25,7 +25,7 @@ int finish_counted(Env& env, bool no_drops, uint32_t must, uint32_t may) {
   env.check_counters();
   CounterExpectation counters = env.model().counters();
   for (int input = 0; input < kPorts; ++input)
-    if (counters.malformed[input]) must |= reg::kIntMalformed;
+    if (counters.malformed[input].low) must |= reg::kIntMalformed;
   for (int output = 0; output < kPorts; ++output)
     if (!env.model().out_periods(output).empty()) must |= reg::kIntFlushDone;
   env.check_int_status(must, may);
@@ -269,7 +269,6 @@ int scenario_stat_read(Env& env, Options& options) {
               still_clearing);
   if (still_clearing == 0)
     env.model().error("the clear was done by the end of the STAT_LOW read, so the read during a clear was not exercised");
-  env.model().stat_clear(env.cycle());
   env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
   for (int set = 0; set < reg::kStatSets; ++set)
     for (int port = 0; port < kPorts; port += std::max(1, kPorts / 4)) {

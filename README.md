@@ -215,12 +215,7 @@ fail on the fault each is meant to catch.
   detailed routing in two attempts (best: global routing +1.18 ps, 12,189
   violations after the first pass at 13.2 GB). The gate-level checks run
   on the synthesized netlists of the blocks, not on the routed ones.
-- Weaknesses of the top-level checks found by reading the model and
-  harness, not yet shown by a failing run: after a `STAT_CLEAR` under
-  traffic the model drops every later event of a cell whose first beat came
-  before the clear, so only `stat_clear_traffic` (with its own bounds)
-  checks a clear under traffic; and
-  `RATE_CFG`, `CLASS_TIER`, `AGE_LIMIT` and the DRR quanta are not in the
+- `RATE_CFG`, `CLASS_TIER`, `AGE_LIMIT` and the DRR quanta are not in the
   model's configuration, so an apply of them under traffic is checked for
   loss, order and counts only.
 - The gate-level case of the tile units (`on_off_mixed_pnr`) runs at a
