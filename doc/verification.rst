@@ -341,8 +341,9 @@ cycle in which its ``penable`` rises. Every other access must complete
 without ``pslverr``. The copy of the shadow registers follows the accepted
 writes only, so a refused write changes neither the copy nor the
 configuration that the model is given at the next apply. At the end of every
-case ``OUT_ENABLE``, ``LOSSLESS``, ``XON_HYST``, ``ALPHA``, ``RESERVED_MIN``
-and ``HEADROOM`` are read back and compared with the copy.
+case ``OUT_ENABLE``, ``LOSSLESS``, ``XON_HYST``, ``ALPHA``, ``CLASS_TIER``,
+``RATE_CFG``, ``AGE_LIMIT``, ``RESERVED_MIN``, ``HEADROOM`` and
+``DRR_QUANTUM`` are read back and compared with the copy.
 
 Port checks run in every cycle:
 
@@ -374,6 +375,12 @@ Tests
    * - ``multicast_{small,large}``
      - multicast only, 16 groups of fanout 2 to 8
      - no drop, every copy
+   * - ``drr_traffic_small``
+     - Bernoulli traffic at 55% load with 20% multicast, ``tx_tready``
+       high 70% of the time, classes 0 to 3 on tier 0 and 4 to 7 on tier 5,
+       quanta of 40, 100, 240, 600, 64, 150, 256 and 1,000 bytes
+     - the egress order against strict priority and the deficit round
+       robin (see Egress order)
    * - ``on_off_mixed_small``
      - ON-OFF sources (P 1, A 0.05, B 0.15) with 25% multicast
      - admission bound
@@ -1068,6 +1075,61 @@ served last on tier 7.
 The arrival order is taken from the crossbar into the egress unit, and a
 round whose cells arrive in the expected departure order fails, because the
 turn was not exercised.
+
+Egress order
+------------
+
+The model checks every cell presented on ``tx_tvalid`` in every case
+against strict priority and the deficit round robin of the Transmit
+section (``dv/model/egress.cpp``). It takes each cell entering an egress
+buffer from the same cell stream, with the tag, class and payload length of
+its first beat and its arrival at its last beat, and removes it at its
+first beat on ``tx_tvalid``. ``CLASS_TIER`` and ``DRR_QUANTUM`` come from
+the configuration applied through the model.
+
+A presented cell must not be of a lower tier than a held cell that had
+waited for the arrival lead K, under the tiers in force at its presentation
+(either set in the first three cycles of a copy of changed tiers).
+
+For the deficit round robin the model keeps every state (the deficit of
+each class and the class that holds the turn of each tier) that the cells
+presented so far allow, and each presented cell must be the head of its
+class and the choice of at least one of them. The specification fixes the
+lead only for the tier and lets the round robin choose from the cells held
+when the next cell is needed. A cell therefore counts for certain only if it
+had waited for the lead by the later of the presentation of the cell ahead
+and the arrival of the presented cell, and a later one is tried both as held
+and as not held. A turn that starts within S + 16 cycles after a copy of
+``DRR_QUANTUM`` is tried with both quanta, and a class whose last cell is
+presented loses its deficit.
+
+These parts of the round robin are left open by the specification and are
+not checked:
+
+* a tier whose turn passes over two or more classes while one of its cells
+  may have come too late, because the turn takes cycles and the cell may
+  join it part way;
+* a lower tier whose turn may have to pass on when a cell of a higher tier
+  is chosen, because the lower tier may already have started to pass it.
+
+The deficits of such a tier are unknown until it holds no cell, and are then
+zero. The turns after a copy of changed tiers are not defined either, so
+the round robin is checked again from the next empty buffer, with the turn
+of each tier taken from its first cells. During a flush the buffer is not
+followed, and afterwards the cells that came before the flush ended are
+dropped and every turn starts at class 0. Each case reports its checks of
+each kind and the presentations whose round robin was not checked. In
+``drr_traffic_small`` these were 26,307 tier checks, 4,320 round robin
+checks and 8,888 presentations not checked.
+
+``RATE_CFG`` and ``AGE_LIMIT`` are in the model's configuration and are
+read back against the harness copy, but the model predicts nothing from
+them. The rate terms act through the weights and the matching, which the
+top-level model does not reproduce (the weight and scheduler benches check
+them against their own references). The bound of the starvation guard holds
+only while no other queue of the same output or input has had an aged head
+in the last 30 slots, which the ports do not show, so it is checked only by
+the starvation and age cases, which arrange those conditions.
 
 Multicast latency
 -----------------
@@ -3120,6 +3182,24 @@ behaviour of a design that breaks the rule named.
      - counter accepted port 0 class 0 reads 16, expected 15, and counter
        served port 0 class 0 reads 16, expected 14, on the design. So the
        earlier rule could not be checked under traffic
+   * - ``drr_traffic_small``, ``drr_apply_small``
+     - model view, ``dv/model/model.cpp``: every apply keeps the reset
+       ``DRR_QUANTUM`` values, which the check meets as a design that
+       ignores the applied quanta would meet a correct model
+     - output 1: class 6 cell 112 (payload 92) presented at cycle 1445
+       against the deficit round robin, with classes 156 waiting in arrival
+       order (``drr_traffic_small``), and output 3: class 0 cell 43 (payload
+       240) presented at cycle 3168 against the deficit round robin
+       (``drr_apply_small``). ``registers_shadow_small`` passed, because its
+       changed quanta act only on classes alone in their tier
+   * - ``drr_traffic_small``, ``registers_shadow_small``,
+       ``tier_apply_ready_small``, ``drr_apply_small``
+     - model view, ``dv/model/model.cpp``: every apply keeps the reset
+       ``CLASS_TIER`` values
+     - output 0: class 0 cell 11 presented at cycle 1278 while a cell of a
+       higher tier had waited for 3 cycles in the egress buffer
+       (``drr_traffic_small``), and the same message in the other three
+       cases
    * - ``test_scan_order`` (``test-weight``, formal build)
      - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
        lowest-numbered of the oldest head changes instead of the first at or

@@ -4,7 +4,8 @@ TOPDV_JOBS ?= $(HALF_JOBS)
 TOPDV_TB := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt dv/model/*.cpp dv/model/*.h)
 TOPDV_RTL := $(wildcard $(TOPDV_RTL_ROOT)/rtl/*.f $(TOPDV_RTL_ROOT)/rtl/*/*.sv $(TOPDV_RTL_ROOT)/rtl/lint.vlt)
 TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/scenarios_fair.cpp dv/tb/traffic.cpp \
-  dv/model/model.cpp dv/model/ecc.cpp dv/model/cell.cpp)
+  dv/model/model.cpp dv/model/ecc.cpp dv/model/egress.cpp \
+  dv/model/cell.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_flush.cpp dv/tb/scenarios_flow.cpp dv/tb/scenarios_stats.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_errors.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_sched.cpp dv/tb/scenarios_regs.cpp)

@@ -44,6 +44,8 @@ ActiveConfig::ActiveConfig() {
   reserved_min.fill(kBufferCells / 64);
   headroom.fill(kBufferCells / 64);
   alpha.fill(6);
+  for (int cls = 0; cls < kClasses; ++cls) tier[cls] = cls;
+  quantum.fill(256);
 }
 
 int64_t OutPeriod::back_early() const {
@@ -149,6 +151,7 @@ void Model::reset_begin(int64_t cycle) {
   std::fill(egress_done_.begin(), egress_done_.end(), 0);
   std::fill(egress_now_.begin(), egress_now_.end(), 0);
   for (auto& held : egress_cells_) held.clear();
+  egress_reset();
   std::fill(egress_latest_.begin(), egress_latest_.end(), -1);
   quantum_floor_.fill(256);
   payload_ceiling_ = 0;
@@ -877,6 +880,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
   }
   clock_ = end_cycle;
   ++egress_done_[output];
+  egress_presented(output, tag, present_cycle);
   CellRecord& cell = records_[tag];
   uint8_t header[16];
   encode_header(header, cell.header);
@@ -967,6 +971,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
 
 void Model::egress_beat(int output, int64_t cycle, bool last_beat) {
   if (last_beat) egress_latest_[output] = cycle;
+  if (last_beat) egress_last(output, cycle);
   bool out = false;
   for (const OutPeriod& period : out_[output]) out |= period.from <= cycle && cycle < period.back_late();
 

@@ -76,6 +76,10 @@ struct ActiveConfig {
   std::array<int, kClasses> alpha{};
   uint32_t lossless = 0;
   int xon_hyst = 8;
+  std::array<int, kClasses> tier{};
+  std::array<int, kClasses> quantum{};
+  uint32_t rate_cfg = 0x0040008C;
+  int age_limit = 512;
 
   ActiveConfig();
   bool is_lossless(int cls) const { return (lossless >> cls) & 1; }
@@ -194,6 +198,10 @@ class Model {
   size_t egress_cells(int output) const { return egress_cells_[output].size(); }
   int64_t egress_latest(int output) const { return egress_latest_[output]; }
   void quantum_written(int cls, int bytes);
+  // cells reaching each egress buffer from the crossbar, and the strict priority and deficit round robin of each cell
+  // presented on tx_tvalid against them
+  void egress_first(int output, uint64_t tag, const Header& header, int64_t cycle);
+  void print_egress_tally(const std::string& name) const;
   void back_to_back_check(int output, int64_t cycle, bool valid);
   uint64_t back_to_back_checks() const { return back_to_back_checks_; }
 
@@ -286,6 +294,48 @@ class Model {
     int64_t read_early = kNever;
     int64_t read_late = kNever;
   };
+  struct EgressCell {
+    uint64_t tag = 0;
+    int cls = 0;
+    int length = 0;
+    int64_t arrived = kNever;
+  };
+  struct DrrState {
+    static constexpr int kUnknown = -2;
+    std::array<int, kClasses> deficit{};
+    // per tier, the class that holds the turn or served last, -1 where the turns start at class 0
+    std::array<int, 8> turn{-1, -1, -1, -1, -1, -1, -1, -1};
+    // per tier, the deficits are not known until the tier has no cell
+    std::array<bool, 8> lost{};
+    bool operator==(const DrrState& other) const {
+      return deficit == other.deficit && turn == other.turn && lost == other.lost;
+    }
+  };
+  struct EgressOrder {
+    std::vector<EgressCell> held;
+    bool arriving = false;
+    EgressCell incoming;
+    // every state of the round robin that the cells presented so far allow, none while it is not checked
+    std::vector<DrrState> states;
+    std::array<int, kClasses> tiers_seen{0, 1, 2, 3, 4, 5, 6, 7};
+    bool since_flush = false;
+    size_t periods_seen = 0;
+    int64_t last_present = -1;
+    bool blind = false;
+  };
+  struct EgressTally {
+    uint64_t tier_checks = 0;
+    uint64_t drr_checks = 0;
+    uint64_t untracked = 0;
+    uint64_t drr_dropped = 0;
+  };
+  void egress_reset();
+  void egress_last(int output, int64_t cycle);
+  void egress_presented(int output, uint64_t tag, int64_t present);
+  std::vector<std::array<int, kClasses>> tiers_at(int64_t cycle) const;
+  std::vector<std::array<int, kClasses>> quanta_at(int64_t cycle) const;
+  int drr_choose(DrrState& state, const std::array<int, kClasses>& heads, const std::array<int, kClasses>& tiers,
+                 const std::array<int, kClasses>& quanta, int& additions) const;
   enum class ClearSide { Before, During, After };
   ClearSide clear_side(int64_t early, int64_t late) const;
   struct RecentCell {
@@ -343,6 +393,8 @@ class Model {
   uint64_t requested_enable_ = kPortMask;
   std::vector<int64_t> fence_from_;
   std::vector<int64_t> fence_seen_;
+  std::vector<EgressOrder> egress_;
+  EgressTally egress_tally_;
   std::vector<Injection> injections_;
   // the last cycle in which the model may have held a cell of the input
   std::vector<int64_t> last_busy_;

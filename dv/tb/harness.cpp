@@ -386,6 +386,13 @@ void Env::step() {
   const Vmv_switch_mv_cell_stream_if& cells = *top_->__PVT__mv_switch__DOT__cells;
   for (int output = 0; output < kPorts; ++output)
     model_.egress_beat(output, cycle_, rst_n_ && get_bit(cells.valid, output) && get_bit(cells.last, output));
+  if (rst_n_)
+    for (int output = 0; output < kPorts; ++output)
+      if (get_bit(cells.valid, output) && get_bit(cells.first, output)) {
+        uint8_t head[kBeatBytes];
+        get_bytes(cells.data[output], 0, head, kBeatBytes);
+        model_.egress_first(output, payload_tag(head), decode_header(head), cycle_);
+      }
   if (on_crossbar_first && rst_n_)
     for (int output = 0; output < kPorts; ++output)
       if (get_bit(cells.valid, output) && get_bit(cells.first, output)) {
@@ -525,6 +532,11 @@ void Env::shadow_written(uint32_t address, uint32_t data) {
   else if (in_array(reg::kHeadroom)) shadow_.headroom[(address - reg::kHeadroom) / 4] = static_cast<int>(data & 0xFFF);
   else if (address == reg::kAlpha)
     for (int cls = 0; cls < kClasses; ++cls) shadow_.alpha[cls] = static_cast<int>((data >> (4 * cls)) & 0xF);
+  else if (address == reg::kClassTier)
+    for (int cls = 0; cls < kClasses; ++cls) shadow_.tier[cls] = static_cast<int>((data >> (3 * cls)) & 7);
+  else if (in_array(reg::kDrrQuantum)) shadow_.quantum[(address - reg::kDrrQuantum) / 4] = static_cast<int>(data & 0xFFF);
+  else if (address == reg::kRateCfg) shadow_.rate_cfg = data & 0xFFFF01FFu;
+  else if (address == reg::kAgeLimit) shadow_.age_limit = static_cast<int>(data & 0xFFFF);
   else if (address == reg::kCtrl && (data & reg::kCtrlApply)) {
     apply_done_ = cycle_;
     apply_copy_ = model_.next_slot_start(cycle_ + 1);
@@ -543,9 +555,15 @@ void Env::check_shadow_copy() {
   uint32_t alpha = 0;
   for (int cls = 0; cls < kClasses; ++cls) alpha |= static_cast<uint32_t>(shadow_.alpha[cls]) << (4 * cls);
   compare(reg::kAlpha, alpha, "ALPHA");
+  uint32_t tiers = 0;
+  for (int cls = 0; cls < kClasses; ++cls) tiers |= static_cast<uint32_t>(shadow_.tier[cls]) << (3 * cls);
+  compare(reg::kClassTier, tiers, "CLASS_TIER");
+  compare(reg::kRateCfg, shadow_.rate_cfg, "RATE_CFG");
+  compare(reg::kAgeLimit, static_cast<uint32_t>(shadow_.age_limit), "AGE_LIMIT");
   for (int cls = 0; cls < kClasses; ++cls) {
     compare(reg::kReservedMin + 4 * cls, static_cast<uint32_t>(shadow_.reserved_min[cls]), "RESERVED_MIN");
     compare(reg::kHeadroom + 4 * cls, static_cast<uint32_t>(shadow_.headroom[cls]), "HEADROOM");
+    compare(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(shadow_.quantum[cls]), "DRR_QUANTUM");
   }
 }
 
@@ -728,6 +746,7 @@ void Env::check_fenced_buffer(int input) {
 
 int Env::finish(bool expect_no_drops) {
   check_shadow_copy();
+  model_.print_egress_tally(test_name);
   model_.print_xoff_tally(test_name);
   model_.require_xoff_checks();
   model_.final_check(expect_no_drops);

@@ -4,6 +4,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <string>
 #include <vector>
 
 #include "regs.h"
@@ -31,9 +33,20 @@ int scenario_traffic(Env& env, Options& options) {
   double ready = options.number("ready", 1.0);
   bool no_drops = options.integer("no_drops", 0) != 0;
   double voq_limit = options.number("voq_limit", 0);
+  // CLASS_TIER and the DRR quanta of every class, or of each class in a list
+  std::string tiers = options.text("tiers", "");
+  std::string quanta = options.text("quanta", "");
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
+  if (!tiers.empty()) env.write(reg::kClassTier, static_cast<uint32_t>(std::strtoul(tiers.c_str(), nullptr, 0)));
+  for (size_t start = 0, cls = 0; !quanta.empty() && cls < kClasses; ++cls) {
+    size_t end = quanta.find(',', start);
+    env.write(reg::kDrrQuantum + 4 * static_cast<uint32_t>(cls),
+              static_cast<uint32_t>(std::strtoul(quanta.substr(start, end - start).c_str(), nullptr, 0)));
+    if (end != std::string::npos) start = end + 1;
+  }
+  if (!tiers.empty() || !quanta.empty()) env.apply_config();
   Traffic traffic(env, spec);
   if (spec.multicast > 0) traffic.configure_groups();
   env.set_rx_gap(gap);

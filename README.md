@@ -215,9 +215,14 @@ fail on the fault each is meant to catch.
   detailed routing in two attempts (best: global routing +1.18 ps, 12,189
   violations after the first pass at 13.2 GB). The gate-level checks run
   on the synthesized netlists of the blocks, not on the routed ones.
-- `RATE_CFG`, `CLASS_TIER`, `AGE_LIMIT` and the DRR quanta are not in the
-  model's configuration, so an apply of them under traffic is checked for
-  loss, order and counts only.
+- The top-level model predicts nothing from `RATE_CFG` and `AGE_LIMIT`,
+  so an apply of them under traffic is checked for loss, order and counts
+  only. The egress order is checked against strict priority in every case,
+  but the deficit round robin is not checked where the specification
+  leaves the turn open: a turn that passes several classes while a cell of
+  its tier may join it, a lower tier whose turn may pass on while a higher
+  tier is served, and the turns after a change of `CLASS_TIER`. In
+  `drr_traffic_small` that left 8,888 of 13,208 presentations unchecked.
 - The gate-level case of the tile units (`on_off_mixed_pnr`) runs at a
   mean load of 0.25 and uses at most 3 of the 64 buffer cells, so no
   admission threshold, `xoff`, full buffer, flush or memory-error path runs
