@@ -154,7 +154,9 @@ left there. The upper bound counts every cell that may have been admitted
 before the ``FENCED`` read, less those certainly freed before the earliest
 possible fence: a malformed cell whose last beat came before it, and a cell
 each of whose copies was presented on ``tx_tvalid`` or removed by a flush
-that ended before it. The exact value depends on which copies had left the
+that ended before it. The fence rises when a double-bit word is read, so
+the earliest fence is the earliest read of a double-bit flip that may be
+found (see the ECC counts below), and no earlier than its injection. The exact value depends on which copies had left the
 input when the fence rose, which the specification does not fix.
 
 ``xoff`` is compared with the model in every cycle after reset, for every

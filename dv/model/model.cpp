@@ -387,7 +387,12 @@ int Model::lower_bound_used(int input, int cls) const {
 
 void Model::fenced_buffer_bounds(int input, int64_t& low, int64_t& high) const {
   low = high = 0;
-  int64_t fence = fence_from_[input];
+  // the fence rises when a double-bit word is read, no earlier than the earliest read of a flip that may be found
+  int64_t fence = kNever;
+  for (const FlipOutcome& flip : flip_outcomes())
+    if (flip.injection.input == input && flip.injection.double_bit && !flip.injection.replaced && flip.found_possible)
+      fence = std::min(fence, flip.read_early);
+  fence = std::max(fence == kNever ? fence_from_[input] : fence, fence_from_[input]);
   for (const CellRecord& cell : records_) {
     if (cell.input != input || cell.lost || cell.closed || cell.first_cycle < 0) continue;
     if (!offered_to_admission(cell.kind) || cell.must_drop || cell.first_cycle >= fence_seen_[input]) continue;
