@@ -156,8 +156,9 @@ possible fence: a malformed cell whose last beat came before it, and a cell
 each of whose copies was presented on ``tx_tvalid`` or removed by a flush
 that ended before it. The fence rises when a double-bit word is read, so
 the earliest fence is the earliest read of a double-bit flip that may be
-found (see the ECC counts below), and no earlier than its injection. The exact value depends on which copies had left the
-input when the fence rose, which the specification does not fix.
+found (see the ECC counts below), and no earlier than its injection. The
+exact value depends on which copies had left the input when the fence rose,
+which the specification does not fix.
 
 ``xoff`` is compared with the model in every cycle after reset, for every
 input and class. The Flow control section raises ``xoff`` three cycles
@@ -317,11 +318,11 @@ of the cells:
   decrement of a single copy is a sure write;
 * a next pointer is written by the enqueue of copy k of a queue (input,
   output and class) while the queue holds two or more copies, and read when
-  copy k - 2 leaves with copy k + 1 already queued. A copy cannot leave
-  while k + 1 - E cells have not been presented on the output since it was
-  queued, where k copies ahead of it were still waiting, because the egress
-  buffer holds at most E cells. This bound is used only on an output that
-  was never flushed, since a flush frees the buffer unseen.
+  copy k - 2 leaves with copy k + 1 already queued. A copy queued with j
+  copies of its queue still ahead of it cannot leave before j + 1 - E
+  cells have been presented on the output since it was queued, because the
+  egress buffer holds at most E cells. This bound is used only on an output
+  that was never flushed, since a flush frees the buffer unseen.
 
 A flip is counted for certain when a write certainly falls after the
 injection and before the next one, and every write that may be the first

@@ -12,7 +12,6 @@ uint64_t bit(int index) { return 1ull << index; }
 // a write in the cycle of an injection or next to it may or may not take the flip
 constexpr int64_t kInjectSlack = 2;
 
-
 int popcount(uint64_t value) { return __builtin_popcountll(value); }
 
 }  // namespace

@@ -22,8 +22,7 @@ void Model::egress_reset() {
   for (EgressOrder& order : egress_) order.states.assign(1, DrrState());
 }
 
-void Model::egress_first(int output, uint64_t tag, const Header& header, int64_t cycle) {
-  (void)cycle;
+void Model::egress_first(int output, uint64_t tag, const Header& header) {
   EgressOrder& order = egress_[output];
   order.arriving = true;
   order.incoming = {tag, header.cls, header.length, kNever};

@@ -200,7 +200,7 @@ class Model {
   void quantum_written(int cls, int bytes);
   // cells reaching each egress buffer from the crossbar, and the strict priority and deficit round robin of each cell
   // presented on tx_tvalid against them
-  void egress_first(int output, uint64_t tag, const Header& header, int64_t cycle);
+  void egress_first(int output, uint64_t tag, const Header& header);
   void print_egress_tally(const std::string& name) const;
   void back_to_back_check(int output, int64_t cycle, bool valid);
   uint64_t back_to_back_checks() const { return back_to_back_checks_; }

@@ -391,7 +391,7 @@ void Env::step() {
       if (get_bit(cells.valid, output) && get_bit(cells.first, output)) {
         uint8_t head[kBeatBytes];
         get_bytes(cells.data[output], 0, head, kBeatBytes);
-        model_.egress_first(output, payload_tag(head), decode_header(head), cycle_);
+        model_.egress_first(output, payload_tag(head), decode_header(head));
       }
   if (on_crossbar_first && rst_n_)
     for (int output = 0; output < kPorts; ++output)
