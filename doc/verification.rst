@@ -39,7 +39,10 @@ Testbench
        ``GROUP_DATA`` and ``STAT_LOW`` (at most 64), and that ``GROUP_DATA``
        waits for the group-table sweep. While the model knows of a flush that
        has not ended, it reads ``FLUSH_BUSY`` whenever the bus is free and
-       tells the model when each output's bit falls.
+       tells the model when each output's bit falls. Every access is checked
+       against the ``pslverr`` that the register map gives it (see below),
+       and the harness keeps a copy of the shadow registers that changes
+       only with accepted writes.
    * - generators
      - ``dv/tb/traffic.cpp``
      - Bernoulli unicast with uniform or single-output destinations,
@@ -99,8 +102,10 @@ per cell offered:
   output may be in service in that window, and a copy that does not leave
   while a later period runs is counted as flushed or discarded;
 * the inputs that may be fenced, from the ``ERR_INJECT`` write of a
-  double-bit error. Their cells are no longer required, and a cell that
-  arrives after ``FENCED`` shows the input must not leave.
+  double-bit error that no later injection to the same memory and input
+  replaced while the input held no cell. Their cells are no longer
+  required, and a cell that arrives after ``FENCED`` shows the input must
+  not leave.
 
 A reset ends every record. A cell that was still held is lost and must not
 leave afterwards. A cell that had finished keeps the expectation it had just
@@ -141,6 +146,19 @@ once on every required output, every partly served cell is complete,
 nothing has left for a quiet period of E + 4L + 16 slots, and ``BUF_USED``
 reads zero at every input that is not fenced. A queued copy holds its
 cell's buffer, so zero ``BUF_USED`` also means that every queue is empty.
+A fenced input frees no buffer, so after a drain its ``BUF_USED`` (read
+with the counters and wherever the buffers are checked) must lie between
+two bounds. The lower bound counts the cells that were certainly admitted
+and certainly queued on an output that was never flushed, and that never
+left there. The upper bound counts every cell that may have been admitted
+before the ``FENCED`` read, less those certainly freed before the earliest
+possible fence: a malformed cell whose last beat came before it, and a cell
+each of whose copies was presented on ``tx_tvalid`` or removed by a flush
+that ended before it. The fence rises when a double-bit word is read, so
+the earliest fence is the earliest read of a double-bit flip that may be
+found (see the ECC counts below), and no earlier than its injection. The
+exact value depends on which copies had left the input when the fence rose,
+which the specification does not fix.
 
 ``xoff`` is compared with the model in every cycle after reset, for every
 input and class. The Flow control section raises ``xoff`` three cycles
@@ -226,20 +244,109 @@ its limit was possible at the upper bounds) and no ``xoff`` level or rise
 was checked against the limit fails.
 
 The counters are checked by ``Env::check_counters`` at least 16 slots after
-the last event. ``malformed`` and ``served`` must be exact. ``accepted`` and
+the last event. Each event is given the cycles in which it may fall: the
+last beat on ``tx_tvalid`` for ``served``, the last beat up to the cycle in
+which ``INT_STATUS[2]`` rises for ``malformed``, the enqueue slot for
+``accepted`` and for a drop of an empty destination set, the first four
+cycles after the first beat for a drop at admission or at a fenced input,
+the flush period for ``flushed`` and ``discarded``, and the cycles of the
+read for ``corrected`` and ``uncorrectable``. A ``STAT_CLEAR`` is placed at
+its write, as seen on the bus. An event that ends more than two cycles
+before the ``pready`` of the write is cleared, an event that starts after
+the clear is done counts, and an event between the two may or may not
+count. The clear is done by the ``penable`` of the first ``CTRL`` or
+``STATUS`` read that shows it no longer running, and 72 cycles after the
+write at the latest. A write while a clear may still run extends that
+clear. Reset clears every counter at once. Without a clear every event
+counts, and ``malformed`` and ``served`` must then be exact. ``accepted`` and
 ``dropped`` must lie between the cells certainly and possibly queued, and
 their sum must equal the well-formed cells offered, or that number plus the
 cells found malformed after the first beat (the Admission and Statistics
 sections leave open whether such a cell also counts as dropped).
-``flushed`` and ``discarded`` are bounded per port and class by the copies
-that may have been removed, and their sum per class over all ports must lie
-between the copies certainly and possibly removed. Only a flush removes a
-copy, also at a fenced input, so a copy counts as possibly removed when its
-output left service after the start of its enqueue window, and as certainly
-removed when the copy was certainly queued, did not leave, and that flush
-was seen to end. ``corrected`` and
-``uncorrectable`` must equal the errors injected. Selections outside the
-table must read zero.
+Only a flush removes a copy, also at a fenced input, so a copy counts as
+possibly removed when its output left service after the start of its
+enqueue window, and as certainly removed when the copy was certainly queued,
+did not leave, and that flush was seen to end. The sum of ``flushed`` and
+``discarded`` per class over all ports must lie between the copies certainly
+and possibly removed. Each removed copy counts once, as flushed at its input
+when it was still queued there or as discarded at its output when it had
+left its input, and the specification does not say when a queued copy
+leaves, only that it leaves no earlier than L slots after it was queued. The
+split between the two counters is therefore not exact, and the checks keep
+the tightest bounds that the specification gives:
+
+* ``flushed`` per input and class lies between a lower bound and the
+  copies that may have been removed. A certainly removed copy that was
+  queued fewer than L - 1 slots before its flush began was still in its
+  queue then and counts as flushed. Of the other certainly removed copies
+  for an output, at most E per flush of that output may have left, because
+  a flush finds at most E cells in the egress buffer, the ones in flight
+  included. The lower bound takes these two terms per output. A fenced
+  input is bounded in the same way, because its copies for a flushed output
+  count as flushed when the flush starts (or the fence rises), and those it
+  had sent before are discarded.
+* ``flushed`` summed over every input and class has the same bounds with
+  the E cells of each flush shared by every input and class, which is
+  tighter than the sum of the per-port bounds.
+* ``discarded`` per output and class is at most the copies that may have
+  been removed there and at most E per flush of the output, and its sum over
+  the classes of one output is at most E per flush. The lower bound is zero,
+  since every copy may still have been in its queue.
+
+``corrected`` and ``uncorrectable`` count the flipped words that are read
+(Memory errors), and the model counts a flip only where it knows the read
+(``dv/model/ecc.cpp``). It takes every ``ERR_INJECT`` write seen on the bus
+that names a memory and an input of the build, and places the flip on the
+first word of that memory and input written after the write, unless a later
+injection to the same memory and input comes first and replaces it. Each
+write of a word is given the cycles in which it may fall, from the records
+of the cells:
+
+* a free-list word is written when a cell is freed, between its enqueue
+  slot and the first beat of its last copy on ``tx_tvalid`` (or the end of
+  the flush that removed it, or the last beat of a malformed cell), and the
+  word at position p is read by allocation C + p. The position of the
+  flipped word is the number of frees before the injection, and the
+  allocations are the cells offered to admission that were certainly
+  admitted (the rules decide it, or a copy left) or may have been;
+* a reference count is written in the enqueue slot of its cell and at
+  every decrement, a copy leaving its queue no earlier than L - 1 slots
+  after that slot and no later than its first beat on ``tx_tvalid``. The
+  word of the enqueue is read by the first decrement, and a decrement's word
+  only by a later decrement, so the only decrement of a unicast cell writes
+  a word that is never read. Decrements of one commit merge, so only the
+  decrement of a single copy is a sure write;
+* a next pointer is written by the enqueue of copy k of a queue (input,
+  output and class) while the queue holds two or more copies, and read when
+  copy k - 2 leaves with copy k + 1 already queued. A copy queued with j
+  copies of its queue still ahead of it cannot leave before j + 1 - E
+  cells have been presented on the output since it was queued, because the
+  egress buffer holds at most E cells. This bound is used only on an output
+  that was never flushed, since a flush frees the buffer unseen.
+
+A flip is counted for certain when a write certainly falls after the
+injection and before the next one, and every write that may be the first
+after the injection is certainly read. It may count when any of those writes
+may be read. Nothing is read at an input after its fence, so a flip whose
+read may fall after a double-bit word of the same input was found may not
+count. A fence seen in ``FENCED`` comes from a found double-bit word, so
+where only one double-bit flip of the input may have been found, it was.
+Selections outside the table must read zero.
+
+``pslverr`` is expected on an access to an unlisted or unaligned address,
+on a write to a read-only register, on a ``DRR_QUANTUM`` write of zero, on a
+``CTRL.APPLY`` write while the shadow ``LOSSLESS`` marks a class whose shadow
+``RESERVED_MIN`` is zero, and on a ``LOSSLESS`` or ``RESERVED_MIN`` write that
+would leave such a class while an apply is pending. An apply is pending from
+the cycle after the ``pready`` of an accepted ``CTRL.APPLY`` write up to the
+cycle before the slot start of its copy, and the write is judged at the
+cycle in which its ``penable`` rises. Every other access must complete
+without ``pslverr``. The copy of the shadow registers follows the accepted
+writes only, so a refused write changes neither the copy nor the
+configuration that the model is given at the next apply. At the end of every
+case ``OUT_ENABLE``, ``LOSSLESS``, ``XON_HYST``, ``ALPHA``, ``CLASS_TIER``,
+``RATE_CFG``, ``AGE_LIMIT``, ``RESERVED_MIN``, ``HEADROOM`` and
+``DRR_QUANTUM`` are read back and compared with the copy.
 
 Port checks run in every cycle:
 
@@ -271,6 +378,12 @@ Tests
    * - ``multicast_{small,large}``
      - multicast only, 16 groups of fanout 2 to 8
      - no drop, every copy
+   * - ``drr_traffic_small``
+     - Bernoulli traffic at 55% load with 20% multicast, ``tx_tready``
+       high 70% of the time, classes 0 to 3 on tier 0 and 4 to 7 on tier 5,
+       quanta of 40, 100, 240, 600, 64, 150, 256 and 1,000 bytes
+     - the egress order against strict priority and the deficit round
+       robin (see Egress order)
    * - ``on_off_mixed_small``
      - ON-OFF sources (P 1, A 0.05, B 0.15) with 25% multicast
      - admission bound
@@ -489,17 +602,19 @@ Tests
        second write, every counter zero after it
    * - ``stat_clear_traffic_{small,large}``
      - Bernoulli unicast of classes 0 and 1 at load 0.5 among up to eight
-       ports, and in each of three rounds ``CTRL.STAT_CLEAR`` written under
-       the traffic, a served counter read through ``STAT_LOW`` and
-       ``STAT_HIGH`` at once after the write, then 60 more slots of traffic
-       and a drain
+       ports, one cell in twenty of a malformed kind, and in each of three
+       rounds ``CTRL.STAT_CLEAR`` written under the traffic, a served
+       counter read through ``STAT_LOW`` and ``STAT_HIGH`` at once after the
+       write, then 60 more slots of traffic and a drain
      - the read during the clear either the count before it or a count
        restarted from zero, with ``STAT_HIGH`` zero, the clear done within
        72 cycles, and after the drain every served and accepted counter of
        those ports and classes between the events after the clear ended and
        the events from the write on (Statistics, and Where requests meet,
        events during a ``STAT_CLEAR``). The round fails when too few events
-       came before the clear, or none after it, to tell the counts apart
+       came before the clear, or none after it, to tell the counts apart.
+       Then every counter against the model (``Env::check_counters``) with
+       the clear at its write
    * - ``ecc_double_{freelist,refcount,nextptr}_small``
      - a double-bit error in one memory of one input, with the word brought
        to a read, under traffic on every other input
@@ -508,14 +623,22 @@ Tests
        ``BUF_USED`` frozen, recovery after reset
    * - ``ecc_single_{small,large}``
      - rounds of one single-bit error in each memory, each brought to a
-       read, three rounds in the small build and two in the large build
+       read, three rounds in the small build and two in the large build.
+       Then three flips whose words are never read: a free-list word that
+       fewer than C allocations follow, the count written by the only
+       decrement of a unicast cell (injected between its enqueue slot and
+       its earliest leave, L - 1 slots later), and a link written into a
+       queue of three copies that never holds four, each cell waiting
+       behind a full egress buffer
      - ``ECC_CORRECTED`` and the corrected counters equal the injections,
        no fence, no cell lost, ``irq`` for a free-list word at t + 4, where
        t is the first beat of the cell that the pointer reuse order names
        (the C-th cell after the injection), ``ECC_CORRECTED`` read with
        ``penable`` at t + 5 without the word in the first and third rounds
-       and at t + 6 with it in the second, then after ``STAT_CLEAR`` the
-       corrected counters zero and ``ECC_CORRECTED`` unchanged
+       and at t + 6 with it in the second. The three unread flips leave
+       ``ECC_CORRECTED`` and the counters as they were, and after
+       ``STAT_CLEAR`` the corrected counters are zero and ``ECC_CORRECTED``
+       unchanged
    * - ``ecc_same_cycle_{small,large}``
      - a single-bit error in a free-list word and a double-bit error in a
        reference count of input 1, with the cell that takes the free-list
@@ -564,7 +687,10 @@ Tests
        and 6 on tier 7 and the others on tier 0 with cells sent behind a
        presented cell of either tier (see Tier order), reset values of the
        new registers, unaligned addresses, an ``ERR_INJECT`` read, refused
-       ``DRR_QUANTUM`` write and refused apply, ``OUT_ENABLE`` with and
+       ``DRR_QUANTUM`` write and refused apply, a ``RESERVED_MIN[1]`` write
+       of zero and a ``LOSSLESS`` write marking class 2 (whose reserved
+       minimum is zero) with class 1 lossless and ``penable`` two cycles
+       before the copy of a pending apply, ``OUT_ENABLE`` with and
        without apply, an ``OUT_ENABLE`` write with ``pready`` in the
        slot-start cycle of a pending copy and one a cycle earlier, tiers
        swapped in the shadow and then applied, quanta, rate and age changed
@@ -576,7 +702,9 @@ Tests
        input 5 and the free list of input 2
      - ``BUF_USED`` 0 then 1, departure orders 0134 and 62 from arrival
        orders other than those, unaligned accesses refused, strict priority
-       follows the active tiers only, a refused apply changes nothing,
+       follows the active tiers only, a refused apply changes nothing, both
+       writes during the pending apply are refused and leave the shadow
+       registers as they were,
        ``OUT_ACTIVE`` does not change before the slot start, and the write
        in the slot-start cycle waits for the next apply while the earlier
        one is copied. Input 1 is never fenced and its error counters and
@@ -963,6 +1091,61 @@ served last on tier 7.
 The arrival order is taken from the crossbar into the egress unit, and a
 round whose cells arrive in the expected departure order fails, because the
 turn was not exercised.
+
+Egress order
+------------
+
+The model checks every cell presented on ``tx_tvalid`` in every case
+against strict priority and the deficit round robin of the Transmit
+section (``dv/model/egress.cpp``). It takes each cell entering an egress
+buffer from the same cell stream, with the tag, class and payload length of
+its first beat and its arrival at its last beat, and removes it at its
+first beat on ``tx_tvalid``. ``CLASS_TIER`` and ``DRR_QUANTUM`` come from
+the configuration applied through the model.
+
+A presented cell must not be of a lower tier than a held cell that had
+waited for the arrival lead K, under the tiers in force at its presentation
+(either set in the first three cycles of a copy of changed tiers).
+
+For the deficit round robin the model keeps every state (the deficit of
+each class and the class that holds the turn of each tier) that the cells
+presented so far allow, and each presented cell must be the head of its
+class and the choice of at least one of them. The specification fixes the
+lead only for the tier and lets the round robin choose from the cells held
+when the next cell is needed. A cell therefore counts for certain only if it
+had waited for the lead by the later of the presentation of the cell ahead
+and the arrival of the presented cell, and a later one is tried both as held
+and as not held. A turn that starts within S + 16 cycles after a copy of
+``DRR_QUANTUM`` is tried with both quanta, and a class whose last cell is
+presented loses its deficit.
+
+These parts of the round robin are left open by the specification and are
+not checked:
+
+* a tier whose turn passes over two or more classes while one of its cells
+  may have come too late, because the turn takes cycles and the cell may
+  join it part way;
+* a lower tier whose turn may have to pass on when a cell of a higher tier
+  is chosen, because the lower tier may already have started to pass it.
+
+The deficits of such a tier are unknown until it holds no cell, and are then
+zero. The turns after a copy of changed tiers are not defined either, so
+the round robin is checked again from the next empty buffer, with the turn
+of each tier taken from its first cells. During a flush the buffer is not
+followed, and afterwards the cells that came before the flush ended are
+dropped and every turn starts at class 0. Each case reports its checks of
+each kind and the presentations whose round robin was not checked. In
+``drr_traffic_small`` these were 26,307 tier checks, 4,320 round robin
+checks and 8,888 presentations not checked.
+
+``RATE_CFG`` and ``AGE_LIMIT`` are in the model's configuration and are
+read back against the harness copy, but the model predicts nothing from
+them. The rate terms act through the weights and the matching, which the
+top-level model does not reproduce (the weight and scheduler benches check
+them against their own references). The bound of the starvation guard holds
+only while no other queue of the same output or input has had an aged head
+in the last 30 slots, which the ports do not show, so it is checked only by
+the starvation and age cases, which arrange those conditions.
 
 Multicast latency
 -----------------
@@ -2878,8 +3061,12 @@ the rules in every cycle of the admissions.
 Checks against planted faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each fault below was planted in a scratch copy of the RTL, never in the
-design, and the case named failed on that copy with the message shown.
+Each fault below was planted in a scratch copy of the repository, never in
+the design or the testbench of the repository, and the case named failed on
+that copy with the message shown. A fault in the RTL changes the design. A
+fault in the testbench's view changes what the harness sees of the design
+(or what it takes a write to have done), so that the case meets the port
+behaviour of a design that breaks the rule named.
 
 .. list-table::
    :header-rows: 1
@@ -2995,6 +3182,80 @@ design, and the case named failed on that copy with the message shown.
      - double-bit free-list word: irq 1 in cycle 54929 and 1 in cycle
        54930, expected the rise in 54930, and ECC_FIRST reads 0x80000000,
        expected valid, memory 0, input 0, address 34
+   * - ``registers_shadow_small``, ``apply_slot_start_small``
+     - testbench view, ``dv/tb/harness.cpp``: the copy of the shadow
+       registers follows every write, also one that returned ``pslverr``
+     - write to 0x010 (data 0x00000001, penable at cycle 5008) returned
+       pslverr 0, expected 1 (CTRL.APPLY with a lossless class whose shadow
+       RESERVED_MIN is zero), and in ``apply_slot_start_small`` the same
+       message at cycles 11236 and 15135
+   * - ``registers_shadow_small``, ``apply_slot_start_small``
+     - testbench view, ``dv/tb/harness.cpp``: every ``LOSSLESS`` and
+       ``RESERVED_MIN`` write seen as accepted, as from a design that
+       stores a refused write
+     - write to 0x044 (data 0x00000000, penable at cycle 4974) returned
+       pslverr 0, expected 1 (RESERVED_MIN write leaving a lossless class
+       without reserved cells while an apply is pending), and in
+       ``apply_slot_start_small`` the same message for the ``LOSSLESS``
+       write at 0x028 with penable at cycle 9095
+   * - ``flush_unicast_small``, ``flush_multicast_partial_small``,
+       ``flush_fenced_small``, ``counters_mixed_small``
+     - testbench view, ``dv/tb/harness.cpp``: every copy removed by a
+       flush counted as discarded at the flushed output instead of flushed
+       at its input, which keeps every per-class sum
+     - counter flushed over all inputs and classes reads 0, expected 254 to
+       318, and counter discarded over all classes of port 2 reads 318,
+       expected 0 to 64 (``flush_unicast_small``). In
+       ``counters_mixed_small`` counter flushed port 2 class 2 reads 0,
+       expected 1 to 21. The per-class sums passed
+   * - ``flow_fenced_small``, ``ecc_double_nextptr_small``
+     - testbench view, ``dv/tb/harness.cpp``: ``BUF_USED`` of a fenced
+       input reads 0, as from a design that frees the cells of a fenced
+       input
+     - BUF_USED[1] of the fenced input reads 0 after the drain, expected
+       400 to 512 (``flow_fenced_small``) and 1 to 79
+       (``ecc_double_nextptr_small``). ``flush_fenced_small`` passed, its
+       bounds being 0 to 13
+   * - ``ecc_single_small``
+     - testbench view, ``dv/tb/harness.cpp``: each corrected counter reads
+       the number of single-bit ``ERR_INJECT`` writes that named its input
+       and memory and were not replaced, as from a design that counts a flip
+       whether or not its word is read
+     - counter corrected port 0 class 0 reads 4, expected 3, and the same
+       for classes (memories) 1 and 2. ``ecc_same_cycle_small`` passed, every
+       flip of it being read or possibly read
+   * - ``stat_clear_traffic_small``
+     - testbench view, ``dv/tb/harness.cpp``: each malformed counter reads
+       also the malformed cells of its input whose ``INT_STATUS[2]`` cycle
+       came before the last clear, as from a clear that leaves set 3
+     - counter malformed port 0 class 0 reads 9, expected 2, in the
+       ``Env::check_counters`` of the first round. ``stat_read_small``
+       passed, having no malformed cell before its clear
+   * - ``stat_clear_traffic_small``
+     - model, ``dv/model/model.cpp``: the counters leave out every event of
+       a cell whose first beat came before the clear was done, which was
+       the rule before the clear was placed at its write
+     - counter accepted port 0 class 0 reads 16, expected 15, and counter
+       served port 0 class 0 reads 16, expected 14, on the design. So the
+       earlier rule could not be checked under traffic
+   * - ``drr_traffic_small``, ``drr_apply_small``
+     - model view, ``dv/model/model.cpp``: every apply keeps the reset
+       ``DRR_QUANTUM`` values, which the check meets as a design that
+       ignores the applied quanta would meet a correct model
+     - output 1: class 6 cell 112 (payload 92) presented at cycle 1445
+       against the deficit round robin, with classes 156 waiting in arrival
+       order (``drr_traffic_small``), and output 3: class 0 cell 43 (payload
+       240) presented at cycle 3168 against the deficit round robin
+       (``drr_apply_small``). ``registers_shadow_small`` passed, because its
+       changed quanta act only on classes alone in their tier
+   * - ``drr_traffic_small``, ``registers_shadow_small``,
+       ``tier_apply_ready_small``, ``drr_apply_small``
+     - model view, ``dv/model/model.cpp``: every apply keeps the reset
+       ``CLASS_TIER`` values
+     - output 0: class 0 cell 11 presented at cycle 1278 while a cell of a
+       higher tier had waited for 3 cycles in the egress buffer
+       (``drr_traffic_small``), and the same message in the other three
+       cases
    * - ``test_scan_order`` (``test-weight``, formal build)
      - ``rtl/weight/mv_weight_lane.sv``, the phase-1 choice taking the
        lowest-numbered of the oldest head changes instead of the first at or
@@ -3039,9 +3300,8 @@ with ``+only=scan_order``, and the case passed on the design there. The
 rotation fault stops the bench at the lane checker's bound on the wait for
 a visit before the case reaches its own checks, so the visit-order message
 comes from a second copy whose build leaves out
-``rtl/weight/mv_weight_checker.sv``. The row for
-``stat_clear_traffic_small`` above covers the clear under traffic, and no
-other fault was planted for it.
+``rtl/weight/mv_weight_checker.sv``. The rows for
+``stat_clear_traffic_small`` above cover the clear under traffic.
 
 Mutants
 -------

@@ -44,6 +44,8 @@ ActiveConfig::ActiveConfig() {
   reserved_min.fill(kBufferCells / 64);
   headroom.fill(kBufferCells / 64);
   alpha.fill(6);
+  for (int cls = 0; cls < kClasses; ++cls) tier[cls] = cls;
+  quantum.fill(256);
 }
 
 int64_t OutPeriod::back_early() const {
@@ -76,8 +78,7 @@ Model::Model()
       out_(kPorts),
       fence_from_(kPorts, kNever),
       fence_seen_(kPorts, kNever),
-      injected_single_(kPorts),
-      injected_double_(kPorts),
+      last_busy_(kPorts, -1),
       xoff_state_(kPorts),
       recent_admitted_(kPorts),
       recent_freed_(kPorts),
@@ -137,8 +138,8 @@ void Model::reset_begin(int64_t cycle) {
   requested_enable_ = kPortMask;
   std::fill(fence_from_.begin(), fence_from_.end(), kNever);
   std::fill(fence_seen_.begin(), fence_seen_.end(), kNever);
-  for (auto& row : injected_single_) row.fill(0);
-  for (auto& row : injected_double_) row.fill(0);
+  injections_.clear();
+  std::fill(last_busy_.begin(), last_busy_.end(), -1);
   for (auto& row : xoff_state_) row.fill(XoffState());
   recent_admits_.clear();
   xoff_history_.clear();
@@ -150,6 +151,7 @@ void Model::reset_begin(int64_t cycle) {
   std::fill(egress_done_.begin(), egress_done_.end(), 0);
   std::fill(egress_now_.begin(), egress_now_.end(), 0);
   for (auto& held : egress_cells_) held.clear();
+  egress_reset();
   std::fill(egress_latest_.begin(), egress_latest_.end(), -1);
   quantum_floor_.fill(256);
   payload_ceiling_ = 0;
@@ -157,7 +159,9 @@ void Model::reset_begin(int64_t cycle) {
 
 void Model::reset_end(int64_t first_cycle) {
   slot_origin_ = first_cycle;
-  stat_from_ = first_cycle;
+  clear_start_ = first_cycle;
+  clear_done_ = first_cycle - 1;
+  clear_open_ = false;
   applies_.clear();
   ApplyEvent initial;
   initial.copy = initial.settled = first_cycle;
@@ -298,26 +302,19 @@ bool Model::flushable(int output, int64_t from) const {
   return false;
 }
 
+int64_t Model::flush_start_after(int output, int64_t from) const {
+  int64_t start = kNever;
+  for (const OutPeriod& period : out_[output])
+    if (period.from >= from) start = std::min(start, period.from);
+  return start;
+}
+
 bool Model::resolved(int output, int64_t from, int64_t to) const {
   for (const OutPeriod& period : out_[output]) {
     if (period.from <= from && period.back_early() > to) return true;
     if (period.done_known() && period.from >= from && period.back_early() > to) return true;
   }
   return false;
-}
-
-void Model::error_injected(int input, int memory, bool double_bit, int64_t cycle) {
-  if (double_bit) {
-    ++injected_double_[input][memory];
-    fence_from_[input] = std::min(fence_from_[input], cycle);
-    for (uint64_t tag : held_) {
-      CellRecord& cell = records_[tag];
-      if (cell.input == input) drop_sure(cell);
-    }
-    revisit(cycle);
-  } else {
-    ++injected_single_[input][memory];
-  }
 }
 
 void Model::fence_seen(int input, int64_t cycle) {
@@ -328,10 +325,17 @@ void Model::fence_seen(int input, int64_t cycle) {
   fence_seen_[input] = std::min(fence_seen_[input], cycle);
 }
 
-void Model::stat_clear(int64_t cycle) {
-  stat_from_ = cycle;
-  for (auto& row : injected_single_) row.fill(0);
-  for (auto& row : injected_double_) row.fill(0);
+void Model::stat_clear_written(int64_t cycle) {
+  // a write while a clear may still run joins it or starts another, and events between may count or not
+  if (cycle > clear_done_) clear_start_ = cycle - 2;
+  clear_done_ = cycle + kStatClearCycles;
+  clear_open_ = true;
+}
+
+void Model::stat_clear_seen_done(int64_t penable) {
+  if (!clear_open_) return;
+  clear_done_ = std::min(clear_done_, penable);
+  clear_open_ = false;
 }
 
 std::vector<const ActiveConfig*> Model::configs_between(int64_t from, int64_t to) const {
@@ -379,6 +383,57 @@ int Model::lower_bound_used(int input, int cls) const {
   int slack = 0;
   for (int output = 0; output < kPorts; ++output) slack += std::min(egress_now_[output], sure_copies_[input][output]);
   return std::max(0, sure_[input][cls] - slack);
+}
+
+void Model::fenced_buffer_bounds(int input, int64_t& low, int64_t& high) const {
+  low = high = 0;
+  // the fence rises when a double-bit word is read, no earlier than the earliest read of a flip that may be found
+  int64_t fence = kNever;
+  for (const FlipOutcome& flip : flip_outcomes())
+    if (flip.injection.input == input && flip.injection.double_bit && !flip.injection.replaced && flip.found_possible)
+      fence = std::min(fence, flip.read_early);
+  fence = std::max(fence == kNever ? fence_from_[input] : fence, fence_from_[input]);
+  for (const CellRecord& cell : records_) {
+    if (cell.input != input || cell.lost || cell.closed || cell.first_cycle < 0) continue;
+    if (!offered_to_admission(cell.kind) || cell.must_drop || cell.first_cycle >= fence_seen_[input]) continue;
+    std::vector<Expectation> options = expectations(cell);
+    int64_t from = 0;
+    int64_t to = 0;
+    if (cell.last_cycle >= 0) enqueue_window(cell, from, to);
+
+    // a copy certainly queued, never sent and never flushed keeps the cell in the buffer
+    bool kept = cell.must_admit && !options.empty();
+    for (const Expectation& expectation : options) {
+      uint64_t waiting = expectation.queued & ~cell.departed;
+      bool unflushed = false;
+      for (int output = 0; output < kPorts; ++output)
+        if ((waiting & bit(output)) && !flushable(output, from)) unflushed = true;
+      kept &= unflushed;
+    }
+    if (kept) ++low;
+
+    // freed before the earliest fence: released at the last beat, or every copy gone by then
+    bool gone = false;
+    if (cell.kind != CellKind::Good) {
+      gone = cell.last_cycle >= 0 && cell.last_cycle < fence;
+    } else if (cell.last_cycle >= 0 && !options.empty()) {
+      gone = true;
+      for (const Expectation& expectation : options) {
+        if (cell.departed & ~expectation.may) continue;
+        if (expectation.may == 0 && to >= fence) gone = false;
+        for (int output = 0; output < kPorts; ++output) {
+          if (!(expectation.may & bit(output))) continue;
+          bool copy_gone = false;
+          for (const Departure& departure : cell.departures)
+            if (departure.output == output && departure.present < fence) copy_gone = true;
+          for (const OutPeriod& period : out_[output])
+            if (!(cell.departed & bit(output)) && period.from >= from && period.done_late < fence) copy_gone = true;
+          gone &= copy_gone;
+        }
+      }
+    }
+    if (!gone) ++high;
+  }
 }
 
 // copies committed to an output and not yet sent: at most one more per slot, less every cell sent, at most E, and no
@@ -666,6 +721,7 @@ void Model::first_beat(uint64_t tag, int64_t cycle) {
   }
 
   ++held_upper_[cell.input][cls];
+  last_busy_[cell.input] = kNever;
   if (cell.possibly_head) ++head_upper_[cell.input][cls];
   cell.counted = true;
   held_.insert(tag);
@@ -773,6 +829,7 @@ void Model::release(CellRecord& cell) {
   if (!cell.counted) return;
   cell.counted = false;
   --held_upper_[cell.input][cell.header.cls];
+  if (upper_bound_used(cell.input) == 0) last_busy_[cell.input] = clock_;
   if (cell.possibly_head) --head_upper_[cell.input][cell.header.cls];
 
   // the free happened before the model saw the last copy leave, and xoff may show it up to two slots later
@@ -828,6 +885,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
   }
   clock_ = end_cycle;
   ++egress_done_[output];
+  egress_presented(output, tag, present_cycle);
   CellRecord& cell = records_[tag];
   uint8_t header[16];
   encode_header(header, cell.header);
@@ -918,6 +976,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
 
 void Model::egress_beat(int output, int64_t cycle, bool last_beat) {
   if (last_beat) egress_latest_[output] = cycle;
+  if (last_beat) egress_last(output, cycle);
   bool out = false;
   for (const OutPeriod& period : out_[output]) out |= period.from <= cycle && cycle < period.back_late();
 
@@ -958,7 +1017,7 @@ uint64_t Model::served_since(int output, int cls, int64_t cycle) const {
   for (const CellRecord& cell : records_) {
     if (cell.lost || cell.header.cls != cls || !(cell.departed & bit(output))) continue;
     for (const Departure& departure : cell.departures)
-      if (departure.output == output && departure.cycle >= stat_from_ && departure.end <= cycle) ++count;
+      if (departure.output == output && departure.cycle > clear_done_ && departure.end <= cycle) ++count;
   }
   return count;
 }
@@ -970,33 +1029,54 @@ int64_t Model::malformed_flag_cycle(uint64_t tag) const {
   return std::max(cell.last_cycle, cell.first_cycle + kSlot - 1) + 9;
 }
 
+// an event in these cycles against the last counter clear: cleared, perhaps counted, or counted
+Model::ClearSide Model::clear_side(int64_t early, int64_t late) const {
+  if (late < clear_start_) return ClearSide::Before;
+  if (early > clear_done_) return ClearSide::After;
+  return ClearSide::During;
+}
+
 CounterExpectation Model::counters() const {
   CounterExpectation result;
   result.accepted.resize(kPorts);
   result.dropped.resize(kPorts);
   result.flushed.resize(kPorts);
-  result.malformed.assign(kPorts, 0);
+  result.malformed.resize(kPorts);
   result.served.resize(kPorts);
   result.discarded.resize(kPorts);
   result.offered.resize(kPorts);
-  for (auto& row : result.offered) row.fill(0);
-  result.corrected = injected_single_;
-  result.uncorrectable = injected_double_;
-  for (auto& row : result.served) row.fill(0);
+  result.corrected.resize(kPorts);
+  result.uncorrectable.resize(kPorts);
+  auto count = [](CounterRange& range, ClearSide side, bool certain = true, bool possible = true) {
+    range.low += certain && possible && side == ClearSide::After;
+    range.high += possible && side != ClearSide::Before;
+  };
+
+  // a corrected or uncorrectable word counts when it is read
+  for (const FlipOutcome& flip : flip_outcomes()) {
+    if (flip.injection.replaced || !flip.found_possible) continue;
+    auto& range = (flip.injection.double_bit ? result.uncorrectable : result.corrected)[flip.injection.input]
+                                                                                       [flip.injection.memory];
+    count(range, clear_side(flip.read_early, flip.read_late), flip.found_certain);
+  }
+  std::vector<std::array<uint64_t, kClasses>> at_input(kPorts);
+  for (auto& row : at_input) row.fill(0);
+  std::vector<std::array<std::vector<uint64_t>, kClasses>> left_unsure(kPorts);
+  for (auto& row : left_unsure)
+    for (auto& outputs : row) outputs.assign(kPorts, 0);
 
   for (const CellRecord& cell : records_) {
-    if (cell.lost || cell.first_cycle < stat_from_) continue;
+    if (cell.lost || cell.closed || cell.first_cycle < slot_origin_) continue;
     int input = cell.input;
     int cls = cell.header.cls;
-    for (const Departure& departure : cell.departures)
-      if (cell.kind == CellKind::Good) ++result.served[departure.output][cls];
+    if (cell.kind == CellKind::Good)
+      for (const Departure& departure : cell.departures)
+        count(result.served[departure.output][cls], clear_side(departure.end, departure.end));
+    if (cell.last_cycle < 0) continue;
     if (cell.kind != CellKind::Good) {
-      if (cell.last_cycle < 0) continue;
-      ++result.malformed[input];
+      count(result.malformed[input], clear_side(cell.last_cycle, malformed_flag_cycle(cell.tag)));
       continue;
     }
-    if (cell.last_cycle < 0) continue;
-    ++result.offered[input][cls];
 
     std::vector<Expectation> options = expectations(cell);
     bool queued_possible = cell.departed != 0;
@@ -1006,55 +1086,112 @@ CounterExpectation Model::counters() const {
       if (expectation.queued == 0) queued_definite = cell.departed != 0;
     }
     if (cell.must_drop && cell.departed == 0) queued_possible = false;
-    auto& accepted = result.accepted[input][cls];
-    auto& dropped = result.dropped[input][cls];
-    accepted.low += queued_definite;
-    accepted.high += queued_possible;
-    dropped.low += !queued_possible;
-    dropped.high += !queued_definite;
 
-    bool lossless = false;
-    for (const ActiveConfig* config : configs_between(cell.first_cycle, cell.first_cycle))
-      lossless |= config->is_lossless(cls);
-    if (lossless) ++result.lossless_offered;
-    bool determinate = !options.empty() && !possibly_fenced(input);
-    for (const Expectation& expectation : options)
-      determinate &= expectation.must == expectation.may && expectation.must != 0;
-    if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
-
-    // only a flush of the output removes a copy, also at a fenced input
+    // queued in the enqueue slot, dropped at admission a few cycles after the first beat or with an empty set there
     int64_t from = 0;
     int64_t to = 0;
     enqueue_window(cell, from, to);
+    int64_t decided_early = queued_definite ? from : cell.first_cycle;
+    int64_t decided_late = cell.must_drop && !queued_possible ? cell.first_cycle + 4 : to + 2;
+    ClearSide decided = clear_side(decided_early, decided_late);
+    count(result.offered[input][cls], decided);
+    count(result.accepted[input][cls], decided, queued_definite, queued_possible);
+    count(result.dropped[input][cls], decided, !queued_possible, !queued_definite);
+
+    if (cell.first_cycle > clear_done_) {
+      bool lossless = false;
+      for (const ActiveConfig* config : configs_between(cell.first_cycle, cell.first_cycle))
+        lossless |= config->is_lossless(cls);
+      if (lossless) ++result.lossless_offered;
+      bool determinate = !options.empty() && !possibly_fenced(input);
+      for (const Expectation& expectation : options)
+        determinate &= expectation.must == expectation.may && expectation.must != 0;
+      if (lossless && cell.departed == 0 && determinate) ++result.known_lossless_drops;
+    }
+
+    // only a flush of the output removes a copy, also at a fenced input, and it counts the copy while it runs
     uint64_t removable = 0;
     uint64_t removed = 0;
+    std::array<ClearSide, 64> side{};
     for (int output = 0; output < kPorts; ++output) {
       if (flushable(output, from)) removable |= bit(output);
       if (resolved(output, from, to)) removed |= bit(output);
+      int64_t early = kNever;
+      int64_t late = 0;
+      for (const OutPeriod& period : out_[output]) {
+        if (period.back_late() <= from) continue;
+        early = std::min(early, std::max(period.from, from));
+        late = std::max(late, period.done_late);
+      }
+      side[output] = early < kNever ? clear_side(early, late) : ClearSide::Before;
+    }
+    uint64_t counted = 0;
+    uint64_t maybe_counted = 0;
+    for (int output = 0; output < kPorts; ++output) {
+      if (side[output] == ClearSide::After) counted |= bit(output);
+      if (side[output] != ClearSide::Before) maybe_counted |= bit(output);
     }
     int definite_copies = INT32_MAX;
     int possible_copies = 0;
     uint64_t possible_outputs = 0;
+    uint64_t definite_outputs = kPortMask;
+    bool any_option = false;
     for (const Expectation& expectation : options) {
       if (cell.departed & ~expectation.may) continue;
-      int definite = queued_definite ? popcount(expectation.queued & removed & ~cell.departed) : 0;
-      int possible = queued_possible ? popcount(expectation.may & removable & ~cell.departed) : 0;
-      definite_copies = std::min(definite_copies, definite);
-      possible_copies = std::max(possible_copies, possible);
-      if (queued_possible) possible_outputs |= expectation.may & removable & ~cell.departed;
+      any_option = true;
+      uint64_t definite_set = queued_definite ? expectation.queued & removed & counted & ~cell.departed : 0;
+      uint64_t possible_set = queued_possible ? expectation.may & removable & maybe_counted & ~cell.departed : 0;
+      definite_copies = std::min(definite_copies, popcount(definite_set));
+      definite_outputs &= definite_set;
+      possible_copies = std::max(possible_copies, popcount(possible_set));
+      possible_outputs |= possible_set;
     }
     if (definite_copies == INT32_MAX) definite_copies = 0;
+    if (!any_option) definite_outputs = 0;
     result.flushed[input][cls].high += possible_copies;
     result.removed_total[cls].low += definite_copies;
     result.removed_total[cls].high += possible_copies;
-    for (int output = 0; output < kPorts; ++output)
+    for (int output = 0; output < kPorts; ++output) {
       if (possible_outputs & bit(output)) ++result.discarded[output][cls].high;
+      if (!(definite_outputs & bit(output))) continue;
+      // a copy queued fewer than L - 1 slots before its flush began was still in its queue then
+      if (flush_start_after(output, from) < from + static_cast<int64_t>(kEngines - 1) * kSlot)
+        ++at_input[input][cls];
+      else
+        ++left_unsure[input][cls][output];
+    }
   }
+
+  // Every removed copy counts once, as flushed at its input or, when it had left the input, as discarded at its
+  // output. A flush finds at most E cells in the egress buffer, committed ones included, so at most E of the copies
+  // that may have left count as discarded.
+  std::vector<uint64_t> egress_room(kPorts, 0);
+  for (int output = 0; output < kPorts; ++output)
+    for (const OutPeriod& period : out_[output])
+      if (period.back_late() >= clear_start_) egress_room[output] += kEgressCells;
+  auto beyond = [](uint64_t copies, uint64_t room) { return copies > room ? copies - room : 0; };
   for (int input = 0; input < kPorts; ++input)
     for (int cls = 0; cls < kClasses; ++cls) {
-      // copies of a fenced input are counted as flushed even without a departure record
-      if (possibly_fenced(input)) result.flushed[input][cls].high += kBufferCells;
+      CounterRange& flushed = result.flushed[input][cls];
+      flushed.low = at_input[input][cls];
+      for (int output = 0; output < kPorts; ++output)
+        flushed.low += beyond(left_unsure[input][cls][output], egress_room[output]);
+      result.flushed_total.low += at_input[input][cls];
+      result.flushed_total.high += flushed.high;
     }
+  result.discarded_output.resize(kPorts);
+  for (int output = 0; output < kPorts; ++output) {
+    uint64_t unsure = 0;
+    for (int input = 0; input < kPorts; ++input)
+      for (int cls = 0; cls < kClasses; ++cls) unsure += left_unsure[input][cls][output];
+    result.flushed_total.low += beyond(unsure, egress_room[output]);
+    for (int cls = 0; cls < kClasses; ++cls) {
+      CounterRange& discarded = result.discarded[output][cls];
+      discarded.high = std::min(discarded.high, egress_room[output]);
+      result.discarded_output[output].high += discarded.high;
+    }
+    result.discarded_output[output].high = std::min(result.discarded_output[output].high, egress_room[output]);
+  }
   return result;
 }
 

@@ -76,6 +76,10 @@ struct ActiveConfig {
   std::array<int, kClasses> alpha{};
   uint32_t lossless = 0;
   int xon_hyst = 8;
+  std::array<int, kClasses> tier{};
+  std::array<int, kClasses> quantum{};
+  uint32_t rate_cfg = 0x0040008C;
+  int age_limit = 512;
 
   ActiveConfig();
   bool is_lossless(int cls) const { return (lossless >> cls) & 1; }
@@ -111,17 +115,39 @@ struct CounterRange {
   uint64_t high = 0;
 };
 
+// an ERR_INJECT write that names a memory and an input of the build
+struct Injection {
+  int input = 0;
+  int memory = 0;
+  bool double_bit = false;
+  int64_t cycle = 0;
+  // a later write to the same memory and input came before any word could take this flip
+  bool replaced = false;
+};
+
+// whether the word that took a flip was read, and the cycles in which that read may fall
+struct FlipOutcome {
+  Injection injection;
+  bool found_certain = false;
+  bool found_possible = false;
+  int64_t read_early = kNever;
+  int64_t read_late = kNever;
+};
+
 struct CounterExpectation {
   std::vector<std::array<CounterRange, kClasses>> accepted;
   std::vector<std::array<CounterRange, kClasses>> dropped;
   std::vector<std::array<CounterRange, kClasses>> flushed;
-  std::vector<uint64_t> malformed;
-  std::vector<std::array<uint64_t, kClasses>> served;
+  std::vector<CounterRange> malformed;
+  std::vector<std::array<CounterRange, kClasses>> served;
   std::vector<std::array<CounterRange, kClasses>> discarded;
   std::array<CounterRange, kClasses> removed_total{};
-  std::vector<std::array<uint64_t, 3>> corrected;
-  std::vector<std::array<uint64_t, 3>> uncorrectable;
-  std::vector<std::array<uint64_t, kClasses>> offered;
+  // flushed over every input and class, and discarded over every class of each output
+  CounterRange flushed_total;
+  std::vector<CounterRange> discarded_output;
+  std::vector<std::array<CounterRange, 3>> corrected;
+  std::vector<std::array<CounterRange, 3>> uncorrectable;
+  std::vector<std::array<CounterRange, kClasses>> offered;
   uint64_t known_lossless_drops = 0;
   uint64_t lossless_offered = 0;
 };
@@ -153,8 +179,12 @@ class Model {
   void error_injected(int input, int memory, bool double_bit, int64_t cycle);
   void fence_seen(int input, int64_t cycle);
   bool possibly_fenced(int input) const { return fence_from_[input] < kNever; }
-  void stat_clear(int64_t cycle);
+  // a STAT_CLEAR write completing in the cycle, and a CTRL read with penable in the cycle that shows the clear done
+  void stat_clear_written(int64_t cycle);
+  void stat_clear_seen_done(int64_t penable);
   CounterExpectation counters() const;
+  std::vector<FlipOutcome> flip_outcomes() const;
+  void print_flips(const std::string& name) const;
   uint64_t served_since(int output, int cls, int64_t cycle) const;
 
   // first cycle in which INT_STATUS[2] shows a malformed cell
@@ -168,6 +198,10 @@ class Model {
   size_t egress_cells(int output) const { return egress_cells_[output].size(); }
   int64_t egress_latest(int output) const { return egress_latest_[output]; }
   void quantum_written(int cls, int bytes);
+  // cells reaching each egress buffer from the crossbar, and the strict priority and deficit round robin of each cell
+  // presented on tx_tvalid against them
+  void egress_first(int output, uint64_t tag, const Header& header);
+  void print_egress_tally(const std::string& name) const;
   void back_to_back_check(int output, int64_t cycle, bool valid);
   uint64_t back_to_back_checks() const { return back_to_back_checks_; }
 
@@ -194,6 +228,8 @@ class Model {
   uint64_t departures_from(int input, int output) const { return served_[input][output]; }
   int64_t upper_bound_used(int input) const;
   int lower_bound_used(int input, int cls) const;
+  // buffer cells that a fenced input holds at the end of a drained run, which it never frees
+  void fenced_buffer_bounds(int input, int64_t& low, int64_t& high) const;
   uint64_t possible_lossless_drops() const { return possible_lossless_drops_; }
 
   void final_check(bool expect_no_drops);
@@ -246,6 +282,62 @@ class Model {
     bool head_era = false;
     bool head_steady = false;
   };
+  // one write of a protected word, and whether the word is read before it is written again
+  struct WordWrite {
+    static constexpr int kUnread = 0;
+    static constexpr int kMaybe = 1;
+    static constexpr int kSurely = 2;
+    int64_t early = 0;
+    int64_t late = kNever;
+    bool sure = false;
+    int read = kUnread;
+    int64_t read_early = kNever;
+    int64_t read_late = kNever;
+  };
+  struct EgressCell {
+    uint64_t tag = 0;
+    int cls = 0;
+    int length = 0;
+    int64_t arrived = kNever;
+  };
+  struct DrrState {
+    static constexpr int kUnknown = -2;
+    std::array<int, kClasses> deficit{};
+    // per tier, the class that holds the turn or served last, -1 where the turns start at class 0
+    std::array<int, 8> turn{-1, -1, -1, -1, -1, -1, -1, -1};
+    // per tier, the deficits are not known until the tier has no cell
+    std::array<bool, 8> lost{};
+    bool operator==(const DrrState& other) const {
+      return deficit == other.deficit && turn == other.turn && lost == other.lost;
+    }
+  };
+  struct EgressOrder {
+    std::vector<EgressCell> held;
+    bool arriving = false;
+    EgressCell incoming;
+    // every state of the round robin that the cells presented so far allow, none while it is not checked
+    std::vector<DrrState> states;
+    std::array<int, kClasses> tiers_seen{0, 1, 2, 3, 4, 5, 6, 7};
+    bool since_flush = false;
+    size_t periods_seen = 0;
+    int64_t last_present = -1;
+    bool blind = false;
+  };
+  struct EgressTally {
+    uint64_t tier_checks = 0;
+    uint64_t drr_checks = 0;
+    uint64_t untracked = 0;
+    uint64_t drr_dropped = 0;
+  };
+  void egress_reset();
+  void egress_last(int output, int64_t cycle);
+  void egress_presented(int output, uint64_t tag, int64_t present);
+  std::vector<std::array<int, kClasses>> tiers_at(int64_t cycle) const;
+  std::vector<std::array<int, kClasses>> quanta_at(int64_t cycle) const;
+  int drr_choose(DrrState& state, const std::array<int, kClasses>& heads, const std::array<int, kClasses>& tiers,
+                 const std::array<int, kClasses>& quanta, int& additions) const;
+  enum class ClearSide { Before, During, After };
+  ClearSide clear_side(int64_t early, int64_t late) const;
   struct RecentCell {
     int64_t until;
     int input;
@@ -265,11 +357,21 @@ class Model {
   bool definitely_in_window(int output, int64_t from, int64_t to) const;
   bool flushable(int output, int64_t from) const;
   bool resolved(int output, int64_t from, int64_t to) const;
+  // slot start of the first flush of the output that began at or after the cycle
+  int64_t flush_start_after(int output, int64_t from) const;
   void enqueue_window(const CellRecord& cell, int64_t& from, int64_t& to) const;
   bool freed(const CellRecord& cell) const;
   void release(CellRecord& cell);
   void drop_sure(CellRecord& cell);
   void revisit(int64_t cycle);
+  std::vector<const CellRecord*> allocations(int input) const;
+  bool surely_allocated(const CellRecord& cell) const;
+  bool copy_leave(const CellRecord& cell, int output, int64_t& early, int64_t& late) const;
+  bool exact_set(const CellRecord& cell, uint64_t& set) const;
+  void free_list_writes(int input, std::vector<WordWrite>& writes) const;
+  void free_list_reads(int input, int64_t injected, std::vector<WordWrite>& writes) const;
+  void count_writes(int input, std::vector<WordWrite>& writes) const;
+  void link_writes(int input, std::vector<WordWrite>& writes) const;
 
   std::vector<CellRecord> records_;
   std::vector<uint64_t> input_sequence_;
@@ -291,8 +393,11 @@ class Model {
   uint64_t requested_enable_ = kPortMask;
   std::vector<int64_t> fence_from_;
   std::vector<int64_t> fence_seen_;
-  std::vector<std::array<uint64_t, 3>> injected_single_;
-  std::vector<std::array<uint64_t, 3>> injected_double_;
+  std::vector<EgressOrder> egress_;
+  EgressTally egress_tally_;
+  std::vector<Injection> injections_;
+  // the last cycle in which the model may have held a cell of the input
+  std::vector<int64_t> last_busy_;
   std::vector<std::array<XoffState, kClasses>> xoff_state_;
   std::deque<RecentCell> recent_admits_;
   std::deque<RecentCell> recent_frees_;
@@ -311,7 +416,10 @@ class Model {
   int64_t clock_ = 0;
   XoffTally xoff_tally_;
   std::deque<std::pair<int64_t, std::vector<uint8_t>>> xoff_history_;
-  int64_t stat_from_ = 0;
+  // events before clear_start_ are cleared, events after clear_done_ are counted, and those between may be
+  int64_t clear_start_ = 0;
+  int64_t clear_done_ = -1;
+  bool clear_open_ = false;
   int64_t slot_origin_ = 0;
   uint64_t dropped_ = 0;
   uint64_t possible_lossless_drops_ = 0;

@@ -25,7 +25,7 @@ int finish_counted(Env& env, bool no_drops, uint32_t must, uint32_t may) {
   env.check_counters();
   CounterExpectation counters = env.model().counters();
   for (int input = 0; input < kPorts; ++input)
-    if (counters.malformed[input]) must |= reg::kIntMalformed;
+    if (counters.malformed[input].low) must |= reg::kIntMalformed;
   for (int output = 0; output < kPorts; ++output)
     if (!env.model().out_periods(output).empty()) must |= reg::kIntFlushDone;
   env.check_int_status(must, may);
@@ -269,7 +269,6 @@ int scenario_stat_read(Env& env, Options& options) {
               still_clearing);
   if (still_clearing == 0)
     env.model().error("the clear was done by the end of the STAT_LOW read, so the read during a clear was not exercised");
-  env.model().stat_clear(env.cycle());
   env.expect_read(reg::kStatus, reg::kStatusSweepDone, "STATUS after the counter clear");
   for (int set = 0; set < reg::kStatSets; ++set)
     for (int port = 0; port < kPorts; port += std::max(1, kPorts / 4)) {
@@ -454,6 +453,38 @@ int scenario_ecc_single(Env& env, Options& options) {
       env.model().error("cell %llu was lost with only single-bit errors injected", static_cast<unsigned long long>(tag));
       break;
     }
+
+  // Three flips whose words are never read, so none of them counts: a free-list word that fewer than C allocations
+  // follow, the count written by the only decrement of a unicast cell, and a link written into a queue that never
+  // holds four cells. Each cell waits behind a full egress buffer, so that it is queued before the flip.
+  const int stalled = kPorts - 2;
+  env.inject_error(victim, reg::kMemFreeList, false);
+  fill_egress(env, kPorts - 1, output, stalled, 9, 5);
+  std::vector<uint64_t> unread;
+  unread.push_back(env.send(victim, unicast(stalled, 4)));
+  env.run_until([&] { return env.model().record(unread.back()).last_cycle >= 0; }, 100 * kSlot, "the unicast cell");
+
+  // The count is written in the enqueue slot, and the cell leaves no earlier than L slots after it, so an injection
+  // completing four cycles into the next slot falls between the two writes.
+  int64_t queued = env.model().next_slot_start(env.model().record(unread.back()).last_cycle + kEnqueueDelay);
+  access_done_at(env, true, reg::kErrInject, reg::err_inject(reg::kMemRefCount, victim, false), queued + kSlot + 4);
+  env.run(10 * kSlot);
+  env.tx(stalled).ready_probability = 1;
+  env.drain(drain_limit());
+  fill_egress(env, kPorts - 1, output, stalled, 9, 5);
+  for (int index = 0; index < 2; ++index) unread.push_back(env.send(victim, unicast(stalled, 6)));
+  wait_received(env, 100 * kSlot);
+  env.run(10 * kSlot);
+  env.inject_error(victim, reg::kMemNextPointer, false);
+  unread.push_back(env.send(victim, unicast(stalled, 6)));
+  wait_received(env, 100 * kSlot);
+  env.run(10 * kSlot);
+  env.tx(stalled).ready_probability = 1;
+  env.drain(drain_limit());
+  for (uint64_t tag : unread)
+    if (env.model().record(tag).departed == 0) env.model().error("a cell sent after the unread flips was lost");
+  env.expect_read(reg::kEccCorrected, static_cast<uint32_t>(injected), "ECC_CORRECTED after three flips never read");
+
   env.check_buffers_free();
   env.check_counters();
   env.check_int_status(reg::kIntCorrected, 0);
@@ -594,6 +625,39 @@ int scenario_registers_shadow(Env& env, Options& options) {
   env.set_lossless(0);
   env.set_out_enable(kPortMask);
   env.apply_config();
+
+  // A RESERVED_MIN or LOSSLESS write that would leave class 1 lossless without reserved cells, with penable while an
+  // apply is pending, is refused and leaves both the shadow and the active set as they were.
+  {
+    const int marked = 1;
+    const int unmarked = 2;
+    env.set_lossless(bit(marked));
+    env.set_reserved_min(unmarked, 0);
+    env.apply_config();
+    const ActiveConfig before = env.shadow();
+    env.poll_flush = false;
+    for (int round = 0; round < 2; ++round) {
+      int64_t copy = env.model().next_slot_start(env.cycle() + 3 * kSlot);
+      ApbResult pending = access_done_at(env, true, reg::kCtrl, reg::kCtrlApply, copy - kSlot + 1);
+      env.model().apply(env.shadow(), pending.done_cycle);
+      env.run(copy - 3 - env.cycle());
+      bool accepted = round == 0 ? env.set_reserved_min(marked, 0)
+                                 : env.set_lossless(static_cast<uint32_t>(bit(marked) | bit(unmarked)));
+      const char* what = round == 0 ? "RESERVED_MIN[1] write of 0" : "LOSSLESS write marking class 2";
+      std::printf("RESULT %s %s with penable at %+lld from the copy at %lld: %s\n", env.test_name.c_str(), what,
+                  static_cast<long long>(env.last_access().done_cycle - 1 - copy), static_cast<long long>(copy),
+                  accepted ? "accepted" : "refused");
+      if (accepted) env.model().error("%s while an apply was pending was not refused", what);
+      env.run(2 * kSlot);
+    }
+    env.poll_flush = true;
+    env.expect_read(reg::kReservedMin + 4 * marked, static_cast<uint32_t>(before.reserved_min[marked]),
+                    "RESERVED_MIN[1] after a refused write");
+    env.expect_read(reg::kLossless, before.lossless, "LOSSLESS after a refused write");
+    env.set_reserved_min(unmarked, kBufferCells / 64);
+    env.set_lossless(0);
+    env.apply_config();
+  }
 
   // a shadow write alone changes nothing, the apply lands on a slot start
   env.set_out_enable(kPortMask & ~bit(2));
