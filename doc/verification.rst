@@ -2432,20 +2432,18 @@ input fell to 1 or 2 cells.
 Large-build results
 ~~~~~~~~~~~~~~~~~~~
 
-The large-build cases were run on the current design by the runner of
-``make test-top-large`` (``dv/run_tests.py --builds large --timeout 5400``
-on the model of ``make topdv-large``), with every bound checker in the
-model, in two parts on the shared machine. The four long share cases
-``target_share31_large``, ``share31_periodic_large``,
-``share124_k12_age_max_large`` and ``target_share124_k12_large`` ran with the
-testbench before the strengthened ``drr_apply`` and ``ecc_same_cycle``, the
-new ``apply_slot_start`` and the exact output-service periods of the
-reference model, none of which those cases use (3,003 CPU seconds). The
-other 54 cases ran with the current testbench, four at a time on six cores,
-in about 68 minutes wall and 13,390 CPU seconds. 57 cases passed and
-``target_share124_large`` failed, as listed. The weight lane's registered
-in-flight mask came after these runs and is proved equivalent to the lane
-they ran (Formal verification, Weight lane).
+``make test-top-large`` ran once on the current RTL, with the testbench
+of that RTL before the stronger model checks of the register settings,
+``STAT_CLEAR``, the ECC counts and the fenced and flushed counters, four
+cases at a time on a machine shared with two layouts and unit runs. Its 58
+cases took 7,022 s wall and 14,059 CPU seconds, with every bound checker in
+the model. 57 passed and ``target_share124_large`` failed, as listed. Every
+target figure below equals that of the run of the design before the
+registered in-flight mask and the pairwise VOQ key selection, both proved
+equivalent to what they replaced (Formal verification). The lossless cases
+at the reset settings (``target_lossless_paused_reset_large``,
+``target_lossless_reset_large`` and ``flow_reaction_max_reset_large``) came
+after that run and were run alone on the same RTL by its runner.
 
 The target rows gave:
 
