@@ -3005,6 +3005,50 @@ the rules in every cycle of the admissions.
      - after free 7, as in the small build
      - 145 s
 
+Register, counter, memory-error and egress-order checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the ``pslverr`` and shadow read-back checks, the flushed and discarded
+bounds, the fenced ``BUF_USED`` bounds, the ECC counts of read words, the
+counter clear at its write and the egress order checks in place, ``make
+test-top`` (``TOPDV_JOBS=2``) passed all 69 small cases in 1,145 s wall and
+2,245 CPU seconds on the loaded machine, and ``make test-top-large-short``
+passed. Over the small cases the egress order check made 946,530 tier
+checks and 895,701 round robin checks. The large cases below were run
+alone, with two jobs, and passed. The rest of ``make test-top-large`` was
+not run with these checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - measured
+     - CPU
+   * - ``ecc_single_large``
+     - six flips read and counted, three never read and not counted
+     - 296 s
+   * - ``flush_fenced_large``
+     - ``BUF_USED`` of the fenced input 5, bounds 0 to 7
+     - 374 s
+   * - ``registers_shadow_large``
+     - fenced ``BUF_USED`` 9, 1 and 10 against 0 to 27, 0 to 1 and 0 to 74,
+       15,452 round robin checks, 1,760 presentations not checked
+     - 277 s
+   * - ``drr_apply_large``
+     - 331 round robin checks, none left out
+     - 49 s
+   * - ``apply_slot_start_large``
+     - ``pslverr`` of every access as the register map gives it, and the
+       shadow read-back
+     - 37 s
+   * - ``stat_clear_traffic_large``
+     - every counter after each of the three clears
+     - 548 s
+
+``stat_clear_traffic_large`` took 548 CPU seconds against 50.5 before,
+because ``Env::check_counters`` now reads every counter of the 32 ports
+after each round. ``stat_clear_traffic_small`` took 31 s against 10.
+
 Checks against planted faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
