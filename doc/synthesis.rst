@@ -278,14 +278,16 @@ Input tile
 the macros listed above. The weight lanes give phase 1 to the head change
 that has waited longest, counting each wait in slots (``doc/weights.rst``),
 and the lanes register their in-flight mask and the refresh position as
-a one-hot, loaded only when the refresh moves. ``make synth-tile`` on the
-current design meets timing with a worst slack of +106.7 ps between
-registers (the rate decay of lane 0 into ``backlog_decayed_q``, 39 cells),
-+327.2 ps from the inputs (``cfg_active`` to the next-pointer macros) and a
-total negative slack of 0. The next worst paths between registers end in
-``oldest_q`` (+131.0 ps, 44 cells, from ``clearing_q``). The tile holds
-491,904 cells and 369,901 um2, and its synthesis took 1,339 s on a core of
-its own.
+a one-hot, loaded only when the refresh moves. The VOQ key selection
+compares every pair of class keys ahead of the class lengths. ``make
+synth-tile`` on the current design meets timing with a worst slack of
++145.3 ps between registers (``clearing_q`` of lane 1 into ``oldest_q``, 41
+cells), +397.2 ps from the inputs (``cfg_active`` to the next-pointer
+macros) and a total negative slack of 0. The tile holds 524,524 cells and
+373,936 um2, and its synthesis took 1,426 s on a machine shared with a CI
+run and layouts. The pairwise key selection added about 32,600 cells to the
+run before it (+106.7 ps between registers, in the rate decay of lane 0,
+491,904 cells, 369,901 um2), and no path through it is among the worst.
 
 A first form of the registered mask loaded the one-hot in every cycle from
 the next refresh position. It met timing with +144.2 ps (``cfg_active`` to
@@ -480,10 +482,15 @@ time. Only the last row is the current design.
      - 369,959
      - +144.2
      - none
-   * - one-hot loaded only when the refresh moves (current)
+   * - one-hot loaded only when the refresh moves
      - 491,904
      - 369,901
      - +106.7
+     - none
+   * - pairwise VOQ key selection (current)
+     - 524,524
+     - 373,936
+     - +145.3
      - none
 
 The first of these runs failed on two paths of the weight generator. The VOQ key, the
@@ -530,8 +537,9 @@ netlists of ``synth`` and ``synth-tile`` in three steps:
 
 Every other port keeps the base input or output delay of 417 ps. The
 figures below are from one run of ``make synth-crossing`` on the netlists of
-``make synth`` and ``make synth-tile`` on the current design, the runs of the
-two sections above. Every crossing path meets timing. Steps 1 and 3 report
+``make synth`` and of ``make synth-tile`` on the design before the pairwise
+VOQ key selection, which keeps ``voq_key`` on the same output registers. It
+was not run again on the current tile. Every crossing path meets timing. Steps 1 and 3 report
 the tile's own worst path, the rate decay of a weight lane at +106.7 ps,
 which no port reaches. The tile side, from step 1:
 
