@@ -2435,8 +2435,8 @@ Large-build results
 ``make test-top-large`` ran once on the current RTL, with the testbench
 of that RTL before the stronger model checks of the register settings,
 ``STAT_CLEAR``, the ECC counts, the egress order and the fenced and flushed
-counters, four
-cases at a time on a machine shared with two layouts and unit runs. Its 58
+counters, four cases at a time on a machine shared with two layouts and
+unit runs. Its 58
 cases took 7,022 s wall and 14,059 CPU seconds, with every bound checker in
 the model. 57 passed and ``target_share124_large`` failed, as listed. Every
 target figure below equals that of the run of the design before the
