@@ -113,6 +113,38 @@ synthesis and layout runs in `doc/synthesis.rst`, the design review in
   statistics counters fed through per-source accumulators so that no event
   is lost at full load.
 
+## Release 1.0
+
+This is release 1.0. The figures of this section and of Measured results
+were taken on its RTL, apart from the runs that the list below names.
+
+| check | result on the release RTL |
+|---|---|
+| `.ci/run` | passed on a clean clone under `taskset -c 0,1` with empty `HOME` and `TMPDIR` in 3,489 s (58.2 minutes, 6,775 CPU seconds), beside a second CI run on the other six cores: lint of the three builds, every unit bench, `test-sched`, the 71 small-build cases and `test-top-large-short`, `elab`, `formal`, `coverage` and `mutants` |
+| `make formal` | inside `.ci/run`: full proofs of the free list, the reference counts, scheduler booking, ingress record readiness and the weight lane's visit bound; the queue order bounded to depth 20; every cover task reached |
+| `make coverage` | inside `.ci/run`: 100.0% of 2,086 lines and 751 branches after the exclusions of `dv/coverage/exclusions.tsv`, all 51 cover points hit |
+| `make mutants` | inside `.ci/run`: 62 rows: 47 killed, 13 proved equivalent, 2 waived survivors |
+| `make test-top-large` | 58 cases in 7,022 s: 57 passed and `target_share124_large` (k = 10) failed, as listed. Three large lossless cases at the reset settings were added after that run and run alone on the same RTL: `target_lossless_paused_reset_large` and `flow_reaction_max_reset_large` passed, and `target_lossless_reset_large` fails as listed |
+| `make pnr` | every block passes `make pnr-check`: the scheduler, the crossbar and the egress unit at the small build's size, and the five units of the input tile at the layout build's size. The egress unit at the large build's 512-bit beat is listed as a miss after two attempts. Every block's synthesized netlist passes `make pnr-gate` |
+
+Not run on the release RTL:
+
+- `make pnr` as one command. Each block was laid out by the command that
+  `make pnr-layout` runs for it and checked by `make pnr-check` on its own
+  reports. The scheduler, crossbar, egress, ingress, admission and queue
+  manager layouts and their gate-level checks were made on earlier commits
+  whose RTL of those blocks is the release's.
+- `make formal-deep` (the admission unit's bounded check and the queue
+  order to depth 36).
+- `make synth`, `make synth-egress`, `make synth-xbar`, `make synth-group`
+  and `make synth-crossing`. Their figures in Measured results come from
+  earlier runs (`doc/synthesis.rst`), and the crossing ran with the tile
+  before the pairwise VOQ key selection. `make synth-tile`,
+  `make pnr-synth-tile` and `make pnr-synth-switch` ran on the release RTL.
+- The large-build cases other than `test-top-large-short` and the six
+  register, error and flush cases named in `doc/verification.rst` with the
+  stronger model checks.
+
 ## Measured results
 
 Every row is at the reset register settings (`RATE_CFG` k = 12, ceiling
@@ -128,7 +160,7 @@ cases also set `LOSSLESS`, which defines the lossless class.
 | large build, 1:2:4 rates within 10% of proportional | met at the reset k = 12 (`target_share124_k12_large`): the groups get 0.161, 0.280 and 0.559 against 0.155, 0.282 and 0.563, worst input error 7.2%, every input backlogged. Not met at k = 10 (`target_share124_large`): 0.177, 0.291 and 0.532, worst 22.1%. Not met over the first 10,000 slots from an empty switch (see Known issues) | `make test-top-large` (`target_share124_k12_large`, `target_share124_large`) |
 | large build, a lossless class loses nothing while a lossy class floods the same inputs | met at the reset settings: `target_lossless_paused_reset_large` (15% load to the flooded output, line card reacting after 12 slots) offers 47,889 lossless cells over 10,000 slots and loses none, with `xoff` rising 1,233 times and high on 1,426,095 input slots, the longest pause 12 cells, and 271,341 of 301,665 flood cells dropped. Its small twin (30% load) loses none of 24,051. At the lower loads of `target_lossless_reset_large` (2%) and `target_lossless_reset_small` (10% to random outputs) no cell is lost but `xoff` never rises, so both fail and are listed (see Known issues). With the lossless `ALPHA` at 0, `target_lossless_large` loses none of 6,293 cells | `make test-top-large` (`target_lossless_paused_reset_large`, `target_lossless_reset_large`, `target_lossless_large`), `make test-top` (`target_lossless_paused_reset_small`, `target_lossless_reset_small`) |
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,079) and 100.0% of branches (748) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count. All 51 cover points hit | `make coverage` (inside `.ci/run`) |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,086) and 100.0% of branches (751) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count. All 51 cover points hit | `make coverage` (inside `.ci/run`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst, no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +145.3 ps worst (between registers, the oldest-wait pick of a weight lane), +397.2 ps from the inputs, no failing endpoint, 524,524 cells, 373,936 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met: +244.6 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, with the tile before the pairwise VOQ key selection. Egress unit met: +125.3 ps worst, 39,833 cells. Crossbar met: +1,447.6 ps worst, 1,396,992 cells. Group table met: +889.9 ps worst, 20,413 cells. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
 | 480 MHz after layout: every net routed, no router DRC violation, no negative setup slack at the slow corner and no negative hold slack at the fast corner | met for the scheduler, the crossbar and the egress unit at the small build's size, each with every net routed, no router violation and no failing endpoint: egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). The five units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (11,966 cells, setup +853.7 ps, hold +46.7 ps), the admission unit with its free list and reference counts (17,452 cells, setup +643.5 ps, hold +30.7 ps), the queue manager (27,893 cells, setup +41.1 ps, hold +46.6 ps), the weight generator (53,323 cells, setup +39.2 ps, hold +23.2 ps, on its second run) and the cell buffer with the cell read (5,990 cells and 8 macros, setup +432.3 ps, hold +11.6 ps). The egress unit at the large build's 512-bit beat did not finish in two attempts (see Known issues). See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
 | formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list, the reference counts with merged service and flush decrements and scheduler booking, beside the proofs of ingress record readiness and of the weight lane's visit bound in all three builds. The queue order of the queue manager is bounded to depth 20 (see Known issues) | `make formal` |
@@ -152,24 +184,18 @@ switch (`from_empty`), which the targets do not judge.
 | `target_share124_large` (k = 10) | 10,500 slots | 22.1%, outside 10% | 38.9%, outside 10% |
 
 The small-build rows, `test-sched` and the coverage figures come from the
-two-core `.ci/run` of the current design (`doc/verification.rst`, CI run),
-in which every test passed. The large-build rows come from one run of every
-large case by the runner of `make test-top-large`, in which 57 of the 58
-cases passed and `target_share124_large` failed as listed. The four long
-share cases ran with the testbench before the last three register and error
-cases changed, which they do not use (`doc/verification.rst`, Large-build
-results). The large-build runs were made before the weight lane's in-flight
-mask was registered, a change proved equivalent by induction in all three
-builds (`formal/mv_weight_lane_equiv.sh`). The lossless cases at the reset
-settings (`target_lossless_paused_reset_large`, `target_lossless_reset_large`
-and their small twins) were run alone on the current design by the runners
-of `make test-top-large` and `make test-top`.
+two-core `.ci/run` of the release (`doc/verification.rst`, CI run), in
+which every test passed or failed as listed. The large-build rows come from
+the run of `make test-top-large` on the release RTL, with the testbench
+before the stronger model checks of the register settings, `STAT_CLEAR`,
+the ECC counts, the egress order and the fenced and flushed counters
+(`doc/verification.rst`, Large-build results).
+The large lossless cases at the reset settings were run alone on the same
+RTL by its runner.
 
-`dv/mutants/table.tsv` holds 60 deliberate test faults (one-line changes
+`dv/mutants/table.tsv` holds 62 deliberate test faults (one-line changes
 applied to a copy of the repository, never to the design). In that run
-they gave 46 killed, 12 proved equivalent (`dv/mutants/equivalent.tsv`: ten
-by a yosys `equiv_simple` proof of the whole unit, one by eqy and one by
-SymbiYosys) and the 2 survivors waived with a reason in
+they gave 47 killed, 13 proved equivalent (`dv/mutants/equivalent.tsv`: eleven by a yosys `equiv_simple` proof of the whole unit, one by eqy and one by SymbiYosys) and the 2 survivors waived with a reason in
 `dv/mutants/waivers.tsv`. `doc/verification.rst` (Checks against planted faults)
 lists further faults planted in scratch copies to show that the newer checks
 fail on the fault each is meant to catch.
@@ -177,12 +203,10 @@ fail on the fault each is meant to catch.
 ## Known issues
 
 - The requirement's aim of half an hour for CI is not met. The two-core
-  `.ci/run` of the current design (`taskset -c 0,1`, clean clone, empty
-  `HOME` and `TMPDIR`) passed in 50.9 minutes (5,932 CPU seconds) with a
-  layout on four of the other cores. The design before the weight lane's
-  registered in-flight mask took 61.4 minutes with the other six cores
-  oversubscribed. With the default jobs the CI service ran it in
-  927 s.
+  `.ci/run` of the release (`taskset -c 0,1`, clean clone, empty `HOME`
+  and `TMPDIR`) passed in 58.2 minutes (6,775 CPU seconds) beside a second
+  CI run on the other six cores, close to the budget of 60 minutes. The
+  same run on six cores took 26.4 minutes.
 - The 1:2:4 share target at k = 10 (`target_share124_large`) misses with a
   worst input error of 22.1%, so `RATE_CFG` resets to k = 12, where the
   target is met. The rate time constant of 1,024 slots at k = 10 is too
