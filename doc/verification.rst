@@ -2218,8 +2218,17 @@ in-flight mask was registered and the second on the current design:
    * - a layout on four cores for the first 37 minutes, then nothing
      - 3,054 s (50.9 minutes)
      - 5,932 s
+   * - a second ``.ci/run`` of the same design on cores 2 to 7 for the first
+       26 minutes, and formal proof searches (load average 4 to 12)
+     - 3,489 s (58.2 minutes)
+     - 6,775 s
 
-Both runs passed every lint, 68 small-build cases,
+The third run is of the release, with 71 small-build cases, the stronger
+model checks and the 62-row mutant table (47 killed, 13 proved equivalent,
+2 waived). It passed every check, with 100.0% of 2,086 lines and 751
+branches and 51 cover points, and the same commit passed ``.ci/run`` on
+cores 2 to 7 in 1,586 s (7,183 CPU seconds). The first two runs passed every
+lint, 68 small-build cases,
 ``unicast_short_large``, every unit bench, ``test-sched``, ``elab``,
 ``formal``, ``coverage`` (100.0% of lines and branches, 51 cover points)
 and ``mutants``, and every figure that the cases print was the same in
@@ -2230,11 +2239,11 @@ same tests, in which M61 landed on the wrong loop after the wait counter
 moved its line and was neither proved nor killed, failed in ``mutants``
 after 4,025 s.
 
-The current design therefore meets the budget of 60 minutes on two cores
-when the other cores carry no more than a layout. The design before it
-missed the budget by 1.4 minutes with the other cores oversubscribed. It misses the requirement's aim of
-half an hour. The small-build cases, the lint of the large build, the
-large model of ``test-top-large-short`` and the four proofs on
+The release therefore meets the budget of 60 minutes on two cores, by 1.8
+minutes, with a second CI run on the other cores. An earlier design missed
+it by 1.4 minutes with the other cores oversubscribed. Every run misses the
+requirement's aim of half an hour. The small-build cases, the lint of the
+large build, the large model of ``test-top-large-short`` and the proofs on
 ``mv_weight_gen`` are the largest parts.
 
 With the default jobs, the CI service ran ``.ci/run`` of the current
