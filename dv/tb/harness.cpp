@@ -392,13 +392,7 @@ void Env::step() {
         uint8_t head[kBeatBytes];
         get_bytes(cells.data[output], 0, head, kBeatBytes);
         model_.egress_first(output, payload_tag(head), decode_header(head));
-      }
-  if (on_crossbar_first && rst_n_)
-    for (int output = 0; output < kPorts; ++output)
-      if (get_bit(cells.valid, output) && get_bit(cells.first, output)) {
-        uint8_t header[kHeaderBytes];
-        get_bytes(cells.data[output], 0, header, kHeaderBytes);
-        on_crossbar_first(output, header, cycle_);
+        if (on_crossbar_first) on_crossbar_first(output, head, cycle_);
       }
   for (int output = 0; output < kPorts; ++output) sample_tx(output);
   sample_apb();
