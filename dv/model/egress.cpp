@@ -94,7 +94,8 @@ int Model::drr_choose(DrrState& state, const std::array<int, kClasses>& heads, c
 
 void Model::egress_presented(int output, uint64_t tag, int64_t present) {
   EgressOrder& order = egress_[output];
-  auto found = std::find_if(order.held.begin(), order.held.end(), [&](const EgressCell& cell) { return cell.tag == tag; });
+  auto by_tag = [&](const EgressCell& cell) { return cell.tag == tag; };
+  auto found = std::find_if(order.held.begin(), order.held.end(), by_tag);
 
   // A flush discards the buffer unseen, so cells that came before the end of the last flush are dropped. The turns
   // start at class 0 again and every deficit is lost with its queue.
@@ -130,7 +131,7 @@ void Model::egress_presented(int output, uint64_t tag, int64_t present) {
     order.since_flush = false;
     // a cell that came just after the return may have been kept, and the model does not know it
     order.blind = unsure;
-    found = std::find_if(order.held.begin(), order.held.end(), [&](const EgressCell& cell) { return cell.tag == tag; });
+    found = std::find_if(order.held.begin(), order.held.end(), by_tag);
   }
   if (found == order.held.end()) {
     ++egress_tally_.untracked;
@@ -298,8 +299,7 @@ void Model::egress_presented(int output, uint64_t tag, int64_t present) {
     if (settled.size() > kStateLimit) settled.clear();
     order.states = settled;
   }
-  order.held.erase(std::find_if(order.held.begin(), order.held.end(),
-                                [&](const EgressCell& cell) { return cell.tag == tag; }));
+  order.held.erase(found);
 
   // With the buffer empty every deficit is zero, and the round robin is known again but for the turns, which a
   // copy of changed tiers leaves undefined.
