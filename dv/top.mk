@@ -9,6 +9,7 @@ TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/t
 TOPDV_CPP += $(abspath dv/tb/scenarios_flush.cpp dv/tb/scenarios_flow.cpp dv/tb/scenarios_stats.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_errors.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_sched.cpp dv/tb/scenarios_regs.cpp)
+TOPDV_CPP += $(abspath dv/tb/scenarios_load.cpp)
 
 # The large model has no coverage counters, because its compile is the longest
 # of the run and its one case in make test adds little to the figures.

@@ -89,6 +89,7 @@ int main(int argc, char** argv) {
       {"apply_slot_start", scenario_apply_slot_start},
       {"clip_cells", scenario_clip_cells},
       {"stat_clear_traffic", scenario_stat_clear_traffic},
+      {"load_paths", scenario_load_paths},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

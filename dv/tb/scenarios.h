@@ -60,4 +60,6 @@ int scenario_stat_clear_traffic(Env& env, Options& options);
 int scenario_age_claim(Env& env, Options& options);
 int scenario_age_accept(Env& env, Options& options);
 
+int scenario_load_paths(Env& env, Options& options);
+
 }  // namespace mv
