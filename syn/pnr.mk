@@ -47,7 +47,7 @@ pnr-synth-tile:
 # A unit's synthesized netlist takes the place of its rtl in the switch, which
 # then runs one top-level case. The netlist also goes through reset in Icarus
 # from unknown flops and memories.
-# $(1) block, $(2) build, $(3) rtl and checker files replaced, $(4) case
+# $(1) block, $(2) build, $(3) rtl and checker files replaced, $(4) cases
 define PNR_GATE
 PNR_GATE_UNITS += $(1)
 GATE_NETLIST_$(1) = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
@@ -103,10 +103,12 @@ $(GATE_DIR)/egress/mv_egress_rtl.sv: rtl/egress/mv_egress.sv
 $(eval $(call PNR_GATE,egress,small,egress/mv_egress.sv egress/mv_egress_checker.sv,on_off_mixed_small))
 
 # The units of the input tile are mapped at the layout build with the tile's
-# own row 0, and every tile of the switch runs on the netlist. The case runs on
+# own row 0, and every tile of the switch runs on the netlist. The cases run on
 # the rtl of the same build first, so that a failing netlist is told apart from
-# a failing case.
-PNR_GATE_CASE = on_off_mixed_pnr
+# a failing case. The second case fills an input past its admission limits,
+# flushes an output under load and fences an input after memory errors, which
+# the first one at its light load never does.
+PNR_GATE_CASE = on_off_mixed_pnr load_paths_pnr
 
 .PHONY: pnr-gate-rtl
 pnr-gate-rtl: $(TOPDV_DIR)/pnr/Vmv_switch
