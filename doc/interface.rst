@@ -184,7 +184,13 @@ header is bytes 0 to 15 of the first beat.
      - 3
      - multicast: 1 when the destination is a group
    * - 0
-     - 7:4
+     - 4
+     - ECT: the cell's flow reacts to congestion marks
+   * - 0
+     - 5
+     - CE: congestion experienced
+   * - 0
+     - 7:6
      - reserved, zero
    * - 1
      - 7:0
@@ -219,7 +225,9 @@ hash 0x1234 has bytes 0 to 5 equal to 05 03 00 F0 34 12, and its check bytes
 are 0x47 and 0x04.
 
 The payload length is used only for deficit accounting at the egress. Every
-cell carries all 256 bytes, and every byte is transmitted unchanged.
+cell carries all 256 bytes, and every byte is transmitted unchanged, except
+that a marked copy leaves with CE set and its check bytes changed to match
+(Congestion marking). The ingress accepts ECT and CE in any combination.
 
 Receive
 -------
@@ -478,6 +486,104 @@ the first cycle in which a copy of changed ``CLASS_TIER`` values is in
 effect, or in either of the two cycles after it, may instead be ordered by
 the tiers before the copy.
 
+Congestion marking
+------------------
+
+A copy of a cell with ECT set can leave with CE set when it met congestion on
+its way through the core. The core sets CE only on copies that have ECT set
+and never clears it. Each copy of a multicast cell is marked on its own, so
+the copies of one cell can leave with different CE bits. A copy is marked at
+its input, when it leaves its queue, or at its output, when it is presented.
+Marking changes no admission, scheduling or ordering decision. With
+``MARK_ENABLE`` and ``EGRESS_MARK`` at their reset value of zero no copy is
+marked and every byte leaves as it arrived.
+
+Input-side mark
+~~~~~~~~~~~~~~~
+
+A copy of class c leaves its queue (i, j, c) in the dequeue cycle of the slot
+whose commit sends it, and the mark is decided in that cycle. Let L be the
+length of the queue in that cycle, counting the copy that leaves and every
+copy queued in the same slot (Destinations), and take the active values of
+class c: ``MIN = MARK_MIN[c]``, ``SPAN = min(MARK_SPAN[c], 12)``, ``PEXP =
+MARK_PEXP[c]`` and ``B = min(SPAN + PEXP, 16)``. When ``MARK_ENABLE[c]`` is
+set the copy is marked when any of these holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - condition
+   * - above the ramp
+     - ``L >= MIN + 2^SPAN``
+   * - in the ramp
+     - ``MIN <= L`` and ``L - MIN > r mod 2^B``, with r the random number of
+       output j in this slot
+   * - admission limit
+     - class c of input i was at its admission limit in the cycle before the
+       dequeue cycle
+
+Inside the ramp a copy is therefore marked with probability ``(L - MIN) /
+2^B``, which rises from 0 to nearly ``2^-PEXP`` across the 2^SPAN cells of
+the ramp. A class whose ``MARK_ENABLE`` bit is clear is never marked at its
+input.
+
+A lossless class is at its admission limit while ``xoff[i][c]`` is high. A
+lossy class is at its admission limit while ``use[c] - head[c] >=
+RESERVED_MIN[c]`` and ``64 x shared[c] >= F x 2^ALPHA[c]`` (Admission), so
+that its next cell would be dropped, judged on counts that hold every earlier
+admission but may leave out the frees of the last three cycles.
+
+Every input has one random generator with a 521-bit state ``X``. Bit k of the
+state after reset is bit (k mod 31) of 0x2B5C39E7. The state is the running
+window of the sequence ``a(n + 521) = a(n + 32) xor a(n)``, so that bit k of
+the state in slot s is ``a(521 x s + k)``, where slot 0 is the slot that
+starts in the first cycle after reset. The state advances by 521 positions
+at each slot start:
+
+``X'[k] = X[k] xor X[k + 32]`` for k < 489, and ``X'[k] = X[k] xor X'[k -
+489]`` for 489 <= k < 521.
+
+The random number of output j in slot s is bits 16j + 15 to 16j of the state
+in slot s, bit 16j the lowest. The polynomial x^521 + x^32 + 1 is primitive,
+so the sequence repeats only after 2^521 - 1 positions. The numbers of one
+output in two slots, and of two outputs in one slot, are sums of disjoint
+sets of sequence positions and therefore independent to within the
+sequence's own statistics. Every input starts from the same state. Two copies
+of one output never leave in the same slot, so inputs that share an output
+never draw the same number.
+
+A copy leaves its queue no earlier than L slots after it was queued
+(Queues and service), and its first beat is presented on ``tx_tvalid`` no
+earlier than S + 4 cycles after its dequeue cycle.
+
+Output-side mark
+~~~~~~~~~~~~~~~~
+
+An egress buffer holds a cell from the cycle after its last beat reaches the
+buffer up to and including the cycle in which its last beat is accepted on
+the transmit port, or in which it is discarded by a flush. A copy of class c
+whose first beat is first presented on ``tx_tvalid`` in cycle p is marked at
+its output when ``EGRESS_MARK`` is not zero and, in cycle p - 1, the buffer
+held at least ``EGRESS_MARK`` cells whose class tier is at or above the tier
+of class c, the copy itself included. The tiers and ``EGRESS_MARK`` are the
+active values of cycle p - 1. A zero ``EGRESS_MARK`` turns the output-side
+mark off, and a value above E never marks.
+
+Header rewrite
+~~~~~~~~~~~~~~
+
+A copy marked at its input, at its output or at both leaves with CE set when
+it arrived with ECT set and CE clear. Bit 5 of byte 0 is then set and the
+check bytes are changed by XOR with 0x9DCF (byte 14 with 0x9D and byte 15
+with 0xCF), which is the check of the same header with CE set. Over the
+fixed 14 bytes a one-bit change changes the check by the check with zero
+initial value of that change alone, so no check is recomputed. No other byte
+changes. A marked copy that arrived with ECT clear or with CE already set
+leaves unchanged. Each copy that leaves with CE set by the core counts once
+in the marked counter of its output and class (Statistics) in the cycle in
+which it counts as served.
+
 Registers
 ---------
 
@@ -661,6 +767,24 @@ the datapath uses. Reset sets both copies to the reset values.
      - RO
      - 0
      - [15:0] bits 47:32 latched by the last ``STAT_LOW`` read
+   * - 0x0E0
+     - ``MARK_ENABLE``
+     - shadow
+     - 0
+     - [7:0] class c is marked at its input
+   * - 0x0E4
+     - ``EGRESS_MARK``
+     - shadow
+     - 0
+     - [6:0] held cells of the copy's tier or above at which the egress
+       marks, 0 off
+   * - 0x180 + 4c
+     - ``MARK_CFG[c]``
+     - shadow
+     - 0x0004_0010
+     - [11:0] ``MARK_MIN[c]`` in cells, a value above 2C - 1 takes effect
+       as 2C - 1, [19:16] ``MARK_SPAN[c]``, a value above 12 takes effect as
+       12, [27:24] ``MARK_PEXP[c]``
    * - 0x100 + 4i
      - ``BUF_USED[i]``
      - RO
@@ -917,7 +1041,7 @@ reads form one value. A read of ``STAT_LOW`` holds ``pready`` low for at most
 64 cycles and returns every event that happened at least 16 slots before it.
 Writing 1 to ``CTRL.STAT_CLEAR`` sets every counter to zero. It reads 1 until
 the clear is done, at most 72 cycles after the write, and events during the
-clear may or may not be counted. The clear covers every set, 6 and 7 included,
+clear may or may not be counted. The clear covers every set, 6 to 8 included,
 but not ``ECC_CORRECTED``, ``ECC_FIRST``, ``FENCED`` or the upper half held in
 ``STAT_HIGH``. A write of 1 while a clear runs is accepted and either joins
 that clear or starts another one after it, and ``STAT_CLEAR`` reads 1 until
@@ -977,10 +1101,15 @@ sets every counter to zero without showing a clear in ``CTRL`` or ``STATUS``.
      - input
      - memory
      - double-bit errors found, one for each memory that finds one in a cycle
+   * - 8
+     - marked
+     - output
+     - class
+     - cells sent with CE set by the core
 
 Every event is counted, whatever the load. Every cell received counts exactly
 once, as accepted, as dropped or as malformed (Receive). A set number above
-7, a port of N or more or a memory above 2 reads as zero.
+8, a port of N or more or a memory above 2 reads as zero.
 
 Reset
 -----
@@ -1074,3 +1203,14 @@ Where requests meet
        presented
      - a cell presented in the first cycle of the new tiers or in the two
        cycles after it may be ordered by the old tiers
+   * - an apply of ``MARK_ENABLE`` or ``MARK_CFG`` while copies leave their
+       queues
+     - a copy that leaves in the slot of the copy or later is judged by the
+       new values, an earlier one by the old values
+   * - a copy marked at both its input and its output
+     - CE is set once and the copy counts once as marked
+   * - copies of one multicast cell leaving one input in one slot
+     - each copy is judged on its own queue length and on the random number
+       of its own output
+   * - a copy marked at its input and discarded by a flush at its egress
+     - nothing is sent and nothing counts as marked

@@ -20,6 +20,8 @@ if/mv_stats_if.sv
 if/mv_voq_enq_if.sv
 if/mv_weight_if.sv
 if/mv_xbar_if.sv
+if/mv_limit_if.sv
+if/mv_mark_rand_if.sv
 common/mv_fifo.sv
 common/mv_popcount.sv
 common/mv_ram_1r1w.sv

@@ -7,6 +7,9 @@ interface mv_cell_stream_if;
   port_mask_t last;
   data_t data[NumPorts];
 
-  modport xbar(output valid, output first, output last, output data);
-  modport egress(input valid, input first, input last, input data);
+  // input-side mark of the copy, with its first beat
+  port_mask_t mark;
+
+  modport xbar(output valid, output first, output last, output data, output mark);
+  modport egress(input valid, input first, input last, input data, input mark);
 endinterface

@@ -5,6 +5,9 @@ interface mv_read_if;
   logic valid;
   ptr_t ptr;
 
-  modport voq(output valid, output ptr);
-  modport reader(input valid, input ptr);
+  // input-side mark of each copy of that cell, by output
+  port_mask_t mark;
+
+  modport voq(output valid, output ptr, output mark);
+  modport reader(input valid, input ptr, input mark);
 endinterface

@@ -24,11 +24,22 @@ interface mv_stats_if;
   port_mask_t discarded;
   class_t discard_class[NumPorts];
 
+  // copies whose CE bit the egress set
+  port_mask_t marked;
+  class_t mark_class[NumPorts];
+
   modport ingress(output malformed);
   modport replicator(output accepted, output dropped, output in_class);
   modport voq(output flushed, output flush_class, output flush_count);
   modport admission(output buf_used, output lossless_drop);
-  modport egress(output served, output out_class, output discarded, output discard_class);
+  modport egress(
+      output served,
+      output out_class,
+      output discarded,
+      output discard_class,
+      output marked,
+      output mark_class
+  );
   modport csr(
       input malformed,
       input accepted,
@@ -42,6 +53,8 @@ interface mv_stats_if;
       input served,
       input out_class,
       input discarded,
-      input discard_class
+      input discard_class,
+      input marked,
+      input mark_class
   );
 endinterface

@@ -5,6 +5,9 @@ interface mv_xbar_if;
   port_mask_t in_valid;
   data_t in_data[NumPorts];
 
-  modport reader(output in_valid, output in_data);
-  modport xbar(input in_valid, input in_data);
+  // input-side marks by output, held with the cell's first beat
+  port_mask_t in_mark[NumPorts];
+
+  modport reader(output in_valid, output in_data, output in_mark);
+  modport xbar(input in_valid, input in_data, input in_mark);
 endinterface

@@ -67,6 +67,15 @@ package mv_pkg;
   localparam int AlphaBias = 6;
   localparam int CounterWidth = 48;
 
+  // congestion marking
+  localparam int MarkSpanWidth = 4;
+  localparam int MarkPexpWidth = 4;
+  localparam int MarkSpanMax = 12;
+  localparam int MarkRandWidth = 16;
+  localparam int MarkLfsrDegree = 521;
+  localparam int MarkLfsrTap = 32;
+  localparam int EgressMarkWidth = 7;
+
   // weights and arbiter keys
   localparam int WeightWidth = 14;
   localparam int LogIntWidth = 5;
@@ -138,6 +147,8 @@ package mv_pkg;
   typedef logic [NumMems-1:0] mem_mask_t;
   typedef logic [AlphaWidth-1:0] alpha_t;
   typedef logic [SbeCountWidth-1:0] sbe_count_t;
+  typedef logic [MarkRandWidth-1:0] mark_rand_t;
+  typedef logic [MarkLfsrDegree-1:0] mark_state_t;
 
   // cell header, byte k of the first beat is tdata[8k+7:8k]
   typedef struct packed {
@@ -149,7 +160,9 @@ package mv_pkg;
     logic [3:0] reserved_dest;  // byte 2 bits 7:4
     logic [3:0] dest_high;      // byte 2 bits 3:0
     logic [7:0] dest_low;       // byte 1
-    logic [3:0] reserved_flags; // byte 0 bits 7:4
+    logic [1:0] reserved_flags; // byte 0 bits 7:6
+    logic ce;                   // byte 0 bit 5
+    logic ect;                  // byte 0 bit 4
     logic multicast;            // byte 0 bit 3
     logic [2:0] cls;            // byte 0 bits 2:0
   } header_t;
@@ -158,6 +171,8 @@ package mv_pkg;
   localparam int CrcWidth = 16;
   localparam logic [CrcWidth-1:0] CrcPoly = 16'h1021;
   localparam logic [CrcWidth-1:0] CrcInit = 16'hFFFF;
+  // check change of setting byte 0 bit 5 over the fixed fourteen bytes
+  localparam logic [CrcWidth-1:0] CrcCeDelta = 16'h9DCF;
 
   typedef enum logic [1:0] {
     EnqAdmit = 2'd0,
@@ -179,6 +194,11 @@ package mv_pkg;
     logic [NumClasses-1:0][AlphaWidth-1:0] alpha;
     logic [NumClasses-1:0][LenWidth-1:0] headroom;
     logic [LenWidth-1:0] xon_hysteresis;
+    logic [NumClasses-1:0] mark_enable;
+    logic [NumClasses-1:0][LenWidth-1:0] mark_min;
+    logic [NumClasses-1:0][MarkSpanWidth-1:0] mark_span;
+    logic [NumClasses-1:0][MarkPexpWidth-1:0] mark_pexp;
+    logic [EgressMarkWidth-1:0] egress_mark;
   } cfg_t;
 
   // crc-16 over the fourteen leading header bytes, most significant bit first
@@ -194,6 +214,25 @@ package mv_pkg;
       end
     end
     return crc;
+  endfunction
+
+  // leap-forward step of the marking generator, a(n + 521) = a(n + 32) ^ a(n), by its own degree
+  function automatic mark_state_t mark_advance(input mark_state_t state);
+    mark_state_t next;
+    for (int k = 0; k < MarkLfsrDegree; k++) begin
+      if (k + MarkLfsrTap < MarkLfsrDegree) next[k] = state[k] ^ state[k+MarkLfsrTap];
+      else next[k] = state[k] ^ next[k+MarkLfsrTap-MarkLfsrDegree];
+    end
+    return next;
+  endfunction
+
+  // marking generator state after reset, bit k is bit (k mod 31) of the seed word
+  localparam logic [30:0] MarkSeedWord = 31'h2B5C_39E7;
+
+  function automatic mark_state_t mark_seed();
+    mark_state_t seed;
+    for (int k = 0; k < MarkLfsrDegree; k++) seed[k] = MarkSeedWord[k%31];
+    return seed;
   endfunction
 
   function automatic phase_t read_phase(input int beat);

@@ -40,6 +40,7 @@ module mv_input_tile
     // crossbar
     output logic  xbar_valid,
     output data_t xbar_data,
+    output port_mask_t xbar_mark,
 
     // memory errors, inject_valid already decoded for this input
     output sbe_count_t sbe_count    [NumMems],
@@ -92,6 +93,8 @@ module mv_input_tile
   mv_cbuf_if cbuf ();
   mv_read_if read ();
   mv_ecc_link_if ecc_link ();
+  mv_limit_if limit ();
+  mv_mark_rand_if mark_rand ();
 
   // inputs to the local bundles
   assign slot.slot_start = slot_start;
@@ -126,6 +129,7 @@ module mv_input_tile
 
   assign xbar_valid = xbar.in_valid[Row];
   assign xbar_data = xbar.in_data[Row];
+  assign xbar_mark = xbar.in_mark[Row];
 
   assign sbe_count = err.sbe_count[Row];
   assign dbe = err.dbe[Row];

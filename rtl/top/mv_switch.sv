@@ -97,6 +97,7 @@ module mv_switch
         .commit_bitmap     (sched.commit_bitmap[input_index]),
         .xbar_valid        (xbar.in_valid[input_index]),
         .xbar_data         (xbar.in_data[input_index]),
+        .xbar_mark         (xbar.in_mark[input_index]),
         .sbe_count         (err.sbe_count[input_index]),
         .dbe               (err.dbe[input_index]),
         .dbe_mem           (err.dbe_mem[input_index]),
