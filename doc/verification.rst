@@ -811,8 +811,10 @@ Aged heads
 
 ``age_claim`` and ``age_accept`` write ``AGE_LIMIT`` 150 (bound 230 slots)
 and keep the reset tiers. A busy input sends one class 6 cell per slot to
-its output throughout, after input 4 has taken that output with 200 class 7
-cells, so every slot that the output loses shows as a gap at its port. In
+its output for the whole test. Input 4 first takes that output with 200
+class 7 cells at line rate, which leaves the busy input with a queue of
+about 200 cells while the egress buffer holds no backlog, so every slot
+that the output loses shows as a gap at its port. In
 ``age_claim`` (busy input 5, output 0) a rate floor of 0x1000 and a ceiling
 exponent of 0 give every class 0 queue the same key, and inputs 1 and 2
 send a class 0 cell to output 0 in the same cycle, input 2 one more behind
@@ -895,100 +897,74 @@ requires. The first five are the corner cases of the requirements.
 .. list-table::
    :header-rows: 1
 
-   * - cover point
-     - place
+   * - cover point (place)
      - counted when
-   * - ``c_flush_partly_served``
-     - admission
+   * - ``c_flush_partly_served`` (admission)
      - a flush decrement reaches a cell that has had a service decrement
        since it was queued
-   * - ``c_one_cell_reserved``
-     - scheduler
+   * - ``c_one_cell_reserved`` (scheduler)
      - an engine takes its snapshot while a VOQ holds one cell, outside the
        commit of the slot, that an engine in flight has reserved
-   * - ``c_group_rewrite_waiting``
-     - harness
+   * - ``c_group_rewrite_waiting`` (harness)
      - a ``GROUP_DATA`` write completes while a copy of a multicast cell of
        the group, whose first beat came S + 4 cycles or more earlier, is
        known to be queued
-   * - ``c_fanout8_at_limit_xoff``
-     - admission
+   * - ``c_fanout8_at_limit_xoff`` (admission)
      - a cell admitted into the headroom while its class's ``xoff`` is high
        is queued with a reference count of 8
-   * - ``c_zero_rate_floor``
-     - weight
+   * - ``c_zero_rate_floor`` (weight)
      - a key is formed with a zero rate estimate and a non-zero
        ``RATE_FLOOR``
-   * - ``c_malformed_<kind>`` (8 points)
-     - harness
+   * - ``c_malformed_<kind>``, 8 points (harness)
      - the first beat of a malformed cell of that kind is accepted
-   * - ``c_single_beat_then_good``
-     - harness
+   * - ``c_single_beat_then_good`` (harness)
      - a good cell starts S cycles after the first beat of a one-beat frame
-   * - ``c_tx_stall_three``
-     - egress
+   * - ``c_tx_stall_three`` (egress)
      - a transmit beat waits three cycles or more for ``tx_tready``
-   * - ``c_drop_at_limit``
-     - admission
+   * - ``c_drop_at_limit`` (admission)
      - a lossy cell is dropped above its reserved minimum and its dynamic
        threshold
-   * - ``c_multicast_empty_set``
-     - replicator
+   * - ``c_multicast_empty_set`` (replicator)
      - a cell with two or more destinations, none in service in its enqueue
        slot, is released
-   * - ``c_reset_in_rx_cell``, ``c_reset_in_tx_cell``
-     - harness
+   * - ``c_reset_in_rx_cell``, ``c_reset_in_tx_cell`` (harness)
      - reset in a partly transferred receive or transmit cell
-   * - ``c_access_after_reset``, ``c_group_data_sweep_wait``
-     - registers
+   * - ``c_access_after_reset``, ``c_group_data_sweep_wait`` (registers)
      - ``psel`` high in the first cycle after reset, and a ``GROUP_DATA``
        access waiting for the sweep
-   * - ``c_enable_during_flush``
-     - harness
-     - an apply returns an output to service before its flush was seen to
-       end
-   * - ``c_flush_fenced_cells``
-     - VOQ
+   * - ``c_enable_during_flush`` (harness)
+     - an apply returns an output to service before its flush was seen to end
+   * - ``c_flush_fenced_cells`` (VOQ)
      - an output is flushed while a fenced input holds cells for it
-   * - ``c_flush_cell_half_sent``, ``c_flush_first_beat_held``
-     - egress
+   * - ``c_flush_cell_half_sent``, ``c_flush_first_beat_held`` (egress)
      - a flush starts with a cell presented and partly taken, or presented
        with its first beat not yet taken
-   * - ``c_disable_apply_phase<p>`` (8 points)
-     - harness
+   * - ``c_disable_apply_phase<p>``, 8 points (harness)
      - an apply that takes an output out of service completes in phase p
-   * - ``c_enqueue_output_left``, ``c_enqueue_output_joined``
-     - replicator
+   * - ``c_enqueue_output_left``, ``c_enqueue_output_joined`` (replicator)
      - a cell is enqueued in the first slot after a destination left or
        returned to service
-   * - ``c_xoff_rise``, ``c_xon_half_reserve``
-     - admission
+   * - ``c_xoff_rise``, ``c_xon_half_reserve`` (admission)
      - ``xoff`` rises, and falls on the half-reserve term of the XON point
        with the hysteresis margin not met
-   * - ``c_xoff_at_limit_checked``
-     - harness
+   * - ``c_xoff_at_limit_checked`` (harness)
      - the model checks ``xoff`` high with the class certainly at its limit
    * - ``c_fence_paused_and_running``, ``c_lossless_change_fenced``
-     - admission
-     - an input is fenced with one lossless class paused and another not,
-       and the active ``LOSSLESS`` marks change while it is fenced
-   * - ``c_headroom_charge``, ``c_headroom_full``
-     - admission
+       (admission)
+     - an input is fenced with one lossless class paused and another not, and
+       the active ``LOSSLESS`` marks change while it is fenced
+   * - ``c_headroom_charge``, ``c_headroom_full`` (admission)
      - a lossless cell is charged to the headroom, and a class has its whole
        ``HEADROOM`` charged
-   * - ``c_limit_alpha0``, ``c_limit_alpha15``
-     - admission
+   * - ``c_limit_alpha0``, ``c_limit_alpha15`` (admission)
      - a cell arrives at its class limit under ``ALPHA`` 0 or 15
    * - ``c_dbe_free_list``, ``c_dbe_refcount``, ``c_dbe_next_ptr``,
-       ``c_dbe_two_memories``
-     - admission
-     - an uncorrectable error is recorded in that memory, and two memories
-       of one input find one in the same cycle
-   * - ``c_refused_quantum``, ``c_refused_apply``
-     - registers
+       ``c_dbe_two_memories`` (admission)
+     - an uncorrectable error is recorded in that memory, and two memories of
+       one input find one in the same cycle
+   * - ``c_refused_quantum``, ``c_refused_apply`` (registers)
      - a ``DRR_QUANTUM`` write or an apply is refused with ``pslverr``
-   * - ``c_reset_flush_xoff``
-     - harness
+   * - ``c_reset_flush_xoff`` (harness)
      - reset while a flush runs and ``xoff`` is high
 
 Coverage
@@ -1574,7 +1550,8 @@ w = 8) unless it names another setting, and the lossless cases also set
      - ``make test-top-large`` (``ecc_single_large``,
        ``flush_fenced_large``, ``registers_shadow_large``,
        ``drr_apply_large``, ``apply_slot_start_large``,
-       ``stat_clear_traffic_large``), run alone with two jobs
+       ``stat_clear_traffic_large``), run alone with two jobs before the
+       pairwise VOQ key selection (Large-build results)
      - all passed. ``ecc_single_large``: six flips read and counted, three
        never read and not counted. ``flush_fenced_large``: ``BUF_USED`` of
        the fenced input 5 within bounds of 0 to 7.
@@ -1586,7 +1563,8 @@ w = 8) unless it names another setting, and the lossless cases also set
        ``stat_clear_traffic_large``: every counter after each of the three
        clears
    * - egress order in ``drr_traffic_small``
-     - ``make test-top`` (``drr_traffic_small``)
+     - ``make test-top`` (``drr_traffic_small``), run before the pairwise
+       VOQ key selection (Large-build results)
      - 26,307 tier checks, 4,320 round robin checks and 8,888 presentations
        not checked
    * - longest lag of one dropped arrival found by the search (event lag 37
@@ -1620,10 +1598,10 @@ runner (``dv/run_tests.py --builds large --timeout 5400 --only NAME`` on
 the model of ``make topdv-large``, with at most two workers).
 
 The six large cases with the stronger model checks and the egress-order
-counts of ``drr_traffic_small`` were run alone on the testbench with those
-checks, before it was merged with the pairwise VOQ key selection of the
-weight generator. That change is proved equal to the selection it replaced
-in the formal build (``doc/formal.rst``, VOQ key selection).
+counts of ``drr_traffic_small`` were run alone with the testbench that has
+those checks, on the RTL before the pairwise VOQ key selection of the
+weight generator. That selection is proved equal to the one it replaced in
+the formal build (``doc/formal.rst``, VOQ key selection).
 
 Not run
 ~~~~~~~
