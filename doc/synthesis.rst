@@ -96,12 +96,12 @@ synth-ram-check`` checks the views against a reference memory on the macro
 simulation models.
 
 The requirements lay a block of more than 40,000 cells out at a reduced
-size or unit by unit. The layout build (``MV_BUILD_PNR``, ``rtl/pnr.f``:
-4 ports of 256 bits, 64 buffer cells per input on one ``fakeram7_64x256``
-per beat bank, 8 egress cells, 16 groups) is the smallest useful build of
-the whole switch and still maps to 668,986 cells, and one input tile to
-124,348, above the roughly 60,000 cells that one layout run can take in the
-23 GB of the machine. The scheduler and the crossbar are therefore laid out
+size or unit by unit. The layout build (``MV_BUILD_PNR``, ``rtl/pnr.f``)
+has 4 ports of 256 bits, 64 buffer cells per input on one
+``fakeram7_64x256`` per beat bank, 8 egress cells and 16 groups. It is the
+smallest useful build of the whole switch and still maps to 668,986 cells,
+and one input tile to 124,348, above the roughly 60,000 cells that one
+layout run can take in the 23 GB of the machine. The scheduler and the crossbar are therefore laid out
 at the small build's size, the egress unit at the small build's 256-bit
 beat, and the input tile unit by unit in the layout build.
 

@@ -1059,8 +1059,8 @@ the end of the age and tier pipelines, which the language ignores. M42
 makes the ingress retirement readiness ``decided && mapped || ended &&
 drained``, which eqy cannot prove because ``retire_ready`` itself differs
 for free register values. It is proved by the ``prove`` task of
-``formal/mv_ingress.sby`` on the mutated copy: ``retire`` equals
-``retire_due`` and the readiness rule as the design writes it
+``formal/mv_ingress.sby`` on the mutated copy, which shows that ``retire``
+equals ``retire_due`` and the readiness rule as the design writes it
 (``a_retire_as_designed``) in every reachable state under the timing of the
 admission and lookup answers, so the copy retires in the same cycles.
 Only a lookup answered later than ``GroupLookupMaxLatency``, which the
