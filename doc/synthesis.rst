@@ -138,6 +138,34 @@ cycles). The tile units run ``on_off_mixed_pnr`` (the options of
 runs on the RTL first and which failed on the RTL with a replicator copy
 that dropped one copy of output 0 from multicast cells.
 
+Each gate-level target was run once, one at a time, on the shared machine
+with at most two build jobs. A target's time includes the Verilator build of
+the switch around the netlist, and for the scheduler and the crossbar also
+the synthesis of the netlist (``syn/pnr/run_pnr.sh <block> build/pnr/<block>
+synth``). The tile-unit targets found their netlists in place, and their
+largest process used 1.1 GB (``weight``) or less.
+
+=============================  ===================  =========================
+make target                    case wall / CPU (s)  target wall / CPU (s)
+=============================  ===================  =========================
+``pnr-gate-test-sched``        33.5 / 33.4          333 / 458
+``pnr-gate-test-xbar``         55.6 / 55.4          271 / 393
+``pnr-gate-egress``            21.0 / 7.5           280 / 210, both checks,
+                                                    0.8 GB
+``pnr-gate-reset-sched``                            11.6 / 11.4
+``pnr-gate-reset-xbar``                             19.8 / 19.4
+``pnr-gate-rtl``               13.2 / 4.3           290 / 116
+``pnr-gate-test-ingress``      9.8 / 5.8            342 / 219
+``pnr-gate-test-admission``    7.7 / 3.2            337 / 149
+``pnr-gate-test-voq``          9.4 / 7.2            325 / 160
+``pnr-gate-weight``            21.1 / 8.2
+``pnr-gate-cellread``          14.6 / 3.4
+``pnr-gate-reset-ingress``                          4.7 / 2.0
+``pnr-gate-reset-admission``                        7.5 / 2.6
+``pnr-gate-reset-voq``                              10.4 / 4.4
+``pnr-gate-reset-cellread``                         2.6 / 0.9
+=============================  ===================  =========================
+
 Scheduler
 ---------
 

@@ -1435,7 +1435,7 @@ w = 8) unless it names another setting, and the lossless cases also set
      - ``make test-top`` (``target_lossless_paused_reset_small``,
        ``target_lossless_reset_small``, ``flow_reaction_alpha6_small``),
        run alone by ``dv/run_tests.py --builds small --only`` with one
-       worker
+       worker (198, 80 and 123 CPU seconds)
      - ``target_lossless_paused_reset_small``: 24,051 lossless cells over
        10,000 slots, none lost, ``xoff`` rising 1,141 times and high on
        233,927 input slots, longest pause 12 cells, 65,024 of 77,364 flood
@@ -1451,32 +1451,35 @@ w = 8) unless it names another setting, and the lossless cases also set
      - 7,972 and 14,379 lossless cells, none lost, 63,154 and 35,043 flood
        cells dropped
    * - small build, equal shares (1/7 = 0.1429) within 5%, Bernoulli
-       arrivals, 2,000 warm-up slots at 0.3 then 0.17 cells per slot
+       arrivals, 2,000 warm-up slots at 0.3 then 0.17 cells per slot. In
+       every share row output 0 carried 10,000 cells in the 10,000 measured
+       slots, and every input was provably backlogged through the window
      - ``make test-top`` (``share7_small``)
      - met: 0.1381 to 0.1477, worst 3.4% (input 2), least provably queued
-       233 cells. From empty: backlogged from slot 470, 0.1392 to 0.1455,
-       worst 2.6% (input 1)
+       233 cells. The queues of this case and of ``share7_periodic_small``
+       reach the class limit of 464 cells between slots 7,100 and 7,510,
+       inside the window, and drop 924 and 1,018 cells in it, so the drop
+       backlogs order them for the rest of the window
    * - as above, periodic arrivals
      - ``make test-top`` (``share7_periodic_small``)
      - met: 0.1406 to 0.1459, worst 2.1% (input 6), least provably queued
-       245 cells. From empty: backlogged from slot 441, 0.1403 to 0.1489,
-       worst 4.2% (input 2)
+       245 cells
    * - as above without drops, 2,000 warm-up slots at 0.25 then 0.155
      - ``make test-top`` (``share7_nodrop_small``)
      - met: 0.1428 to 0.1429, no cell dropped, worst 0.0% (input 1), least
-       provably queued 102 cells. From empty: backlogged from slot 917,
-       0.1428 to 0.1429, worst 0.0% (input 5)
+       provably queued 102 cells. The keys tie and the rotating pointers
+       split the output exactly
    * - small build, 1:2:4 rates (groups 0.200, 0.267 and 0.533) within 10%
        at k = 10, 8,000 warm-up slots
      - ``make test-top`` (``share124_small``)
      - met: groups 0.209, 0.264 and 0.526, worst 6.8% (input 1), least
-       provably queued 365 cells. From empty: backlogged from slot 607,
-       groups 0.161, 0.251 and 0.588, worst 21.1% (input 7), outside 10%
+       provably queued 365 cells. The lightest group was dropping by slot
+       2,230, 5,770 slots before the window against the 4,096 required
    * - as above at k = 12, 21,000 warm-up slots
      - ``make test-top`` (``share124_k12_small``)
      - met: groups 0.198, 0.263 and 0.539, worst 3.4% (input 2), least
-       provably queued 375 cells. From empty: backlogged from slot 612,
-       groups 0.136, 0.256 and 0.608, worst 33.2% (input 1), outside 10%
+       provably queued 375 cells. The lightest group was dropping by slot
+       2,189, 18,811 slots before the window against the 16,384 required
    * - small-build directed cases
      - ``make test-top`` (``buffer_full_small``,
        ``reset_mid_traffic_small``, ``multicast_same_slot_small``)
@@ -1531,7 +1534,8 @@ w = 8) unless it names another setting, and the lossless cases also set
        settings
      - ``make test-top-large`` (``target_lossless_paused_reset_large``,
        ``target_lossless_reset_large``,
-       ``flow_reaction_max_reset_large``), run alone
+       ``flow_reaction_max_reset_large``), run alone (1,404, 765 and 1,003
+       CPU seconds)
      - ``target_lossless_paused_reset_large``: 47,889 lossless cells over
        10,000 slots, none lost, ``xoff`` rising 1,233 times and high on
        1,426,095 input slots, longest pause 12 cells, 271,341 of 301,665
@@ -1553,15 +1557,15 @@ w = 8) unless it names another setting, and the lossless cases also set
        ``stat_clear_traffic_large``), run alone with two jobs before the
        pairwise VOQ key selection (Large-build results)
      - all passed. ``ecc_single_large``: six flips read and counted, three
-       never read and not counted. ``flush_fenced_large``: ``BUF_USED`` of
-       the fenced input 5 within bounds of 0 to 7.
+       never read and not counted (296 CPU seconds). ``flush_fenced_large``:
+       ``BUF_USED`` of the fenced input 5 within bounds of 0 to 7 (374 s).
        ``registers_shadow_large``: fenced ``BUF_USED`` 9, 1 and 10 against
        0 to 27, 0 to 1 and 0 to 74, 15,452 round robin checks, 1,760
-       presentations not checked. ``drr_apply_large``: 331 round robin
-       checks, none left out. ``apply_slot_start_large``: ``pslverr`` of
-       every access as the register map gives it, and the shadow read-back.
-       ``stat_clear_traffic_large``: every counter after each of the three
-       clears
+       presentations not checked (277 s). ``drr_apply_large``: 331 round
+       robin checks, none left out (49 s). ``apply_slot_start_large``:
+       ``pslverr`` of every access as the register map gives it, and the
+       shadow read-back (37 s). ``stat_clear_traffic_large``: every counter
+       after each of the three clears (548 s)
    * - egress order in ``drr_traffic_small``
      - ``make test-top`` (``drr_traffic_small``), run before the pairwise
        VOQ key selection (Large-build results)
@@ -1626,5 +1630,6 @@ Not run
   counts of the exact-count ``xoff`` cases and the visit counts of the
   weight bench were not recorded on the release RTL, although every one of
   those cases passed in the runs above. Nor were the coverage figures per
-  unit that ``make coverage`` prints.
+  unit that ``make coverage`` prints, or the shares from an empty switch of
+  the small share cases.
 
