@@ -3,51 +3,27 @@ Formal verification
 
 The free list, the reference counts, the scheduler's booking, the ingress
 record readiness and the visit bound of the weight lanes are proved in full
-with SymbiYosys, and the admission unit's own properties are a bounded
-check. The queue order of the queue manager is described in Queue order. The proofs run on the formal
-build (``rtl/formal.f``: N = 4 ports, C = 16 cells per input, S = 8 cycles
-per slot, E = 8 egress cells, L = 3 engines), and the weight lane proof also
-in the small and large builds. Each unit is placed in a harness module in
-``formal/`` that drives its ports with free values, keeps them inside the
-link protocol of the microarchitecture, tracks the expected state itself,
-and starts the unit with one reset cycle.
+with SymbiYosys, the admission unit's own properties are a bounded check,
+and the queue order of the queue manager is described in Queue order. The
+proofs run on the formal build (``rtl/formal.f``: N = 4 ports, C = 16 cells
+per input, S = 8 cycles per slot, E = 8 egress cells, L = 3 engines), and
+the weight lane proof also in the small and large builds. Each unit is
+placed in a harness in ``formal/`` that drives its ports with free values
+inside the link protocol of the microarchitecture, tracks the expected state
+and starts the unit with one reset cycle. No harness injects memory errors.
 
-Yosys reads the sources through ``read_slang`` with ``MV_BUILD_FORMAL`` and
-``FORMAL`` defined, together with the bound checker of the unit. A checker
-states each property as an immediate assertion, which the proof takes, and
-as a concurrent assertion under ``ifndef SYNTHESIS``, which the Verilator
-testbenches run. ``rtl/sched/mv_sched_checker.sv`` and
-``rtl/voq/mv_voq_checker.sv`` are not read, because ``read_slang`` rejects
-their concurrent assertions outside that guard. A full proof is k-induction
-(``smtbmc`` with bitwuzla) over the harness assertions and strengthening
-invariants. An invariant on the unit's own state is a signal of its checker
-and also a concurrent assertion there, so the unit testbenches check it in
-simulation, and an invariant that relates the unit to the harness's model
-is asserted in the harness only. Invariants that read a memory word by word
-are built only where a memory holds at most 64 words, which is the formal
-build.
-
-=====================================================  ==================  =====================
-property                                               unit                method
-=====================================================  ==================  =====================
-every pointer is free or allocated, once, none lost    ``mv_free_list``    full proof
-every count equals the copies still queued less the    ``mv_refcount``     full proof
-decrements not yet applied, never falls below zero,
-and frees its cell once
-one cell per output and per input in a slot, no VOQ    ``mv_scheduler``    full proof
-or output booked past its cells or credits
-an ingress record is ready when it falls due           ``mv_ingress``      full proof
-a queue with a pending arrival is visited within the   ``mv_weight_lane``  full proof, three
-visit bound of the build                                                   builds
-the registered in-flight mask and refresh selection    ``mv_weight_lane``  equivalence proof
-equal the decoded ones
-the pairwise VOQ key selection equals the tree it      ``mv_weight_gen``   equivalence proof
-replaced
-admission answers, buffer use, return path and flow    ``mv_admission``    bounded, depth 48
-control
-cells of one output and class leave in the order they  ``mv_voq_mgr``      Queue order
-were queued
-=====================================================  ==================  =====================
+Yosys reads the sources and the unit's bound checker through ``read_slang``
+with ``MV_BUILD_FORMAL`` and ``FORMAL`` defined. A checker states each
+property as an immediate assertion for the proof and as a concurrent
+assertion under ``ifndef SYNTHESIS`` for the Verilator testbenches.
+``rtl/sched/mv_sched_checker.sv`` and ``rtl/voq/mv_voq_checker.sv`` are not
+read, because ``read_slang`` rejects their concurrent assertions outside
+that guard. A full proof is k-induction over the harness assertions and
+strengthening invariants. An invariant on the unit's own state is also a
+checker signal and concurrent assertion, so the unit testbenches check it,
+and one that relates the unit to the harness model is asserted in the
+harness only. Invariants that read a memory word by word are built only for
+memories of at most 64 words, as in the formal build.
 
 Free list
 ---------
@@ -55,306 +31,256 @@ Free list
 ``formal/mv_free_list_formal.sv`` checks ``mv_free_list`` alone, because a
 pointer re-enters allocation only after all C fresh pointers have been
 handed out, which takes 16 slots of the admission harness. The harness pops
-in any cycle in which ``available`` is high and pushes any pointer it holds
-in any cycle, with no memory errors, and keeps the set of free pointers,
-starting with all C. ``rtl/admission/mv_free_list_checker.sv`` keeps the
-same set from the pops and pushes it sees and is bound in every build.
+whenever ``available`` is high, pushes any pointer it holds and keeps the
+free set, starting with all C, as ``rtl/admission/mv_free_list_checker.sv``
+does in every build.
 
-* Exclusive ownership: every popped pointer is in the free set and every
-  pushed one is not (``a_pop_free``, ``a_push_held``).
-* No pointer lost: ``available`` is high exactly when the free set, less a
-  pop awaiting its answer, is not empty (``a_available``).
-* No false error: ``pop_single_error`` and ``pop_double_error`` stay low.
+* A popped pointer is free and a pushed one held (``a_pop_free``,
+  ``a_push_held``).
+* ``available`` is high exactly when the free set less a pending pop is not
+  empty (``a_available``).
+* ``pop_single_error`` and ``pop_double_error`` stay low.
 
-The invariants of the checker's ``g_queue`` block make the proof inductive.
-The queue holds the words from ``head_q`` up to ``level_q`` entries on, and
-the fresh boundary is ``fresh_q``, less one while a fresh pop awaits its
-answer. ``fresh_q`` and ``level_q`` are at most C, ``tail_q`` is ``head_q``
-plus ``level_q`` and no injection is armed (``ranges``, ``pointers``). A
-fresh answer carries ``fresh_q`` - 1, and a recycled answer comes only once
-``fresh_q`` is C and reads a clean word of a free pointer
-(``answer_state``, ``answer_pointer``). Every pointer at or above the fresh
-boundary is free (``fresh_free``). Every queued word is a clean code word of
-a free pointer below the boundary, no two queued words hold one pointer,
-and none holds the pointer of a recycled answer (``entry_clean``,
-``entry_free``, ``entry_unique``). The free set has exactly as many
-pointers as lie above the boundary, in the queue and in a recycled answer
-(``free_total``). The admission testbench checks these invariants in the
-formal build and switches them off after the first error injection.
+The checker's ``g_queue`` invariants make the proof inductive. The queue
+holds ``level_q`` words from ``head_q``, and the fresh boundary is
+``fresh_q``, less one while a fresh pop awaits its answer. ``fresh_q`` and
+``level_q`` are at most C, ``tail_q`` is ``head_q`` plus ``level_q`` and no
+injection is armed (``ranges``, ``pointers``). A fresh answer carries
+``fresh_q`` - 1, and a recycled one comes only once ``fresh_q`` is C and
+reads a clean word of a free pointer (``answer_state``, ``answer_pointer``).
+Every pointer at or above the boundary is free (``fresh_free``), and every
+queued word is a clean code word of a free pointer below it that no other
+queued word or recycled answer holds (``entry_clean``, ``entry_free``,
+``entry_unique``). The free set has exactly as many pointers as lie above
+the boundary, in the queue and in a recycled answer (``free_total``). The
+admission testbench checks these invariants in the formal build up to the
+first error injection. The cover task reaches all C fresh pointers, the
+first recycled pops (from cycle 19) and one free pointer left.
 
 Reference counts
 ----------------
 
 ``formal/mv_refcount_formal.sv`` checks ``mv_refcount`` alone and keeps the
-number of queued copies of every cell. ``rtl/admission/mv_refcount_checker.sv``
-keeps the expected count of every cell (the init count less every service
-and flush decrement issued, a flush that meets an init or a service
-decrement of its own cell applying after it). The harness issues ``init``
-in ``PhEnqueue`` for a cell with no copies whose last free has been seen,
-with a count of 1 to N, ``dec`` in ``PhDequeue`` for a cell with copies, by
-1 up to its copies, and ``flush`` at most once per slot in any phase for a
-cell with a copy left after a ``dec`` of the same cycle, counting an
-``init`` of the same cycle. There are no memory errors.
+queued copies of every cell, and ``rtl/admission/mv_refcount_checker.sv``
+keeps the expected count, the init count less every decrement issued, a
+flush that meets an init or service decrement of its own cell applying
+after it. The harness issues ``init`` in ``PhEnqueue`` with 1 to N for a
+cell with no copies whose last free has been seen, ``dec`` in ``PhDequeue``
+by 1 up to the copies of a cell, and ``flush`` at most once per slot in any
+phase for a cell with a copy left after a ``dec`` or ``init`` of the same
+cycle.
 
-* Freed exactly once: ``free_valid`` comes only for a cell whose last copy
-  has gone and whose free has not been seen (``a_free_after_last``,
-  ``a_free_expected``).
-* Never below zero: ``underflow`` stays low.
-* Merge: the hold never overflows, and a service and a flush decrement of
-  one cell in one cycle both apply (``cell_count``).
-* No cell lost: a cell whose last copy has gone has a decrement in flight or
-  its free in stage 3 (``cell_freeing``).
-* No false error: ``single_error`` and ``double_error`` stay low.
+* ``free_valid`` comes once per cell, after its last copy
+  (``a_free_after_last``, ``a_free_expected``).
+* ``underflow``, ``single_error`` and ``double_error`` stay low.
+* The hold never overflows, and merged decrements both apply (``cell_count``).
+* A cell without copies has a decrement or its free in flight
+  (``cell_freeing``).
 
-The checker's ``g_counts`` block folds the operations in stage 1, stage 2
-and the hold into the count that stage 3 or the RAM holds for each cell. The
-folded count of every counted cell equals its expected count
-(``cell_count``). The word of a counted cell is clean unless its init is
-still in stage 1, 2 or 3 (``cell_clean``). A cell is counted with a non-zero
-count or freeing with a zero count, never both, and a freeing cell has its
-last decrement in flight (``cell_state``, ``cell_freeing``). Every operation
-in flight is on a counted or freeing cell, every decrement is by at least 1,
-and no operation on a cell is ahead of its init (``flight_active``,
-``flight_amounts``, ``flight_order``). A free in stage 3 is the last
-operation in flight on its cell (``free_last``). The merge flags of stage 2
-match the writes ahead of it, the write two operations ahead and the RAM
-word agree, an operation that forwards nothing read the current word
-without error, and the last write is in the RAM (``stage2_hits``,
-``stage2_forward``, ``stage2_read``, ``stage1_read``, ``written1_word``).
-The harness adds that the checker's counts equal its copies, that no count
-or decrement in flight exceeds N, and that the hold is busy only in the
-cycle after ``PhEnqueue`` or ``PhDequeue``.
+The ``g_counts`` invariants fold stage 1, stage 2 and the hold into the
+count of stage 3 or the RAM, which equals the expected count of every
+counted cell (``cell_count``). A counted word is clean unless its init is in
+stage 1, 2 or 3 (``cell_clean``). A cell is counted with a non-zero count or
+freeing with a zero count and its last decrement in flight, never both
+(``cell_state``). Every operation in flight is on a counted or freeing cell,
+by 1 or more and behind its cell's init, and a free in stage 3 is the last
+one on its cell (``flight_active``, ``flight_amounts``, ``flight_order``,
+``free_last``). The stage-2 merge flags match the writes ahead of it, the
+write two operations ahead agrees with the RAM word, an operation that
+forwards nothing read the current word without error, and the last write is
+in the RAM (``stage2_hits``, ``stage2_forward``, ``stage2_read``,
+``stage1_read``, ``written1_word``). The harness adds that the checker's
+counts equal its copies, that no count or decrement in flight exceeds N, and
+that the hold is busy only in the cycle after ``PhEnqueue`` or
+``PhDequeue``. The cover task reaches a service and a flush decrement
+freeing one cell, a flush freeing alone, a partial decrement, a flush
+meeting its cell's init, and a cell freed, counted and freed again.
 
-A flush decrement can wait in the hold for two cycles in the large build,
-where a flush in the last phase of one slot and one in the first phase of
-the next meet the hold in turn. The invariants that would cover its free are
-built only for up to 64 cells per input, so in the large build no assertion
-checks that such a free comes. There ``a_free_once`` checks only that every
-free was expected, and a free that never came would show in the top-level
-cases as ``BUF_USED`` above zero after the drain.
+In the large build a flush in the last phase of a slot and one in the first
+phase of the next meet the hold in turn, so a flush decrement can wait there
+two cycles. The invariants that would cover its free are built only up to 64
+cells per input, so there ``a_free_once`` checks only that every free was
+expected, and a missing free would show in the top-level cases as
+``BUF_USED`` above zero after the drain.
 
 Admission
 ---------
 
-``formal/mv_admission_formal.sv`` holds every pointer that the unit grants
-until it is released or its count is decremented to zero. ``alloc.req`` comes
-at most once per S cycles in any class, and not in the first S cycles after
-reset, because the admission limits are registered and hold their reset
-value for three cycles (at the switch ports ``rx_tready`` stays low during
-the group-table sweep). ``refcnt.init`` and ``refcnt.release`` come in
-``PhEnqueue`` for a granted pointer without a count (init with a count of 1
-to N), ``refcnt.dec`` in ``PhDequeue`` by 1 up to the outstanding count,
-and ``refcnt.flush`` at most once per slot for a pointer with a count left,
-so it may meet a ``dec`` or an ``init``. ``RESERVED_MIN``, ``HEADROOM``,
-``ALPHA``, ``LOSSLESS`` and ``XON_HYST`` take any value during reset and
-hold it, and there are no memory errors.
+``formal/mv_admission_formal.sv`` holds every granted pointer until it is
+released or its count reaches zero. ``alloc.req`` comes at most once per S
+cycles in any class and not in the first S cycles after reset, because the
+registered limits hold their reset value for three cycles (at the switch
+ports ``rx_tready`` is low during the group-table sweep). ``refcnt.init``
+(1 to N) and ``refcnt.release`` come in ``PhEnqueue`` for a granted pointer
+without a count, ``refcnt.dec`` in ``PhDequeue`` by 1 up to the outstanding
+count, and ``refcnt.flush`` at most once per slot for a pointer with a count
+left, so it may meet a ``dec`` or an ``init``. ``RESERVED_MIN``,
+``HEADROOM``, ``ALPHA``, ``LOSSLESS`` and ``XON_HYST`` take any value in
+reset and hold it. The properties are a bounded check to depth 48 in ``make
+formal-deep``, and the free list and count properties are proved on the
+units alone.
 
-* Answer timing: ``rsp_valid`` comes exactly ``AllocLatency`` cycles after
-  every request and at no other time.
-* Exclusive ownership: a granted pointer is never one that the harness
-  holds.
-* Buffer use: ``buf_used`` is never below the held pointers and never above
-  them plus the requests in flight and the frees of the last S cycles.
-* No pointer lost: a request of a class whose reserved minimum is at least C
-  is granted whenever the held pointers plus the frees of the last 2S cycles
-  are fewer than C.
-* Return path: every pointer pushed to the free list was freed and not yet
-  pushed, and every freed pointer is pushed within 2S cycles.
-* No fence, and flow control: ``sched.fenced`` stays low, ``xoff`` is low
-  for every lossy class, and a lossless drop event comes only with a refused
-  answer.
-* Unit checker: conservation of cells over use, return path and free list,
-  free-list range, return-queue room, class RAM port conflict, count
-  underflow, one count operation per cycle, room in the flush hold, no push
-  when fenced, no push of a free pointer, and no pointer freed twice before
-  its push.
-
-These properties are a bounded check to depth 48 in ``make formal-deep``.
-Its free list and count properties are proved on the units alone.
+* ``rsp_valid`` comes exactly ``AllocLatency`` cycles after each request.
+* A granted pointer is never one that the harness holds.
+* ``buf_used`` lies between the held pointers and those plus the requests in
+  flight and the frees of the last S cycles.
+* A class reserving C or more is granted while the held pointers and the
+  frees of the last 2S cycles are fewer than C.
+* A pushed pointer was freed and not yet pushed, and a freed one is pushed
+  within 2S cycles.
+* ``sched.fenced`` and lossy ``xoff`` stay low, and a lossless drop event
+  comes only with a refused answer.
+* The unit checker's cell conservation, free-list range, return-queue and
+  flush-hold room, class RAM port, count underflow, one count operation per
+  cycle, no push when fenced or of a free pointer, and no pointer freed twice
+  before its push.
 
 Scheduler
 ---------
 
 ``formal/mv_sched_formal.sv`` keeps its own length for every VOQ and the
-cells held in every egress buffer, and
-``rtl/sched/mv_sched_booking_checker.sv`` holds the booking properties and
-their invariants and reads the matched outputs of each engine from
-``g_engine``. ``voq_len`` is the harness length, raised by a free enqueue in
-any cycle (up to C) and lowered in ``PhDequeue`` for every VOQ in the commit
-bitmaps. ``voq_key``, ``ext_cand``, ``fenced`` and ``out_enable`` are free,
-and ``credit_return`` is free for an output whose egress buffer holds a
-cell.
+cells of every egress buffer, and ``rtl/sched/mv_sched_booking_checker.sv``
+holds the booking properties and invariants, reading each engine's matched
+outputs from ``g_engine``. ``voq_len`` rises by a free enqueue in any cycle
+(up to C) and falls in ``PhDequeue`` for every VOQ in the commit bitmaps.
+``voq_key``, ``ext_cand``, ``fenced`` and ``out_enable`` are free, and so is
+``credit_return`` for an output whose egress buffer holds a cell.
 
-* One cell per output: no output is in the commit bitmaps of two inputs,
-  and ``src_valid[j]`` is high exactly when one input commits to output j
-  (``a_output_once``).
-* One cell per input: a commit bitmap holds the matched output and
-  extension candidates of the same input only (``a_input_once``).
-* No queue underrun: every VOQ in a commit bitmap holds a cell. The matched
-  VOQ is one that the committing engine reserved, and an extension VOQ holds
-  more cells than the other engines in flight reserve
-  (``a_commit_reserved``).
-* Credit: no cell is sent without a credit, and no egress buffer holds more
-  than E (``a_within_credit``).
-* Commit phase: commit bitmaps are empty outside ``PhCommit``.
+* No output is in two commit bitmaps, and ``src_valid[j]`` is high exactly
+  when one input commits to output j (``a_output_once``).
+* A commit bitmap holds its own input's match and extensions only
+  (``a_input_once``).
+* A matched VOQ was reserved by its engine, and an extension VOQ holds more
+  cells than the other engines in flight reserve (``a_commit_reserved``).
+* No cell is sent without a credit, and no egress buffer exceeds E
+  (``a_within_credit``).
+* Commit bitmaps are empty outside ``PhCommit``.
 
-``next_engine`` is below L, and an engine in flight is at step s + a x S,
-where s counts the cycles since the last snapshot (1 to S) and a is its age
-in slots, the oldest engine being idle in the snapshot cycle and the
-committing one (``engine_timing``). ``pend`` of every VOQ and ``pend_out``
-of every output equal the engines in flight that reserve them
-(``pend_exact``, ``pend_out_exact``). The outputs matched by an engine are
-its ``out_matched``, distinct and reserved by it, and its reserved outputs
-are in ``reserve_out`` (``engine_matches``). Every output's credit is at
-most E and at least its ``pend_out`` (``credit_cover``). In the harness,
-every length is at least ``pend`` plus, in ``PhDequeue``, the commit of the
-slot, the registered commit equals the harness copy (``length_cover``), and
-the egress occupancy plus the credit is E (``credit_match``). The
-k-induction depth of 8 covers the two arbiter stages between a grant request
-and its accept, so the arbiter registers need no invariant. The properties
-concern booking only and do not depend on the age rules.
+The invariants keep ``next_engine`` below L and each engine in flight at
+step s + a x S, s being the cycles since the last snapshot (1 to S) and a
+its age in slots, the oldest engine idle in the snapshot cycle and the
+committing one (``engine_timing``). They equate ``pend`` and ``pend_out``
+with the reservations in flight (``pend_exact``, ``pend_out_exact``), keep
+each engine's ``out_matched`` distinct and reserved by it and its reserved
+outputs in ``reserve_out`` (``engine_matches``), and hold each credit
+between ``pend_out`` and E (``credit_cover``). The harness adds that every
+length is at least ``pend`` plus, in ``PhDequeue``, the slot's commit, that
+the registered commit equals its copy (``length_cover``), and that egress
+occupancy plus credit is E (``credit_match``). The depth of 8 spans the two
+arbiter stages from grant request to accept, so the arbiters need no
+invariant, and no property depends on the age rules. The cover task reaches
+commits from cycle 28, fanout extension, every input committing, an output
+sent its last credit, and a snapshot that skips a VOQ whose one cell an
+engine in flight holds.
 
 Ingress
 -------
 
-A cell record in the ingress falls due seven cycles after the last beat of
-its cell is accepted (later for a cell of fewer than S beats), and the unit
-then retires it with no further check of its state.
-``formal/mv_ingress_formal.sv`` checks that the record is decided, mapped
-and drained by then (``a_ready_when_due``, also a concurrent assertion of
+A cell record falls due seven cycles after the last beat of its cell is
+accepted (later for a cell of fewer than S beats) and is then retired with
+no further check. ``formal/mv_ingress_formal.sv`` checks that it is decided,
+mapped and drained by then (``a_ready_when_due``, also in
 ``rtl/ingress/mv_ingress_checker.sv``, which is read). The AXI4-Stream
-inputs and ``sweep_done`` are free in every cycle, which covers every source
-because the unit samples them only on a transfer. ``slot.phase`` takes any
-value at reset and then steps once per cycle. ``alloc.rsp_valid`` comes
-exactly ``AllocLatency`` cycles after every request with any ``rsp_ok`` and
-``rsp_ptr``, and ``lookup.rsp_valid`` 1 to ``GroupLookupMaxLatency`` cycles
-after every request with any bitmap.
+inputs and ``sweep_done`` are free, which covers every source because the
+unit samples them only on a transfer. ``slot.phase`` is free at reset and
+then steps once per cycle. ``alloc.rsp_valid`` comes ``AllocLatency`` cycles
+after each request with any ``rsp_ok`` and ``rsp_ptr``, and
+``lookup.rsp_valid`` 1 to ``GroupLookupMaxLatency`` cycles after each
+request with any bitmap.
 
-* Lookup spacing: no lookup request while an earlier one is unanswered.
-* Ready when due: ``retire_due`` implies ``retire_ready``.
-* Retirement rule: ``retire`` equals ``retire_due`` and the four record
-  flags as the design writes them (``a_retire_as_designed``).
-* Answer models: the admission and lookup requests in flight match the
-  unit's wait state, and the age of a lookup in flight plus the wait of its
-  record is at least ``OpenWait`` (12).
-* Unit checker: room in the elastic buffer, no bank write in the read phase
-  of its beat, no record opened while busy, and every invariant of the
-  ``g_records`` block.
+* No lookup is requested while one is unanswered.
+* ``retire_due`` implies ``retire_ready``.
+* ``retire`` equals ``retire_due`` and the four record flags as the design
+  writes them (``a_retire_as_designed``).
+* The requests in flight match the wait state, and a lookup's age plus its
+  record's wait is at least ``OpenWait`` (12).
+* The unit checker's elastic buffer room, no bank write in its read phase,
+  no record opened while busy, and the ``g_records`` invariants.
 
-The assertion alone is not inductive, so the checker states what the unit
-keeps true between a cell's first beat and its retirement, for builds whose
-slot is eight cycles. Each invariant is a concurrent assertion there, so the
-unit testbench checks them in the small and formal builds (not in the large
-build), and the harness asserts each in immediate form. The current cell is
-the one of ``rx_tag_q``, and the previous cell the one before it.
+The ``g_records`` invariants of the checker hold for eight-cycle slots, so
+the unit testbench checks them in the small and formal builds only. The
+current cell is that of ``rx_tag_q``, the previous cell the one before.
 
-* Receive stages: ``start_hold_q`` counts the first S cycles of the current
-  cell, so the record opening, the header check, both admission stages and
-  the current record's wait (``start_hold_q`` + 6) are fixed by it, and the
-  beat, head and admission stages carry the current tag.
-* Record window: only the previous and the current record can be busy,
-  ``retire_tag_q`` points at the oldest busy one, and a busy previous record
-  has ended with a wait of at most ``start_hold_q`` - 2.
-* Decision and lookup: a busy record not yet decided or mapped is the
-  current one in the stage that will set the flag, or the record of the
-  lookup in flight, whose wait is at least 4.
-* Elastic order: the buffer holds beats of the previous cell and then of the
-  current one, each in beat order up to its final beat, the beat stage and
-  ``beat_index_q`` continue the last entry, and a record is drained exactly
-  when its final beat has left.
-* Drain schedule: counting one cycle per beat, one blocked cycle where the
-  head beat meets its bank's read phase, and the cycles until an undecided
-  cell is decided, the previous cell's final beat leaves within its wait,
-  and the current cell's last queued beat within ``EndWait`` (5) cycles and
-  within its wait once the cell has ended.
-* Stalls: in the first S cycles every cycle without a new beat shortens that
-  schedule unless the queue ran empty, a cell whose final beat is not beat
-  S-1 drains within ``EndWait`` - 1 cycles once its slot has passed, and a
-  schedule of exactly ``EndWait`` cycles ends in a phase in which the next
-  cell's first beat is not blocked.
+* ``start_hold_q`` fixes the receive stages and the wait (``start_hold_q`` + 6),
+  and the beat, head and admission stages carry the current tag.
+* Only the previous and current records are busy, ``retire_tag_q`` names the
+  oldest, and a busy previous one ended waiting ``start_hold_q`` - 2 or less.
+* An undecided or unmapped record is in its stage or lookup, waiting 4 or more.
+* The elastic buffer keeps cell and beat order, continued by ``beat_index_q``,
+  and drains a record with its final beat.
+* Counting a cycle per beat, one where the head beat meets its bank's read
+  phase and the cycles until an undecided cell is decided, the previous cell
+  drains within its wait and the current one within ``EndWait`` (5) cycles,
+  and within its wait once it has ended.
+* In the first S cycles a cycle without a new beat shortens that schedule
+  unless the queue ran empty, a final beat other than S-1 drains within
+  ``EndWait`` - 1 cycles after its slot, and a schedule of exactly
+  ``EndWait`` cycles ends in a phase that does not block the next first beat.
 
-With them k-induction to depth 8 proves every assertion of the harness. The
-cover statements reach a retirement of an admitted cell, a lookup answered
-in its last allowed cycle, and a retirement in the first cycle after the
-final beat was drained (step 16), so the delay has no spare cycle. With the
-retirement delay shortened by one cycle in a copy of the unit, both the
-bounded check and the proof failed at step 3 on the drain schedule
-(``a_current_drain``, ``a_early_drain``).
+With them k-induction to depth 8 proves every harness assertion. The cover
+task reaches the retirement of an admitted cell, a lookup answered in its
+last allowed cycle, and a retirement in the first cycle after the final beat
+was drained (step 16), so the delay has no spare cycle. A copy retiring one
+cycle earlier failed the bounded check and the proof at step 3 on the drain
+schedule (``a_current_drain``, ``a_early_drain``).
 
 Weight lane
 -----------
 
-``formal/mv_weight_formal.sv`` drives one ``mv_weight_lane`` with the lane
-size of the build (E = 32 queues in the formal build, 64 in the small and
-large builds) and its own slot timer. ``formal/mv_weight.sby`` reads the
-lane with ``MV_BUILD_FORMAL`` (task ``prove``), ``MV_BUILD_SMALL``
-(``prove_small``) and ``MV_BUILD_LARGE`` (``prove_large``). Arrivals come in
-``PhEnqueue`` only, with any class, bitmap and drop flag, and head changes
-are free in every cycle for any number of queues. The class lengths are held
-at zero and the configuration at fixed values, because the visit choice
-reads neither.
+``formal/mv_weight_formal.sv`` drives one ``mv_weight_lane`` (E = 32 queues
+in the formal build, 64 in the small and large builds) with its own slot
+timer, and ``formal/mv_weight.sby`` reads it with ``MV_BUILD_FORMAL`` (task
+``prove``), ``MV_BUILD_SMALL`` (``prove_small``) and ``MV_BUILD_LARGE``
+(``prove_large``). Arrivals come in ``PhEnqueue`` with any class, bitmap and
+drop flag, head changes are free for any queues, and the class lengths and
+configuration are held, because the visit choice reads neither.
+``rtl/weight/mv_weight_lag_checker.sv`` keeps for each queue the slot of the
+oldest arrival no visit has taken, unless it came while the state memory was
+being cleared, and under ``FORMAL`` for one queue picked by the solver. It
+is bound in the weight bench and these proofs but not in the top-level
+models (``rtl/checkers.f``), because it watches every queue in every cycle,
+and its plain concurrent assertions serve both.
 
-``rtl/weight/mv_weight_lag_checker.sv`` is bound to every lane in the weight
-bench and in these proofs, but not in the top-level models
-(``rtl/checkers.f``), because it watches every queue of every lane in every
-cycle. It keeps, for each queue, the slot of the oldest arrival that no
-visit has taken, unless that arrival came while the state memory was being
-cleared. Under ``FORMAL`` it does this for one queue whose index the solver
-picks and holds. Its assertions are plain concurrent assertions, which
-``read_slang`` accepts, so the proof and the testbench read the same lines.
+* An arrival reaches the lane only in ``PhEnqueue``.
+* A pending arrival is visited within floor(9/S) + ceil(E/(S-2)) - 1 slots.
+* Rotation progress holds from cycle 9 of the arrival's slot.
 
-* Arrival phase: an arrival reaches the lane only in ``PhEnqueue``.
-* Visit bound: a queue with a pending arrival is visited within
-  floor(9/S) + ceil(E/(S-2)) - 1 slots of the arrival's slot (6 in the
-  formal build, 11 in the small build, 33 in the large build).
-* Rotation progress: from cycle 9 of the arrival's slot on, the queue is
-  neither in flight nor without events, and its distance from the rotating
-  position plus the rotation cycles (phases 2 to S-1) since that cycle is at
-  most E-1.
+The visit bound is 6 slots in the formal build, 11 in the small build and 33
+in the large build. Rotation progress makes it inductive by keeping the
+queue neither in flight nor without events and its distance from the
+rotating position plus the rotation cycles (phases 2 to S-1) since then at
+most E-1. A visit made before the arrival is in flight for at most seven
+cycles after it, and then every rotation cycle visits a candidate from the
+rotating position up to the queue, so the distance falls by one at least,
+while phase 0 and a phase-1 visit of a head change leave the position in
+place. K-induction to depth 12 proves both assertions in each build, which
+shows that no lane is slower than the bound, not that one can be that slow
+(Verification, section Weight bench). A lane that also gave phase 2 to a
+waiting head change, leaving five rotation cycles a slot, failed the
+induction step of ``prove`` on rotation progress.
 
-Rotation progress is the invariant that makes the visit bound inductive. A
-visit made before the arrival is in flight for at most seven cycles after
-it, and from then on every rotation cycle visits a candidate at or after the
-rotating position and not past the queue, so the distance falls by one at
-least, while phase 0 and a phase-1 visit of a head change leave the position
-where it is. With it, k-induction to depth 12 proves both assertions in each
-build. The proof shows that no lane is slower than the bound, not that a
-lane can be that slow (Verification, section Weight bench). In a copy of
-the lane that also gives phase 2 to a waiting head change, leaving five
-rotation cycles a slot, the induction step of ``prove`` failed on the
-rotation progress assertion.
-
-The in-flight mask and the refresh selection are registers loaded one cycle
-ahead from the visit, the stages before the state write and the next
-refresh position, so the phase 1 choice starts from flops.
-``formal/mv_weight_lane_equiv.sh`` takes a reference lane from a given
-commit, one that decodes both from the stage registers and the refresh
-position, and pairs every equally named signal of the two lanes. Yosys
-``equiv_simple`` and ``equiv_induct`` prove every pair equal when all pairs
-were equal in the four cycles before, and a SymbiYosys bounded check of depth
-5 shows every pair equal from power-up in reset, with the flops without a
-reset starting at zero on both sides. Against the lane that decoded the
-mask, every equivalence cell of the paired and merged signals is proven
-(8,179 in the formal build, 13,924 in the small build and 13,991 in the
-large build), and every base case passes. A copy whose registered mask left
-out stage 6 failed the induction step of the formal build on 64 of them.
-The script is not part of ``make formal``, because it needs the reference
-commit. The lane checker asserts in every cycle that the mask equals the
-decode of stages 0 to 7 and the selection the decode of the refresh
-position.
+The in-flight mask and refresh selection are registers loaded one cycle
+ahead, so the phase 1 choice starts from flops.
+``formal/mv_weight_lane_equiv.sh`` pairs every equally named signal with a
+reference lane of a given commit that decodes both. Yosys ``equiv_simple``
+and ``equiv_induct`` prove every pair equal when all were equal in the four
+cycles before, and a SymbiYosys bounded check of depth 5 shows them equal
+from power-up in reset, with unreset flops at zero. Every equivalence cell
+is proven (8,179 in the formal build, 13,924 small, 13,991 large) with every
+base case, and a mask without stage 6 failed the formal induction step on
+64 of them. The lane checker also asserts the mask and selection against
+their decodes in every cycle.
 
 VOQ key selection
 -----------------
 
-The VOQ key of the weight generator compares every pair of class keys and
-lets the class lengths, which arrive late from the queue manager, gate only
-the selection. It replaced a tree of pairwise maxima over the keys of the
-non-empty classes. The whole ``mv_weight_gen`` of the formal build, with the
-rate decay, the logarithms and the state memory as the same black boxes on
-both sides, was proved equal to the generator with the tree by the yosys
-proof of the ``equiv`` method of ``dv/mutants/run.py`` (every one of 5,130
-equivalence cells proven, 308 s). The proof was run once from the command
-line and is not part of ``make formal``.
+The VOQ key of the weight generator compares every pair of class keys, and
+the class lengths, which arrive late from the queue manager, gate only the
+selection. It replaced a tree of pairwise maxima over the keys of the
+non-empty classes. The formal build's ``mv_weight_gen``, with the rate
+decay, logarithms and state memory as the same black boxes on both sides,
+was proved equal to the tree version by the ``equiv`` method of
+``dv/mutants/run.py`` (all 5,130 equivalence cells proven, 308 s).
 
 Queue order
 -----------
@@ -505,121 +431,71 @@ class served by a dequeue was bound without its sampled age bit, and the
 release's ``make formal`` passed ``mv_voq.sby bmc`` and ``cover`` inside
 ``.ci/run``.
 
-Targets and engines
+Targets and results
 -------------------
 
 ``make formal`` runs ``make formal-proofs``, the runs of ``FORMAL_RUNS``
-from ``formal/*.sby`` into ``build/formal``. A make of its own runs them
-``FORMAL_JOBS`` (2) at a time, longest first. It holds the full proofs,
-every ``cover`` task and the runs of Queue order, and is meant to finish
-within ten minutes on two cores. ``make formal-deep`` runs
-``FORMAL_DEEP_RUNS`` outside CI in the same way: the admission check at
-depth 48, the deep order check and the bounded checks of the units that also
-have a full proof. A run removes its old results before it starts, and both
-targets fail when any run does not report PASS, including a run that cannot
-start, is undecided or times out. A ``cover`` task fails when one of its
-cover statements is not reached within its depth.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - engine
-     - kind
-     - cases reached
-   * - ``mv_free_list.sby prove``, ``mv_refcount.sby prove``
-     - smtbmc bitwuzla
-     - full proof, k-induction to depth 2
-     - every reachable state
-   * - ``mv_sched.sby prove``, ``mv_ingress.sby prove``
-     - smtbmc bitwuzla
-     - full proof, k-induction to depth 8
-     - every reachable state
-   * - ``mv_weight.sby prove``, ``prove_small``, ``prove_large``
-     - smtbmc bitwuzla
-     - full proof, k-induction to depth 12
-     - every reachable state
-   * - ``mv_admission.sby bmc``
-     - smtbmc bitwuzla
-     - bounded, depth 48
-     - see Admission
-   * - ``mv_free_list.sby cover``
-     - smtbmc yices
-     - depth 23
-     - all C fresh pointers and the first recycled pops (from cycle 19),
-       down to one free pointer
-   * - ``mv_refcount.sby cover``
-     - smtbmc yices
-     - depth 40
-     - a service and a flush decrement of one cell that free it, a flush
-       that frees alone, a partial decrement, a flush meeting the init of
-       its cell, and a freed cell counted and freed again
-   * - ``mv_sched.sby cover``
-     - smtbmc yices
-     - depth 96
-     - commits from cycle 28, fanout extension, every input committing, an
-       output sent its last credit, and a snapshot that skips a VOQ whose
-       one cell an engine in flight holds
-   * - ``mv_admission.sby cover``, ``mv_ingress.sby cover``
-     - smtbmc yices
-     - depth 48 and 40
-     - see Admission and Ingress
-
-A depth of D covers the reset cycle and the D-1 cycles after it. The
-harnesses hold no assumptions, so the check that the assumptions can be met
-at every step (``--presat``) cannot fail there. The admission ``prove`` task
-(``abc pdr``) was undecided after 20 minutes with an earlier harness and is
-in neither target.
-
-Each full proof was also run on copies of the repository with one line of
-the design changed, and none of them passed: the free list reporting
-``available`` only with two recycled pointers left, the count merge without
-the flag of the write in stage 3, a flush that meets a service decrement
-issued at once instead of held, an extension candidate taken when the VOQ
-holds only reserved cells, a snapshot that ignores the commit of its own
-slot, and a request to an output whose credits its engines in flight
-already hold.
-
-Results
--------
+from ``formal/*.sby`` into ``build/formal``, ``FORMAL_JOBS`` (2) at a time
+in a make of its own, longest first. It holds the full proofs, every cover
+task and the runs of Queue order, and is meant to finish within ten minutes
+on two cores. ``make formal-deep`` runs ``FORMAL_DEEP_RUNS`` outside CI in
+the same way, which are the admission check at depth 48, the deep order
+check and the bounded checks of the units that also have a full proof. A
+run removes its old results first. Both targets fail when a run does not
+report PASS, also when it cannot start, is undecided or times out, and a
+cover task fails when a cover statement is not reached within its depth. A
+depth of D covers the reset cycle and the D-1 cycles after it. The
+harnesses hold no assumptions, so the ``--presat`` check cannot fail there.
+The admission ``prove`` task (``abc pdr``) was undecided after 20 minutes
+with an earlier harness and is in neither target.
 
 ``make formal`` passed inside the two-core ``.ci/run`` of the release
-(``doc/verification.rst``, CI run): every full proof, every run of Queue
-order and every cover task. Its run time as a whole was not measured on the
-current RTL. The tasks below were each run alone with ``sby`` on cores 2
-to 7 of a shared eight-core machine, at a load average of 9 to 20, one
-after the other, on the RTL and harness of the release. Processor time is
-the user and system time of the run and of every process it started, and
-every run reads and prepares the design in about 50 s before its engine
-starts.
+(``doc/verification.rst``, CI run), with every full proof, every run of
+Queue order and every cover task. Its run time as a whole was not measured
+on the current RTL. The times below are of each task run alone with ``sby``
+on cores 2 to 7 of a shared eight-core machine (load average 9 to 20), one
+after the other, on the release RTL and harness. Processor time is the user
+and system time of the run and its processes, and each run spends about
+50 s reading and preparing the design. The weight lane tasks and
+``mv_admission.sby cover`` were not timed alone on the current RTL, because
+the weight lane's registered in-flight mask and the admission unit's
+per-memory double-bit mask came after their timed runs.
 
-==============================  ==================================  =====  =========
-task                            result                              wall   processor
-==============================  ==================================  =====  =========
-``mv_sched.sby cover``          all 5 cover statements reached      150 s  76 s
-``mv_free_list.sby prove``      pass, k-induction to depth 2        69 s   38 s
-``mv_sched.sby prove``          pass, k-induction to depth 8        28 s   20 s
-``mv_refcount.sby prove``       pass, k-induction to depth 2        27 s   18 s
-``mv_ingress.sby prove``        pass, k-induction to depth 8        23 s   16 s
-``mv_ingress.sby cover``        all 3 cover statements reached      17 s   11 s
-``mv_refcount.sby cover``       all 6 cover statements reached      8 s    5 s
-``mv_free_list.sby cover``      both cover statements reached       6 s    4 s
-==============================  ==================================  =====  =========
+==============================  ===============  ===========================  =====  =========
+task                            engine           kind                         wall   processor
+==============================  ===============  ===========================  =====  =========
+``mv_free_list.sby prove``      smtbmc bitwuzla  k-induction, depth 2         69 s   38 s
+``mv_refcount.sby prove``       smtbmc bitwuzla  k-induction, depth 2         27 s   18 s
+``mv_sched.sby prove``          smtbmc bitwuzla  k-induction, depth 8         28 s   20 s
+``mv_ingress.sby prove``        smtbmc bitwuzla  k-induction, depth 8         23 s   16 s
+``mv_weight.sby prove``         smtbmc bitwuzla  k-induction, depth 12
+``mv_weight.sby prove_small``   smtbmc bitwuzla  k-induction, depth 12
+``mv_weight.sby prove_large``   smtbmc bitwuzla  k-induction, depth 12
+``mv_admission.sby bmc``        smtbmc bitwuzla  depth 48, ``formal-deep``
+``mv_free_list.sby cover``      smtbmc yices     depth 23, both reached       6 s    4 s
+``mv_refcount.sby cover``       smtbmc yices     depth 40, all 6 reached      8 s    5 s
+``mv_sched.sby cover``          smtbmc yices     depth 96, all 5 reached      150 s  76 s
+``mv_ingress.sby cover``        smtbmc yices     depth 40, all 3 reached      17 s   11 s
+``mv_admission.sby cover``      smtbmc yices     depth 48
+==============================  ===============  ===========================  =====  =========
 
-The weight lane tasks (``prove``, ``prove_small``, ``prove_large``) and
-``mv_admission.sby cover`` pass in ``make formal`` but were not timed alone
-on the current RTL, because the weight lane's registered in-flight mask and
-the admission unit's per-memory double-bit mask came after their timed runs.
+Each full proof was also run on copies of the repository with one design
+line changed, and none of them passed: the free list reporting ``available``
+only with two recycled pointers left, the count merge without the flag of
+the write in stage 3, a flush that meets a service decrement issued at once
+instead of held, an extension candidate taken when the VOQ holds only
+reserved cells, a snapshot that ignores the commit of its own slot, and a
+request to an output whose credits its engines in flight already hold.
 
 Not run
 -------
 
 * ``make formal-deep`` was not run on the current RTL. Its admission check
-  was last run on an earlier admission unit, and its bounded free list,
-  scheduler and ingress checks were last run before their full proofs, at
-  depths 23, 96 and 24. The bounded count check (depth 24) has not been run.
+  last ran on an earlier admission unit, and its bounded free list,
+  scheduler and ingress checks before their full proofs, at depths 23, 96
+  and 24. The bounded count check (depth 24) has not been run.
 * The equivalence proofs of the weight lane's registered mask and of the
   pairwise VOQ key selection are not part of ``make formal``.
 * In the large build no assertion checks that the free of a flush decrement
-  held for two cycles comes (Reference counts), and the ingress record
-  invariants are not checked by the large build's testbench.
+  held for two cycles comes (Reference counts), and the large build's
+  testbench does not check the ingress record invariants.
