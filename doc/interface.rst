@@ -599,7 +599,8 @@ register holds in the cycle in which ``penable`` rises, and a read of a
 write-only register returns zero without ``pslverr``.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
-back from it. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
+back from it. A field whose value takes effect clipped reads back as
+written, and only the active set holds the clipped value. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
 active set in the first cycle after the write completes in which a slot
 starts. ``CTRL.APPLY`` and ``STATUS[1]`` read 1 until the copy is made, and
 0 in a read whose ``penable`` rises in the slot-start cycle of the copy or
