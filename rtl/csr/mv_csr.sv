@@ -57,11 +57,14 @@ module mv_csr
   localparam addr_t AddrStatSelect = 12'h0D0;
   localparam addr_t AddrStatLow = 12'h0D4;
   localparam addr_t AddrStatHigh = 12'h0D8;
+  localparam addr_t AddrMarkEnable = 12'h0E0;
+  localparam addr_t AddrEgressMark = 12'h0E4;
   localparam addr_t AddrFenced = 12'h090;
   localparam addr_t AddrEccFirst = 12'h094;
   localparam addr_t AddrEccCorrected = 12'h098;
   localparam addr_t AddrErrInject = 12'h09C;
   localparam addr_t AddrBufUsed = 12'h100;
+  localparam addr_t AddrMarkCfg = 12'h180;
 
   localparam logic [31:0] IdValue = 32'h4D56_5130;
   localparam logic [31:0] BuildValue = {16'(CellsPerInput), 8'(SlotCycles), 8'(NumPorts)};
@@ -77,6 +80,13 @@ module mv_csr
   localparam field_t XonHystReset = 8;
   localparam alpha_t AlphaReset = alpha_t'(AlphaBias);
   localparam field_t HeadroomReset = field_t'(CellsPerInput / 64);
+  localparam field_t MarkMinReset = 16;
+  localparam logic [MarkSpanWidth-1:0] MarkSpanReset = 4;
+  localparam logic [MarkPexpWidth-1:0] MarkPexpReset = 0;
+
+  // MARK_CFG fields
+  localparam int MarkSpanLsb = 16;
+  localparam int MarkPexpLsb = 24;
 
   // control bits
   localparam int CtrlApply = 0;
@@ -101,6 +111,10 @@ module mv_csr
     return (32'(value) > MaxLen) ? len_t'(MaxLen) : len_t'(value);
   endfunction
 
+  function automatic logic [MarkSpanWidth-1:0] clip_span(input logic [MarkSpanWidth-1:0] value);
+    return (32'(value) > MarkSpanMax) ? MarkSpanWidth'(MarkSpanMax) : value;
+  endfunction
+
   // shadow set
   port_mask_t out_enable_q;
   logic [NumClasses-1:0][TierWidth-1:0] class_tier_q;
@@ -114,6 +128,11 @@ module mv_csr
   logic [NumClasses-1:0][AlphaWidth-1:0] alpha_q;
   field_t headroom_q[NumClasses];
   field_t xon_hysteresis_q;
+  logic [NumClasses-1:0] mark_enable_q;
+  logic [EgressMarkWidth-1:0] egress_mark_q;
+  field_t mark_min_q[NumClasses];
+  logic [MarkSpanWidth-1:0] mark_span_q[NumClasses];
+  logic [MarkPexpWidth-1:0] mark_pexp_q[NumClasses];
   cfg_t shadow;
   cfg_t active_q;
 
@@ -127,10 +146,15 @@ module mv_csr
     shadow.age_limit = age_limit_q;
     shadow.alpha = alpha_q;
     shadow.xon_hysteresis = clip_len(xon_hysteresis_q);
+    shadow.mark_enable = mark_enable_q;
+    shadow.egress_mark = egress_mark_q;
     for (int c = 0; c < NumClasses; c++) begin
       shadow.reserved_min[c] = clip_len(reserved_min_q[c]);
       shadow.drr_quantum[c] = drr_quantum_q[c];
       shadow.headroom[c] = clip_len(headroom_q[c]);
+      shadow.mark_min[c] = clip_len(mark_min_q[c]);
+      shadow.mark_span[c] = clip_span(mark_span_q[c]);
+      shadow.mark_pexp[c] = mark_pexp_q[c];
     end
   end
 
@@ -245,6 +269,8 @@ module mv_csr
       AddrAgeLimit: read_data = 32'(age_limit_q);
       AddrXonHyst: read_data = 32'(xon_hysteresis_q);
       AddrAlpha: read_data = 32'(alpha_q);
+      AddrMarkEnable: read_data = 32'(mark_enable_q);
+      AddrEgressMark: read_data = 32'(egress_mark_q);
       AddrStatSelect: read_data = 32'({stat_sub_q, 3'd0, stat_port_q, 4'd0, stat_set_q});
       AddrStatLow: read_only = 1'b1;
       AddrStatHigh: begin
@@ -290,6 +316,12 @@ module mv_csr
           end
           if (addr == AddrHeadroom + addr_t'(4 * c)) begin
             read_data = 32'(headroom_q[c]);
+            mapped = 1'b1;
+          end
+          if (addr == AddrMarkCfg + addr_t'(4 * c)) begin
+            read_data[FieldWidth-1:0] = mark_min_q[c];
+            read_data[MarkSpanLsb+:MarkSpanWidth] = mark_span_q[c];
+            read_data[MarkPexpLsb+:MarkPexpWidth] = mark_pexp_q[c];
             mapped = 1'b1;
           end
         end
@@ -416,10 +448,15 @@ module mv_csr
       age_limit_q <= AgeLimitReset;
       alpha_q <= {NumClasses{AlphaReset}};
       xon_hysteresis_q <= XonHystReset;
+      mark_enable_q <= '0;
+      egress_mark_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         reserved_min_q[c] <= ReservedMinReset;
         drr_quantum_q[c] <= QuantumReset;
         headroom_q[c] <= HeadroomReset;
+        mark_min_q[c] <= MarkMinReset;
+        mark_span_q[c] <= MarkSpanReset;
+        mark_pexp_q[c] <= MarkPexpReset;
       end
       int_enable_q <= '0;
       group_index_q <= '0;
@@ -439,6 +476,8 @@ module mv_csr
         AddrAgeLimit:   age_limit_q <= pwdata[AgeWidth-1:0];
         AddrXonHyst:    xon_hysteresis_q <= pwdata[FieldWidth-1:0];
         AddrAlpha:      alpha_q <= pwdata[NumClasses*AlphaWidth-1:0];
+        AddrMarkEnable: mark_enable_q <= pwdata[NumClasses-1:0];
+        AddrEgressMark: egress_mark_q <= pwdata[EgressMarkWidth-1:0];
         AddrIntEnable:  int_enable_q <= pwdata[IntBits-1:0];
         AddrGroupIndex: group_index_q <= pwdata[11:0];
         AddrStatSelect: begin
@@ -453,6 +492,11 @@ module mv_csr
             if (addr == AddrDrrQuantum + addr_t'(4 * c))
               drr_quantum_q[c] <= pwdata[QuantumWidth-1:0];
             if (addr == AddrHeadroom + addr_t'(4 * c)) headroom_q[c] <= pwdata[FieldWidth-1:0];
+            if (addr == AddrMarkCfg + addr_t'(4 * c)) begin
+              mark_min_q[c]  <= pwdata[FieldWidth-1:0];
+              mark_span_q[c] <= pwdata[MarkSpanLsb+:MarkSpanWidth];
+              mark_pexp_q[c] <= pwdata[MarkPexpLsb+:MarkPexpWidth];
+            end
           end
         end
       endcase
@@ -476,10 +520,15 @@ module mv_csr
       active_q.age_limit <= AgeLimitReset;
       active_q.alpha <= {NumClasses{AlphaReset}};
       active_q.xon_hysteresis <= clip_len(XonHystReset);
+      active_q.mark_enable <= '0;
+      active_q.egress_mark <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         active_q.reserved_min[c] <= clip_len(ReservedMinReset);
         active_q.drr_quantum[c] <= QuantumReset;
         active_q.headroom[c] <= clip_len(HeadroomReset);
+        active_q.mark_min[c] <= clip_len(MarkMinReset);
+        active_q.mark_span[c] <= clip_span(MarkSpanReset);
+        active_q.mark_pexp[c] <= MarkPexpReset;
       end
     end else begin
       if (apply_pending_q && slot_ending) begin
