@@ -24,6 +24,9 @@ module mv_csr
   localparam int InputSbeWidth = $clog2(NumMems * (2 ** SbeCountWidth - 1) + 1);
   localparam int SbeSumWidth = $clog2(NumPorts * (2 ** InputSbeWidth - 1) + 1);
   localparam int StatSetWidth = 4;
+  localparam int StatSets = 9;
+  localparam int StatCorrected = 6;
+  localparam int StatUncorrectable = 7;
   localparam int StatPortWidth = 5;
   localparam int StatSubWidth = 3;
   localparam int StatHighWidth = CounterWidth - 32;
@@ -213,8 +216,9 @@ module mv_csr
   assign stat_low = (addr == AddrStatLow);
 
   // sets 6 and 7 have one counter per memory
-  assign stat_selected = (32'(stat_set_q) < 8) && (32'(stat_port_q) < NumPorts) &&
-      ((32'(stat_set_q) < 6) || (32'(stat_sub_q) < NumMems));
+  assign stat_selected = (32'(stat_set_q) < StatSets) && (32'(stat_port_q) < NumPorts) &&
+      ((32'(stat_set_q) != StatCorrected && 32'(stat_set_q) != StatUncorrectable) ||
+       (32'(stat_sub_q) < NumMems));
 
   always_comb begin
     lossless_unreserved = 1'b0;
@@ -674,7 +678,7 @@ module mv_csr
       .clear_req (stat_clear_q),
       .clear_busy(stat_sweep_busy),
       .read_req  (stat_req_q),
-      .read_set  (stat_set_q[2:0]),
+      .read_set  (stat_set_q),
       .read_port (port_t'(stat_port_q)),
       .read_sub  (stat_sub_q),
       .read_valid(stat_valid),

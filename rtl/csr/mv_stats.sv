@@ -1,7 +1,7 @@
 module mv_stats
   import mv_pkg::*;
 #(
-    localparam int SetWidth = 3
+    localparam int SetWidth = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +19,7 @@ module mv_stats
 );
 
   // counter sets, the set field of STAT_SELECT
-  localparam int NumSets = 8;
+  localparam int NumSets = 9;
   localparam int SetAccepted = 0;
   localparam int SetDropped = 1;
   localparam int SetFlushed = 2;
@@ -28,6 +28,7 @@ module mv_stats
   localparam int SetDiscarded = 5;
   localparam int SetCorrected = 6;
   localparam int SetUncorrectable = 7;
+  localparam int SetMarked = 8;
 
   // drain round, one visit of every bank entry per Slots cycles
   localparam int Slots = 32;
@@ -50,10 +51,12 @@ module mv_stats
   port_mask_t malformed_q;
   port_mask_t served_q;
   port_mask_t discarded_q;
+  port_mask_t marked_q;
   class_t in_class_q[NumPorts];
   class_t flush_class_q[NumPorts];
   class_t out_class_q[NumPorts];
   class_t discard_class_q[NumPorts];
+  class_t mark_class_q[NumPorts];
   len_t flush_count_q[NumPorts];
   mem_mask_t dbe_mask_q[NumPorts];
   sbe_count_t sbe_q[NumPorts][NumMems];
@@ -66,6 +69,7 @@ module mv_stats
       malformed_q <= '0;
       served_q <= '0;
       discarded_q <= '0;
+      marked_q <= '0;
       for (int p = 0; p < NumPorts; p++) begin
         flush_count_q[p] <= '0;
         dbe_mask_q[p] <= '0;
@@ -78,6 +82,7 @@ module mv_stats
       malformed_q <= stats.malformed;
       served_q <= stats.served;
       discarded_q <= stats.discarded;
+      marked_q <= stats.marked;
       for (int p = 0; p < NumPorts; p++) begin
         flush_count_q[p] <= stats.flush_count[p];
         dbe_mask_q[p] <= dbe_mask[p];
@@ -92,6 +97,7 @@ module mv_stats
       flush_class_q[p] <= stats.flush_class[p];
       out_class_q[p] <= stats.out_class[p];
       discard_class_q[p] <= stats.discard_class[p];
+      mark_class_q[p] <= stats.mark_class[p];
     end
   end
 
@@ -101,6 +107,7 @@ module mv_stats
   logic [ClassEntries-1:0][LenWidth-1:0] flushed_inc;
   logic [ClassEntries-1:0] served_inc;
   logic [ClassEntries-1:0] discarded_inc;
+  logic [ClassEntries-1:0] marked_inc;
   logic [NumPorts-1:0] malformed_inc;
   logic [NumMems-1:0][NumPorts-1:0][SbeCountWidth-1:0] corrected_inc;
   logic [NumMems-1:0][NumPorts-1:0] uncorrectable_inc;
@@ -114,6 +121,7 @@ module mv_stats
             flush_count_q[p] : '0;
         served_inc[p*NumClasses+c] = served_q[p] && (out_class_q[p] == class_t'(c));
         discarded_inc[p*NumClasses+c] = discarded_q[p] && (discard_class_q[p] == class_t'(c));
+        marked_inc[p*NumClasses+c] = marked_q[p] && (mark_class_q[p] == class_t'(c));
       end
       malformed_inc[p] = malformed_q[p];
       for (int m = 0; m < NumMems; m++) begin
@@ -258,6 +266,22 @@ module mv_stats
         .write_entry(pointer2_q),
         .write_data (bank_data[SetDiscarded][b])
     );
+
+    mv_stats_bank #(
+        .Entries (Slots),
+        .Slots   (Slots),
+        .IncWidth(1)
+    ) u_marked (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .inc        (marked_inc[b*Slots+:Slots]),
+        .visit      (visit_q),
+        .visit_entry(pointer_q),
+        .zero_sum   (zero1_q),
+        .write_valid(valid2_q),
+        .write_entry(pointer2_q),
+        .write_data (bank_data[SetMarked][b])
+    );
   end
 
   mv_stats_bank #(
@@ -317,6 +341,7 @@ module mv_stats
     assign bank_data[SetFlushed][b] = '0;
     assign bank_data[SetServed][b] = '0;
     assign bank_data[SetDiscarded][b] = '0;
+    assign bank_data[SetMarked][b] = '0;
   end
   for (genvar b = 1; b < MaxBanks; b++) begin : g_malformed_spare
     assign bank_data[SetMalformed][b] = '0;
