@@ -8,6 +8,7 @@ module mv_csr_checker
     input logic [11:0] paddr,
     input logic pready,
     input logic pslverr,
+    input logic [MarkSpanWidth-1:0] pwdata_mark_span,
     input logic pwdata_apply,
     input logic slot_ending,
     input logic apply_pending_q,
@@ -32,6 +33,7 @@ module mv_csr_checker
   localparam logic [11:0] AddrGroupData = 12'h084;
   localparam logic [11:0] AddrStatLow = 12'h0D4;
   localparam logic [11:0] AddrCtrl = 12'h010;
+  localparam logic [11:0] AddrMarkCfg = 12'h180;
   localparam int StatReadLimit = 64;
 
   logic access;
@@ -135,6 +137,32 @@ module mv_csr_checker
   ))
   else $error("csr: apply did not copy the shadow set");
 
+  // mark ramp width
+  logic shadow_span_clipped;
+  logic active_span_clipped;
+
+  always_comb begin
+    shadow_span_clipped = 1'b1;
+    active_span_clipped = 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (32'(shadow.mark_span[c]) > MarkSpanMax) shadow_span_clipped = 1'b0;
+      if (32'(active_q.mark_span[c]) > MarkSpanMax) active_span_clipped = 1'b0;
+    end
+  end
+
+  a_mark_span_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_span_clipped)
+  else $error("csr: shadow mark span above %0d", MarkSpanMax);
+
+  a_mark_span_active :
+  assert property (@(posedge clk) disable iff (!rst_n) active_span_clipped)
+  else $error("csr: active mark span above %0d", MarkSpanMax);
+
+  c_mark_span_write_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write && paddr >= AddrMarkCfg && paddr < AddrMarkCfg + 12'(4 * NumClasses) &&
+      32'(pwdata_mark_span) > MarkSpanMax);
+
   a_active_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(apply_pending_q && slot_ending) |=> $stable(
@@ -201,6 +229,7 @@ bind mv_csr mv_csr_checker u_csr_checker (
     .paddr              (paddr),
     .pready             (pready),
     .pslverr            (pslverr),
+    .pwdata_mark_span   (pwdata[MarkSpanLsb+:MarkSpanWidth]),
     .pwdata_apply       (pwdata[0]),
     .slot_ending        (slot_ending),
     .apply_pending_q    (apply_pending_q),

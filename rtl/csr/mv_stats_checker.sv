@@ -1,4 +1,6 @@
-module mv_stats_checker #(
+module mv_stats_checker
+  import mv_pkg::*;
+#(
     parameter int Slots = 32
 ) (
     input logic clk,
@@ -8,7 +10,11 @@ module mv_stats_checker #(
     input logic read_pending_q,
     input logic read_valid,
     input logic clear_req,
-    input logic clear_busy
+    input logic clear_busy,
+    input port_mask_t served,
+    input class_t out_class[NumPorts],
+    input port_mask_t marked,
+    input class_t mark_class[NumPorts]
 );
 
   // a read is answered within one round plus the write stage
@@ -42,6 +48,20 @@ module mv_stats_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) clear_wait_q <= ClearLimit)
   else $error("stats: clear still running after %0d cycles", ClearLimit);
 
+  // a marked copy counts as served in the same cycle
+  logic marked_unserved;
+
+  always_comb begin
+    marked_unserved = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (marked[p] && !(served[p] && mark_class[p] == out_class[p])) marked_unserved = 1'b1;
+    end
+  end
+
+  a_marked_served :
+  assert property (@(posedge clk) disable iff (!rst_n) !marked_unserved)
+  else $error("stats: marked copy without a served copy of its output and class");
+
 endmodule
 
 bind mv_stats mv_stats_checker #(
@@ -54,5 +74,9 @@ bind mv_stats mv_stats_checker #(
     .read_pending_q(read_pending_q),
     .read_valid    (read_valid),
     .clear_req     (clear_req),
-    .clear_busy    (clear_busy)
+    .clear_busy    (clear_busy),
+    .served        (stats.served),
+    .out_class     (stats.out_class),
+    .marked        (stats.marked),
+    .mark_class    (stats.mark_class)
 );
