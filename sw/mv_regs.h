@@ -59,7 +59,10 @@
 #define MV_STAT_SELECT_ADDR     0x0D0u
 #define MV_STAT_LOW_ADDR        0x0D4u
 #define MV_STAT_HIGH_ADDR       0x0D8u
+#define MV_MARK_ENABLE_ADDR     0x0E0u
+#define MV_EGRESS_MARK_ADDR     0x0E4u
 #define MV_BUF_USED_ADDR(i)     (0x100u + 4u * (i))
+#define MV_MARK_CFG_ADDR(c)     (0x180u + 4u * (c))
 
 /* ID */
 #define MV_ID_RESET             0x4D565130u
@@ -230,6 +233,7 @@
 #define MV_STAT_DISCARDED       5u
 #define MV_STAT_CORRECTED       6u
 #define MV_STAT_UNCORRECTABLE   7u
+#define MV_STAT_MARKED          8u
 #define MV_STAT_COUNTER_BITS    48u
 
 /* memory numbers in ECC_FIRST, ERR_INJECT and counter sets 6 and 7 */
@@ -240,5 +244,23 @@
 /* BUF_USED[i] */
 #define MV_BUF_USED_MASK        0x0000FFFFu
 #define MV_BUF_USED_RESET       0x00000000u
+
+/* MARK_ENABLE, input-side mark per class */
+#define MV_MARK_ENABLE_MASK     0x000000FFu
+#define MV_MARK_ENABLE_RESET    0x00000000u
+
+/* EGRESS_MARK, held cells of the copy's tier or above, 0 off */
+#define MV_EGRESS_MARK_MASK     0x0000007Fu
+#define MV_EGRESS_MARK_RESET    0x00000000u
+
+/* MARK_CFG[c], MIN above 2C - 1 takes effect as 2C - 1, SPAN above 12 as 12 */
+#define MV_MARK_CFG_MIN_SHIFT   0u
+#define MV_MARK_CFG_MIN_MASK    0x00000FFFu
+#define MV_MARK_CFG_SPAN_SHIFT  16u
+#define MV_MARK_CFG_SPAN_MASK   0x000F0000u
+#define MV_MARK_CFG_PEXP_SHIFT  24u
+#define MV_MARK_CFG_PEXP_MASK   0x0F000000u
+#define MV_MARK_CFG_SPAN_MAX    12u
+#define MV_MARK_CFG_RESET       0x00040010u
 
 #endif
