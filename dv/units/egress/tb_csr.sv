@@ -18,6 +18,13 @@ module tb_csr;
   localparam logic [11:0] AddrStatSelect = 12'h0D0;
   localparam logic [11:0] AddrStatLow = 12'h0D4;
   localparam logic [11:0] AddrStatHigh = 12'h0D8;
+  localparam logic [11:0] AddrMarkEnable = 12'h0E0;
+  localparam logic [11:0] AddrEgressMark = 12'h0E4;
+  localparam logic [11:0] AddrBufUsed = 12'h100;
+  localparam logic [11:0] AddrMarkCfg = 12'h180;
+  localparam logic [31:0] MarkCfgReset = 32'h0004_0010;
+  localparam logic [31:0] MarkCfgMask = 32'h0F0F_0FFF;
+  localparam int MarkSpanLimit = 12;
   localparam int StatReadLimit = 64;
   localparam int StatAgeSlots = 16;
 
@@ -160,6 +167,7 @@ module tb_csr;
     stats.lossless_drop = '0;
     stats.served = '0;
     stats.discarded = '0;
+    stats.marked = '0;
     flush.done = '0;
     for (int i = 0; i < NumPorts; i++) begin
       err.dbe_mem[i] = '0;
@@ -169,6 +177,7 @@ module tb_csr;
       stats.flush_class[i] = '0;
       stats.flush_count[i] = '0;
       stats.discard_class[i] = '0;
+      stats.mark_class[i] = '0;
     end
   endtask
 
@@ -189,7 +198,7 @@ module tb_csr;
     TrafficOneFlush
   } traffic_e;
 
-  localparam int NumSets = 8;
+  localparam int NumSets = 9;
   localparam int OnePort = 1;
   localparam int OneClass = 3;
   localparam int OneEntry = OnePort * NumClasses + OneClass;
@@ -214,6 +223,9 @@ module tb_csr;
         stats.out_class[p] = class_t'($urandom);
         stats.discarded[p] = full || ($urandom_range(0, 3) == 0);
         stats.discard_class[p] = class_t'($urandom);
+        // a marked copy is a served copy of the same class
+        stats.marked[p] = stats.served[p] && (full || ($urandom_range(0, 2) == 0));
+        stats.mark_class[p] = stats.out_class[p];
         for (int m = 0; m < NumMems; m++) begin
           err.sbe_count[p][m] = full ?
               '1 : (($urandom_range(0, 3) == 0) ? sbe_count_t'($urandom) : '0);
@@ -261,6 +273,7 @@ module tb_csr;
         if (stats.malformed[p]) tally[3][p][0]++;
         if (stats.served[p]) tally[4][p][stats.out_class[p]]++;
         if (stats.discarded[p]) tally[5][p][stats.discard_class[p]]++;
+        if (stats.marked[p]) tally[8][p][stats.mark_class[p]]++;
         for (int m = 0; m < NumMems; m++) begin
           tally[6][p][m] += err.sbe_count[p][m];
           corrected_tally += err.sbe_count[p][m];
@@ -405,7 +418,10 @@ module tb_csr;
     add(AddrStatSelect, Rw, 0, 32'h0007_1F0F);
     add(AddrStatLow, Ro, 0, '0);
     add(AddrStatHigh, Ro, 0, '0);
-    for (int i = 0; i < BuildN; i++) add(12'h100 + 12'(4 * i), Ro, 0, '0);
+    add(AddrMarkEnable, Shadow, 0, 32'hFF);
+    add(AddrEgressMark, Shadow, 0, 32'h7F);
+    for (int i = 0; i < BuildN; i++) add(AddrBufUsed + 12'(4 * i), Ro, 0, '0);
+    for (int c = 0; c < 8; c++) add(AddrMarkCfg + 12'(4 * c), Shadow, MarkCfgReset, MarkCfgMask);
   endfunction
 
   // expected active set from register values
@@ -420,12 +436,20 @@ module tb_csr;
     logic [31:0] reserved[8];
     logic [31:0] quantum[8];
     logic [31:0] headroom[8];
+    logic [31:0] mark_enable;
+    logic [31:0] egress_mark;
+    logic [31:0] mark_cfg[8];
   } reg_values_t;
 
+  // cell-count fields above 2C - 1 take effect as 2C - 1
   function automatic len_t clip(logic [31:0] value);
     int limit;
-    limit = (1 << LenWidth) - 1;
+    limit = 2 * BuildC - 1;
     return (value > limit) ? len_t'(limit) : len_t'(value);
+  endfunction
+
+  function automatic logic [3:0] clip_span(logic [3:0] value);
+    return (value > MarkSpanLimit) ? 4'(MarkSpanLimit) : value;
   endfunction
 
   function automatic cfg_t expected_cfg(reg_values_t values);
@@ -437,6 +461,9 @@ module tb_csr;
       want.reserved_min[c] = clip(values.reserved[c]);
       want.headroom[c] = clip(values.headroom[c]);
       want.alpha[c] = values.alpha[4*c+:4];
+      want.mark_min[c] = clip(32'(values.mark_cfg[c][11:0]));
+      want.mark_span[c] = clip_span(values.mark_cfg[c][19:16]);
+      want.mark_pexp[c] = values.mark_cfg[c][27:24];
     end
     want.lossless = values.lossless[7:0];
     want.rate_shift = values.rate[3:0];
@@ -444,6 +471,8 @@ module tb_csr;
     want.rate_floor = values.rate[31:16];
     want.age_limit = values.age[15:0];
     want.xon_hysteresis = clip(values.xon);
+    want.mark_enable = values.mark_enable[7:0];
+    want.egress_mark = values.egress_mark[6:0];
     return want;
   endfunction
 
@@ -460,7 +489,10 @@ module tb_csr;
       values.reserved[c] = BuildC / 64;
       values.quantum[c]  = 256;
       values.headroom[c] = BuildC / 64;
+      values.mark_cfg[c] = MarkCfgReset;
     end
+    values.mark_enable = 0;
+    values.egress_mark = 0;
     return values;
   endfunction
 
@@ -476,7 +508,10 @@ module tb_csr;
       expect_write(AddrReservedMin + 12'(4 * c), values.reserved[c], 0);
       expect_write(AddrDrrQuantum + 12'(4 * c), values.quantum[c], 0);
       expect_write(12'h0A0 + 12'(4 * c), values.headroom[c], 0);
+      expect_write(AddrMarkCfg + 12'(4 * c), values.mark_cfg[c], 0);
     end
+    expect_write(AddrMarkEnable, values.mark_enable, 0);
+    expect_write(AddrEgressMark, values.egress_mark, 0);
   endtask
 
   // active set changes only in a cycle that starts a slot
@@ -493,6 +528,19 @@ module tb_csr;
       end
     end
     active_q <= cfg.active;
+  end
+
+  // falling edges with pready high and the slot phase in them
+  longint fall_count = 0;
+  longint ready_falls[$];
+  int ready_phases[$];
+
+  always @(negedge clk) begin
+    fall_count++;
+    if (pready) begin
+      ready_falls.push_back(fall_count);
+      ready_phases.push_back(int'(slot.phase));
+    end
   end
 
   // reference of the reserve rule: shadow and active marks, the pending apply,
@@ -586,7 +634,7 @@ module tb_csr;
 
   function automatic int subs_of(int set);
     if (set == 3) return 1;
-    if (set >= 6) return NumMems;
+    if (set == 6 || set == 7) return NumMems;
     return NumClasses;
   endfunction
 
@@ -679,13 +727,18 @@ module tb_csr;
           12'h0C8,
           12'h0CC,
           12'h0DC,
+          12'h0E8,
           12'h0FC,
+          12'h1A0,
+          12'h1FC,
+          12'h0E2,
+          12'h182,
           12'hFFC,
           12'h001,
           12'h022,
           12'h0D2
       };
-      if (BuildN < 32) holes.push_back(12'h100 + 12'(4 * BuildN));
+      if (BuildN < 32) holes.push_back(AddrBufUsed + 12'(4 * BuildN));
       foreach (holes[k]) begin
         expect_read(holes[k], 0, 1);
         expect_write(holes[k], 32'hFFFF_FFFF, 1);
@@ -742,7 +795,13 @@ module tb_csr;
         values.reserved[c] = (c == 0) ? 32'hFFF : $urandom_range(1, 32'hFFF);
         values.quantum[c]  = $urandom_range(1, 32'hFFF);
         values.headroom[c] = (c == 1) ? 32'hFFF : $urandom & 32'hFFF;
+        values.mark_cfg[c] = $urandom & MarkCfgMask;
       end
+      // one class with both mark fields above their limits, one just inside
+      values.mark_cfg[2] = 32'h0F0F_0FFF;
+      values.mark_cfg[3] = (32'(MarkSpanLimit) << 16) | (2 * BuildC - 1);
+      values.mark_enable = $urandom & 32'hFF;
+      values.egress_mark = $urandom & 32'h7F;
       write_values(values);
       expect_write(AddrCtrl, 1, 0);
       done_cycle = cycle;
@@ -920,6 +979,98 @@ module tb_csr;
       if (cfg.active !== expected_cfg(values)) fail("active set after the reserve rule test");
     end
 
+    // mark registers written at every offset from an accepted apply, copied by
+    // it only when the write's pready comes before the slot start of the copy
+    begin
+      bit covered[3][int];
+      int copied_count;
+      int left_count;
+      copied_count = 0;
+      left_count   = 0;
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int start = 0; start < BuildS; start++) begin
+          for (int gap = 0; gap < BuildS + 2; gap++) begin
+            reg_values_t next;
+            logic [11:0] addr;
+            logic [31:0] value;
+            int c;
+            longint copy_fall;
+            longint offset;
+            bit copied;
+
+            next = values;
+            c = $urandom_range(0, 7);
+            do begin
+              unique case (kind)
+                0: next.mark_enable = $urandom & 32'hFF;
+                1: next.egress_mark = $urandom & 32'h7F;
+                default: next.mark_cfg[c] = $urandom & MarkCfgMask;
+              endcase
+            end while (expected_cfg(
+                next
+            ) === expected_cfg(
+                values
+            ));
+            unique case (kind)
+              0: begin
+                addr  = AddrMarkEnable;
+                value = next.mark_enable;
+              end
+              1: begin
+                addr  = AddrEgressMark;
+                value = next.egress_mark;
+              end
+              default: begin
+                addr  = AddrMarkCfg + 12'(4 * c);
+                value = next.mark_cfg[c];
+              end
+            endcase
+
+            @(negedge clk);
+            ready_falls.delete();
+            ready_phases.delete();
+            while (slot.phase != phase_t'(start)) @(negedge clk);
+            expect_write(AddrCtrl, 1, 0);
+            repeat (gap) @(negedge clk);
+            expect_write(addr, value | ~MarkCfgMask, 0);
+            repeat (2 * BuildS + 2) @(negedge clk);
+            if (ready_falls.size() != 2) begin
+              fail($sformatf("%0d accesses seen for an apply and a write", ready_falls.size()));
+              continue;
+            end
+
+            copy_fall = ready_falls[0] + BuildS - ready_phases[0];
+            offset = ready_falls[1] - copy_fall;
+            copied = offset < 0;
+            covered[kind][int'(offset)] = 1'b1;
+            if (copied) copied_count++;
+            else left_count++;
+            if (cfg.active !== expected_cfg(copied ? next : values))
+              fail($sformatf(
+                   "write %03h %08h at offset %0d from the copy: active set %s the write",
+                   addr,
+                   value,
+                   offset,
+                   copied ? "without" : "with"
+                   ));
+            expect_read(addr, value, 0);
+
+            expect_write(AddrCtrl, 1, 0);
+            repeat (2 * BuildS) @(negedge clk);
+            if (cfg.active !== expected_cfg(next))
+              fail("mark registers not copied by the next apply");
+            values = next;
+          end
+        end
+        for (int offset = -1; offset <= 1; offset++) begin
+          if (!covered[kind].exists(offset))
+            fail($sformatf("mark write kind %0d never met offset %0d", kind, offset));
+        end
+      end
+      $display("[tb_csr] mark apply timing: %0d writes copied, %0d left for the next apply",
+               copied_count, left_count);
+    end
+
     // group table waits for the sweep, then writes and reads
     begin
       int waits;
@@ -962,7 +1113,7 @@ module tb_csr;
         used[i] = $urandom_range(0, BuildC);
         stats.buf_used[i] = len_t'(used[i]);
       end
-      for (int i = 0; i < NumPorts; i++) expect_read(12'h100 + 12'(4 * i), used[i], 0);
+      for (int i = 0; i < NumPorts; i++) expect_read(AddrBufUsed + 12'(4 * i), used[i], 0);
       flushing = port_mask_t'({$urandom, $urandom}) | port_mask_t'(1);
       flush.flushing = flushing;
       expect_read(AddrFlushBusy, 32'(flushing), 0);
@@ -1134,7 +1285,7 @@ module tb_csr;
       int sub;
       longint unsigned floor;
       longint unsigned got;
-      set   = $urandom_range(0, 7);
+      set   = $urandom_range(0, NumSets - 1);
       port  = $urandom_range(0, NumPorts - 1);
       sub   = $urandom_range(0, subs_of(set) - 1);
       floor = tally[set][port][sub];
@@ -1157,7 +1308,7 @@ module tb_csr;
     begin
       int bad_selects[$];
       bad_selects = '{
-          select_value(8, 0, 0),
+          select_value(9, 0, 0),
           select_value(15, 1, 1),
           select_value(6, 0, 3),
           select_value(7, 1, 7)
@@ -1165,6 +1316,7 @@ module tb_csr;
       if (BuildN < 32) begin
         bad_selects.push_back(select_value(0, BuildN, 0));
         bad_selects.push_back(select_value(3, 31, 0));
+        bad_selects.push_back(select_value(8, BuildN, 2));
       end
       foreach (bad_selects[k]) begin
         expect_write(AddrStatSelect, bad_selects[k], 0);
@@ -1325,7 +1477,8 @@ module tb_csr;
         fail("ID read in the first cycle after reset");
       // the group-table stand-in sweeps again, and BUF_USED follows the testbench's inputs
       foreach (regs[k]) begin
-        if (regs[k].addr != AddrStatus && regs[k].addr < 12'h100)
+        if (regs[k].addr != AddrStatus &&
+            !(regs[k].addr >= AddrBufUsed && regs[k].addr < AddrBufUsed + 12'(4 * BuildN)))
           expect_read(regs[k].addr, regs[k].reset, 0);
       end
       check_counters("after a reset");
