@@ -12,6 +12,7 @@ ADMISSION_SOURCES := \
   rtl/if/mv_err_if.sv \
   rtl/if/mv_sched_if.sv \
   rtl/if/mv_stats_if.sv \
+  rtl/if/mv_limit_if.sv \
   rtl/common/mv_ram_1r1w.sv \
   rtl/common/mv_secded_enc.sv \
   rtl/common/mv_secded_dec.sv \
@@ -46,7 +47,7 @@ test-admission: admission-models | coverage-data
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
 	    grep -q '^PASS' $(ADMISSION_DIR)/$$build.$$seed.log \
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
-	    grep -E 'answers|headroom admits' $(ADMISSION_DIR)/$$build.$$seed.log; \
+	    grep -E 'answers|headroom admits|limit bits' $(ADMISSION_DIR)/$$build.$$seed.log; \
 	  done; \
 	done
 

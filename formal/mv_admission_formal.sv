@@ -48,6 +48,7 @@ module mv_admission_formal
   mv_err_if err ();
   mv_sched_if sched ();
   mv_stats_if stats ();
+  mv_limit_if limit ();
   logic [NumClasses-1:0] xoff;
 
   assign slot.phase = phase_q;
@@ -108,6 +109,7 @@ module mv_admission_formal
       .err     (err),
       .sched   (sched),
       .stats   (stats),
+      .limit   (limit),
       .xoff    (xoff)
   );
 

@@ -13,6 +13,7 @@ module mv_admission
     mv_err_if.admission err,
     mv_sched_if.admission sched,
     mv_stats_if.admission stats,
+    mv_limit_if.admission limit,
     output logic [NumClasses-1:0] xoff
 );
 
@@ -136,6 +137,20 @@ module mv_admission
   logic [NumClasses-1:0] touch_1_q;
   logic [NumClasses-1:0] touch_2_q;
   logic [NumClasses-1:0] xon_settled;
+
+  // admission limit of the lossy classes, for the input-side mark
+  logic late_net;
+  class_t late_class;
+  logic late_shared;
+  logic [NumClasses-1:0] lossy_reached;
+  logic net_1_q;
+  logic net_2_q;
+  class_t net_class_1_q;
+  class_t net_class_2_q;
+  logic [NumClasses-1:0] lossy_q;
+  logic [NumClasses-1:0] at_limit_q;
+  logic filled_a_q;
+  logic filled_b_q;
 
   logic dbe_q;
   mem_id_t dbe_mem_q;
@@ -440,6 +455,57 @@ module mv_admission
       touch_2_q <= touch_1_q;
     end
   end
+
+  // The lossy limit is judged on the stage b counts, as xoff is, with the net charge of the
+  // admission of this cycle or of the two before it added. Stage b holds neither of the last
+  // two, and requests are SlotCycles apart, so at most one of the three is missing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      net_1_q <= 1'b0;
+      net_2_q <= 1'b0;
+      net_class_1_q <= '0;
+      net_class_2_q <= '0;
+    end else begin
+      net_1_q <= charge_net;
+      net_2_q <= net_1_q;
+      net_class_1_q <= alloc.req_class;
+      net_class_2_q <= net_class_1_q;
+    end
+  end
+
+  assign late_net = charge_net || net_1_q || net_2_q;
+  assign late_class = charge_net ? alloc.req_class : net_1_q ? net_class_1_q : net_class_2_q;
+  assign late_shared = late_net && !below_b_q[late_class];
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic own;
+      own = late_net && (late_class == class_t'(c));
+      if (own && below_b_q[c]) lossy_reached[c] = !below_next_b_q[c] && !room[c];
+      else if (own) lossy_reached[c] = !room_own_next[c];
+      else if (late_shared) lossy_reached[c] = !below_b_q[c] && !room_pool_next[c];
+      else lossy_reached[c] = !below_b_q[c] && !room[c];
+    end
+  end
+
+  // The limit bits show the limit of the cycle before, which is xoff for a lossless class. The
+  // stages hold their reset values, an empty pool, for two cycles after reset, so the lossy
+  // limit waits for them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filled_a_q <= 1'b0;
+      filled_b_q <= 1'b0;
+      lossy_q <= '0;
+      at_limit_q <= '0;
+    end else begin
+      filled_a_q <= 1'b1;
+      filled_b_q <= filled_a_q;
+      lossy_q <= filled_b_q ? ~lossless_b_q & lossy_reached : '0;
+      at_limit_q <= xoff_q | lossy_q;
+    end
+  end
+
+  assign limit.at_limit = at_limit_q;
 
   assign stats.buf_used[Index] = used_q;
   assign stats.lossless_drop[Index] = lossless_drop_q;

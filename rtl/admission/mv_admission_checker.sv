@@ -41,6 +41,7 @@ module mv_admission_checker
 
     input logic [NumClasses-1:0] lossless,
     input logic [NumClasses-1:0] xoff,
+    input logic [NumClasses-1:0] limit_bits,
 
     input logic admit,
     input class_t req_class,
@@ -74,9 +75,34 @@ module mv_admission_checker
     end
   end
 
+  // xoff of the cycle before, and the lossless marks as the limit stages saw them
+  logic [NumClasses-1:0] xoff_last_q;
+  logic [NumClasses-1:0] lossless_1_q;
+  logic [NumClasses-1:0] lossless_2_q;
+  logic [NumClasses-1:0] lossless_3_q;
+  logic [NumClasses-1:0] lossless_4_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xoff_last_q  <= '0;
+      lossless_1_q <= '0;
+      lossless_2_q <= '0;
+      lossless_3_q <= '0;
+      lossless_4_q <= '0;
+    end else begin
+      xoff_last_q  <= xoff;
+      lossless_1_q <= lossless;
+      lossless_2_q <= lossless_1_q;
+      lossless_3_q <= lossless_2_q;
+      lossless_4_q <= lossless_3_q;
+    end
+  end
+
   // immediate forms, also taken by the formal flow
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      a_limit_is_xoff : assert ((lossless_4_q & (limit_bits ^ xoff_last_q)) == '0);
+      a_limit_has_xoff : assert ((xoff_last_q & ~limit_bits) == '0);
       a_conservation :
       assert (fenced || 32'(used) + 32'(returning) + 32'(free_level) == 32'(fresh_used));
       a_free_list_range :
@@ -238,6 +264,16 @@ module mv_admission_checker
   c_headroom_full :
   cover property (disable iff (!rst_n) headroom_full != '0);
 
+  // admission limit for the input-side mark
+  a_limit_after_reset :
+  assert property (!rst_n |=> limit_bits == '0);
+
+  c_limit_lossy :
+  cover property (disable iff (!rst_n) (limit_bits & ~lossless_4_q) != '0);
+
+  c_limit_lossy_falls :
+  cover property (disable iff (!rst_n) ($past(limit_bits) & ~limit_bits & ~lossless_4_q) != '0);
+
   // xoff edges, and a release by the half-reserve term while the hysteresis margin is not met
   logic [NumClasses-1:0] xoff_q;
   logic [NumClasses-1:0] half_only_b_q;
@@ -321,6 +357,7 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .dbe_mask       (dbe_mask_q),
     .lossless       (cfg.active.lossless),
     .xoff           (xoff),
+    .limit_bits     (limit.at_limit),
     .admit          (admit),
     .req_class      (alloc.req_class),
     .charge_headroom(charge_headroom),

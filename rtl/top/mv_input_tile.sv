@@ -38,8 +38,8 @@ module mv_input_tile
     input  port_mask_t commit_bitmap,
 
     // crossbar
-    output logic  xbar_valid,
-    output data_t xbar_data,
+    output logic       xbar_valid,
+    output data_t      xbar_data,
     output port_mask_t xbar_mark,
 
     // memory errors, inject_valid already decoded for this input
@@ -182,6 +182,7 @@ module mv_input_tile
       .err     (err.admission),
       .sched   (sched.admission),
       .stats   (stats.admission),
+      .limit   (limit.admission),
       .xoff    (xoff)
   );
 

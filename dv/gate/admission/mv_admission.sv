@@ -15,6 +15,7 @@ module mv_admission
     mv_err_if.admission err,
     mv_sched_if.admission sched,
     mv_stats_if.admission stats,
+    mv_limit_if.admission limit,
     output logic [NumClasses-1:0] xoff
 );
 
@@ -68,7 +69,8 @@ module mv_admission
       .tile_fenced        (sched.fenced[Index]),
       .stats_buf_used     (stats.buf_used[Index]),
       .stats_lossless_drop(stats.lossless_drop[Index]),
-      .xoff               (xoff)
+      .xoff               (xoff),
+      .at_limit           (limit.at_limit)
   );
 
 endmodule

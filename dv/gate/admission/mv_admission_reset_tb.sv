@@ -5,7 +5,7 @@ module mv_admission_reset_tb #(
     parameter int SlotCycles = 8,
     parameter int NumClasses = 8,
     parameter int PtrWidth   = 6,
-    parameter int CfgWidth   = 324,
+    parameter int CfgWidth   = 459,
     parameter int NumPorts   = 4
 );
 
@@ -34,12 +34,13 @@ module mv_admission_reset_tb #(
   logic [LenWidth-1:0] stats_buf_used;
   logic stats_lossless_drop;
   logic [NumClasses-1:0] xoff;
+  logic [NumClasses-1:0] at_limit;
 
   mv_gate_reset_check #(
       .SlotCycles(SlotCycles),
-      .ControlWidth(8 + NumClasses),
+      .ControlWidth(8 + 2 * NumClasses),
       .Unit("admission"),
-      .Outputs     ("alloc_rsp_valid alloc_rsp_ok link_fenced link_inject_valid link_inject_double err_dbe tile_fenced stats_lossless_drop xoff")
+      .Outputs     ("alloc_rsp_valid alloc_rsp_ok link_fenced link_inject_valid link_inject_double err_dbe tile_fenced stats_lossless_drop xoff at_limit")
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -55,7 +56,8 @@ module mv_admission_reset_tb #(
         err_dbe,
         tile_fenced,
         stats_lossless_drop,
-        xoff
+        xoff,
+        at_limit
       })
   );
 
@@ -99,7 +101,8 @@ module mv_admission_reset_tb #(
       .tile_fenced        (tile_fenced),
       .stats_buf_used     (stats_buf_used),
       .stats_lossless_drop(stats_lossless_drop),
-      .xoff               (xoff)
+      .xoff               (xoff),
+      .at_limit           (at_limit)
   );
 
 endmodule

@@ -32,6 +32,7 @@ module tb_admission;
   mv_err_if err ();
   mv_sched_if sched ();
   mv_stats_if stats ();
+  mv_limit_if limit ();
   logic [NumClasses-1:0] xoff;
 
   mv_slot_timer u_timer (
@@ -53,6 +54,7 @@ module tb_admission;
       .err     (err.admission),
       .sched   (sched.admission),
       .stats   (stats.admission),
+      .limit   (limit.admission),
       .xoff    (xoff)
   );
 
@@ -131,6 +133,10 @@ module tb_admission;
   int lossless_drops;
   int xoff_rises;
   int xoff_falls;
+  // lossy classes at their limit on the counts of the xoff model, two cycles back at most
+  bit [NumClasses-1:0] lossy_history[$];
+  int lossy_limit_cycles;
+  int limit_checks;
   int headroom_admits;
   int zero_frees;
   int flushes;
@@ -253,6 +259,7 @@ module tb_admission;
     applied.delete();
     unseen.delete();
     xoff_history.delete();
+    lossy_history.delete();
     limits_recent.delete();
     reached_model = '0;
     reset_end_cycle = cycle;
@@ -444,6 +451,7 @@ module tb_admission;
   // an apply may use. The xon point is judged on the counts themselves.
   function automatic void step_xoff();
     bit [NumClasses-1:0] now;
+    bit [NumClasses-1:0] lossy;
     int nets[NumClasses];
     int heads[NumClasses];
     limits_t judged;
@@ -469,7 +477,10 @@ module tb_admission;
           head_count[c] == 0;
       xoff_model[c] = limits.lossless[c] && (fence_seen || reached || (xoff_model[c] && !low));
       now[c] = xoff_model[c];
+      lossy[c] = !judged.lossless[c] && limit_reached(judged, c, nets);
     end
+    lossy_history.push_back(lossy);
+    while (lossy_history.size() > 2) void'(lossy_history.pop_front());
     xoff_history.push_back(now);
     while (xoff_history.size() > XoffLag + 1) void'(xoff_history.pop_front());
   endfunction
@@ -647,6 +658,19 @@ module tb_admission;
       end
     end
     reached_before = reached_model;
+
+    // The limit bits for the input-side mark show in cycle t the limit of cycle t - 1, which is
+    // xoff for a lossless class and for a lossy class the limit on the counts of the xoff model
+    // taken in cycle t - 2. A fenced input does not dequeue, so its bits are not checked.
+    if (lossy_history.size() == 2 && !fence_seen && !err.dbe[Index] &&
+        cycle - reset_end_cycle > 4) begin
+      bit [NumClasses-1:0] expected;
+      expected = xoff_last | lossy_history[0];
+      if (limit.at_limit != expected)
+        fail($sformatf("at_limit %b, expected %b", limit.at_limit, expected));
+      limit_checks++;
+      if ((limit.at_limit & ~xoff_last) != '0) lossy_limit_cycles++;
+    end
     for (int c = 0; c < NumClasses; c++) begin
       if (xoff[c] && !xoff_last[c]) xoff_rises++;
       if (!xoff[c] && xoff_last[c]) xoff_falls++;
@@ -1818,6 +1842,9 @@ module tb_admission;
         "headroom admits %0d, lossless drops %0d, xoff rises %0d and falls %0d, %0d limits reached with xoff checked in the next cycle, flush copies %0d, %0d beside a service decrement of the same cell",
         headroom_admits, lossless_drops, xoff_rises, xoff_falls, prompt_rises, flushes,
         same_cell_flushes);
+    $display("limit bits checked in %0d cycles, a lossy class at its limit in %0d", limit_checks,
+             lossy_limit_cycles);
+    if (lossy_limit_cycles == 0) fail("no lossy class reached its limit");
     if (forced_refusals < 10 || grants < 1000) fail("traffic did not reach the admission limits");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");

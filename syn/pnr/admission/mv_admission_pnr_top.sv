@@ -40,7 +40,8 @@ module mv_admission_pnr_top
     output logic                                    tile_fenced,
     output len_t                                    stats_buf_used,
     output logic                                    stats_lossless_drop,
-    output logic        [           NumClasses-1:0] xoff
+    output logic        [           NumClasses-1:0] xoff,
+    output logic        [           NumClasses-1:0] at_limit
 );
 
   localparam int Row = 0;
@@ -53,6 +54,7 @@ module mv_admission_pnr_top
   mv_alloc_if alloc ();
   mv_refcnt_if refcnt ();
   mv_ecc_link_if ecc_link ();
+  mv_limit_if limit ();
 
   assign slot.slot_start = slot_start;
   assign slot.phase = phase;
@@ -101,6 +103,7 @@ module mv_admission_pnr_top
   assign tile_fenced = sched.fenced[Row];
   assign stats_buf_used = stats.buf_used[Row];
   assign stats_lossless_drop = stats.lossless_drop[Row];
+  assign at_limit = limit.at_limit;
 
   mv_admission #(
       .Index(Row)
@@ -115,6 +118,7 @@ module mv_admission_pnr_top
       .err     (err.admission),
       .sched   (sched.admission),
       .stats   (stats.admission),
+      .limit   (limit.admission),
       .xoff    (xoff)
   );
 
