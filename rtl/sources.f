@@ -38,6 +38,7 @@ replicator/mv_group_copy.sv
 replicator/mv_group_table.sv
 replicator/mv_replicator.sv
 voq/mv_voq_mgr.sv
+voq/mv_mark_rng.sv
 weight/mv_weight_decay.sv
 weight/mv_weight_gen.sv
 weight/mv_weight_lane.sv
