@@ -23,7 +23,7 @@ test-voq: voq-models | coverage-data
 	  echo "voq $$build seed $$seed"; \
 	  $(VOQ_DIR)/$$build/Vmv_voq_tb +seed=$$seed +slots=$(VOQ_SLOTS) $(call coverage_file,voq-$$build-$$seed) >$(VOQ_DIR)/$$build.seed$$seed.log 2>&1 \
 	    || { tail -n 30 $(VOQ_DIR)/$$build.seed$$seed.log; exit 1; }; \
-	  grep -E "^(binds|same-slot|flushes|PASS)" $(VOQ_DIR)/$$build.seed$$seed.log; \
+	  grep -E "^(binds|same-slot|flushes|marks|mark rate|mark cases|PASS)" $(VOQ_DIR)/$$build.seed$$seed.log; \
 	done; done
 
 TEST_TARGETS += test-voq

@@ -9,7 +9,9 @@ module mv_voq_formal
     input key_t key_any[NumPorts][NumClasses],
     input logic match_any,
     input port_t match_out_any,
-    input port_mask_t extend_any
+    input port_mask_t extend_any,
+    input logic [NumClasses-1:0] at_limit_any,
+    input mark_rand_t mark_rand_any[NumPorts]
 );
 
   localparam int Index = 0;
@@ -35,6 +37,8 @@ module mv_voq_formal
   mv_ecc_link_if ecc_link ();
   mv_flush_if flush ();
   mv_stats_if stats ();
+  mv_limit_if limit ();
+  mv_mark_rand_if mark_rand ();
 
   assign slot.phase = phase_q;
   assign slot.slot_start = (phase_q == '0);
@@ -59,19 +63,24 @@ module mv_voq_formal
   mv_voq_mgr #(
       .Index(Index)
   ) dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot),
-      .cfg     (cfg),
-      .voq_enq (voq_enq),
-      .refcnt  (refcnt),
-      .weight  (weight),
-      .sched   (sched),
-      .read    (read),
-      .ecc_link(ecc_link),
-      .flush   (flush),
-      .stats   (stats)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot),
+      .cfg      (cfg),
+      .voq_enq  (voq_enq),
+      .refcnt   (refcnt),
+      .weight   (weight),
+      .sched    (sched),
+      .read     (read),
+      .ecc_link (ecc_link),
+      .flush    (flush),
+      .stats    (stats),
+      .limit    (limit),
+      .mark_rand(mark_rand)
   );
+
+  assign limit.at_limit  = at_limit_any;
+  assign mark_rand.value = mark_rand_any;
 
   // expected lists, one FIFO of pointers per output and class
   ptr_t expected_q[NumPorts][NumClasses][CellsPerInput];

@@ -203,18 +203,27 @@ module mv_input_tile
   mv_voq_mgr #(
       .Index(Row)
   ) u_voq_mgr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot.unit),
-      .cfg     (cfg.unit),
-      .voq_enq (voq_enq.voq),
-      .refcnt  (refcnt.voq),
-      .weight  (weight.voq),
-      .sched   (sched.voq),
-      .read    (read.voq),
-      .ecc_link(ecc_link.voq),
-      .flush   (flush.tile),
-      .stats   (stats.voq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .cfg      (cfg.unit),
+      .voq_enq  (voq_enq.voq),
+      .refcnt   (refcnt.voq),
+      .weight   (weight.voq),
+      .sched    (sched.voq),
+      .read     (read.voq),
+      .ecc_link (ecc_link.voq),
+      .flush    (flush.tile),
+      .stats    (stats.voq),
+      .limit    (limit.voq),
+      .mark_rand(mark_rand.voq)
+  );
+
+  mv_mark_rng u_mark_rng (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .mark_rand(mark_rand.rng)
   );
 
   mv_weight_gen #(

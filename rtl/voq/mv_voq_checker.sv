@@ -46,7 +46,17 @@ module mv_voq_checker
     input class_t walk_cls_q,
     input ptr_t walk_ptr_q,
     input logic flush_valid,
-    input ptr_t flush_ptr
+    input ptr_t flush_ptr,
+
+    input logic deq_valid,
+    input port_mask_t deq_bitmap,
+    input logic [NumClasses-1:0] mark_enable,
+    input logic [NumClasses-1:0][LenWidth-1:0] mark_min,
+    input logic [NumClasses-1:0][MarkSpanWidth-1:0] mark_span,
+    input logic [NumClasses-1:0][MarkPexpWidth-1:0] mark_pexp,
+    input logic [NumClasses-1:0] at_limit,
+    input mark_rand_t mark_rand[NumPorts],
+    input port_mask_t read_mark
 );
 
   // extension candidates held from the bind for the commit check
@@ -145,6 +155,67 @@ module mv_voq_checker
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid == read_valid);
   a_dec_count :
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec_count != '0);
+
+  // Input-side mark, the rule over whole numbers on the queue lengths of the dequeue cycle,
+  // checked on the registered mark in the cycle after it
+  port_mask_t mark_expect;
+  port_mask_t mark_expect_q;
+  port_mask_t deq_bitmap_q;
+  logic mark_enable_q;
+
+  always_comb begin
+    int span;
+    int bits;
+    int low;
+    span = int'(mark_span[bind_cls_q]);
+    if (span > MarkSpanMax) span = MarkSpanMax;
+    bits = span + int'(mark_pexp[bind_cls_q]);
+    if (bits > MarkRandWidth) bits = MarkRandWidth;
+    low = int'(mark_min[bind_cls_q]);
+    for (int j = 0; j < NumPorts; j++) begin
+      int length;
+      int draw;
+      length = int'(len_q[j][bind_cls_q]);
+      draw = int'(mark_rand[j]) & ((1 << bits) - 1);
+      mark_expect[j] = deq_valid && deq_bitmap[j] && mark_enable[bind_cls_q] &&
+          (length >= low + (1 << span) || (length >= low && length - low > draw) ||
+           at_limit[bind_cls_q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_expect_q <= '0;
+      deq_bitmap_q  <= '0;
+      mark_enable_q <= 1'b0;
+    end else begin
+      mark_expect_q <= mark_expect;
+      deq_bitmap_q  <= deq_valid ? deq_bitmap : '0;
+      mark_enable_q <= deq_valid && mark_enable[bind_cls_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_mark_rule : assert (read_mark == mark_expect_q);
+    end
+  end
+
+  a_mark_after_reset :
+  assert property (@(posedge clk) !rst_n |=> read_mark == '0);
+  a_mark_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_mark != '0 |-> phase == phase_t'(PhRead));
+  a_mark_in_bitmap :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_mark & ~deq_bitmap_q) == '0);
+  a_mark_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) read_mark != '0 |-> mark_enable_q);
+
+  c_mark_multicast :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(read_mark) >= 2);
+  c_mark_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_mark != '0 && (deq_bitmap_q & ~read_mark) != '0);
 
   // flush walk
   a_walk_phase :
@@ -326,5 +397,14 @@ bind mv_voq_mgr mv_voq_checker #(
     .walk_cls_q   (walk_cls_q),
     .walk_ptr_q   (walk_ptr_q),
     .flush_valid  (refcnt.flush_valid),
-    .flush_ptr    (refcnt.flush_ptr)
+    .flush_ptr    (refcnt.flush_ptr),
+    .deq_valid    (deq_valid_q),
+    .deq_bitmap   (deq_bitmap_q),
+    .mark_enable  (cfg.active.mark_enable),
+    .mark_min     (cfg.active.mark_min),
+    .mark_span    (cfg.active.mark_span),
+    .mark_pexp    (cfg.active.mark_pexp),
+    .at_limit     (limit.at_limit),
+    .mark_rand    (mark_rand.value),
+    .read_mark    (read.mark)
 );

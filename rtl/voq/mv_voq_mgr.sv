@@ -14,7 +14,9 @@ module mv_voq_mgr
     mv_read_if.voq read,
     mv_ecc_link_if.voq ecc_link,
     mv_flush_if.tile flush,
-    mv_stats_if.voq stats
+    mv_stats_if.voq stats,
+    mv_limit_if.voq limit,
+    mv_mark_rand_if.voq mark_rand
 );
 
   localparam int CodeWidth = mv_secded_pkg::code_width(PtrWidth);
@@ -40,7 +42,7 @@ module mv_voq_mgr
     $error("mv_voq_mgr needs the flush walk in a phase of its own");
   end
 
-  // only the outputs in service are read from the configuration
+  // of the active set only the marking fields are read
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t active_unused;
   assign active_unused = cfg.active;
@@ -423,6 +425,57 @@ module mv_voq_mgr
     end
   end
 
+  // Input-side congestion mark of every copy that leaves in this dequeue, from registers only.
+  // The mark is registered, so it reaches the reader one cycle after read.valid.
+  localparam int DiffWidth = LenWidth + 1;
+  localparam int BitsWidth = MarkSpanWidth + 1;
+
+  typedef logic [DiffWidth-1:0] diff_t;
+  typedef logic [BitsWidth-1:0] bits_t;
+
+  logic mark_on;
+  logic mark_limit;
+  len_t mark_min;
+  logic [MarkSpanWidth-1:0] mark_span;
+  bits_t mark_bits;
+  len_t above_mask;
+  mark_rand_t rand_mask;
+  port_mask_t mark_d;
+  port_mask_t mark_q;
+
+  always_comb begin
+    logic [MarkSpanWidth-1:0] span_raw;
+    bits_t bits_raw;
+    mark_on = cfg.active.mark_enable[bind_cls_q];
+    mark_limit = limit.at_limit[bind_cls_q];
+    mark_min = cfg.active.mark_min[bind_cls_q];
+    span_raw = cfg.active.mark_span[bind_cls_q];
+    mark_span = (span_raw > MarkSpanWidth'(MarkSpanMax)) ? MarkSpanWidth'(MarkSpanMax) : span_raw;
+    bits_raw = bits_t'(mark_span) + bits_t'(cfg.active.mark_pexp[bind_cls_q]);
+    mark_bits = (bits_raw > bits_t'(MarkRandWidth)) ? bits_t'(MarkRandWidth) : bits_raw;
+    for (int k = 0; k < LenWidth; k++) above_mask[k] = (k >= int'(mark_span));
+    for (int k = 0; k < MarkRandWidth; k++) rand_mask[k] = (k < int'(mark_bits));
+  end
+
+  always_comb begin
+    for (int j = 0; j < NumPorts; j++) begin
+      diff_t diff;
+      logic  past_min;
+      logic  above;
+      logic  drawn;
+      diff = diff_t'(len_q[j][bind_cls_q]) - diff_t'(mark_min);
+      past_min = !diff[LenWidth];
+      above = past_min && ((len_t'(diff) & above_mask) != '0);
+      drawn = past_min && (mark_rand_t'(len_t'(diff)) > (mark_rand.value[j] & rand_mask));
+      mark_d[j] = deq_valid_q && deq_bitmap_q[j] && mark_on && (above || drawn || mark_limit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) mark_q <= '0;
+    else mark_q <= mark_d;
+  end
+
   // error reports and injection, every corrected word counts
   logic [CountWidth-1:0] sbe_words;
 
@@ -531,6 +584,7 @@ module mv_voq_mgr
 
   assign read.valid = deq_valid_q;
   assign read.ptr = bind_ptr_q;
+  assign read.mark = mark_q;
   assign refcnt.dec_valid = deq_valid_q;
   assign refcnt.dec_ptr = bind_ptr_q;
   assign refcnt.dec_count = deq_count_q;

@@ -1,5 +1,6 @@
 // stands in for the rtl queue manager so that every input tile runs on its
-// synthesized netlist, which was mapped for the tile's own row 0
+// synthesized netlist, which was mapped for the tile's own row 0. The netlist
+// holds its own copy of the mark generator, so mark_rand is not read.
 module mv_voq_mgr
   import mv_pkg::*;
 #(
@@ -16,7 +17,9 @@ module mv_voq_mgr
     mv_read_if.voq read,
     mv_ecc_link_if.voq ecc_link,
     mv_flush_if.tile flush,
-    mv_stats_if.voq stats
+    mv_stats_if.voq stats,
+    mv_limit_if.voq limit,
+    mv_mark_rand_if.voq mark_rand
 );
 
   if (Index != 0) begin : g_index
@@ -66,6 +69,7 @@ module mv_voq_mgr
       .commit_bitmap     (sched.commit_bitmap[Index]),
       .read_valid        (read.valid),
       .read_ptr          (read.ptr),
+      .read_mark         (read.mark),
       .link_sbe_count    (ecc_link.sbe_count),
       .link_dbe          (ecc_link.dbe),
       .link_dbe_addr     (ecc_link.dbe_addr),
@@ -76,7 +80,8 @@ module mv_voq_mgr
       .tile_busy         (flush.tile_busy[Index]),
       .stats_flushed     (stats.flushed[Index]),
       .stats_flush_class (stats.flush_class[Index]),
-      .stats_flush_count (stats.flush_count[Index])
+      .stats_flush_count (stats.flush_count[Index]),
+      .at_limit          (limit.at_limit)
   );
 
 endmodule

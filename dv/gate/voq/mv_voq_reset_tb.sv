@@ -7,7 +7,7 @@ module mv_voq_reset_tb #(
     parameter int NumClasses = 8,
     parameter int PtrWidth   = 6,
     parameter int KeyWidth   = 19,
-    parameter int CfgWidth   = 324
+    parameter int CfgWidth   = 459
 );
 
   localparam int PhaseWidth = $clog2(SlotCycles);
@@ -31,6 +31,7 @@ module mv_voq_reset_tb #(
   logic [NumPorts-1:0] ext_cand;
   logic read_valid;
   logic [PtrWidth-1:0] read_ptr;
+  logic [NumPorts-1:0] read_mark;
   logic [2:0] link_sbe_count;
   logic link_dbe;
   logic [PtrWidth-1:0] link_dbe_addr;
@@ -42,9 +43,9 @@ module mv_voq_reset_tb #(
   // the queue lengths are the scheduler's requests, so they count as control
   mv_gate_reset_check #(
       .SlotCycles(SlotCycles),
-      .ControlWidth(5 + Queues + 2 * NumPorts + NumPorts * LenWidth),
+      .ControlWidth(5 + Queues + 3 * NumPorts + NumPorts * LenWidth),
       .Unit("queue manager"),
-      .Outputs     ("dec_valid flush_valid read_valid link_dbe stats_flushed head_change ext_cand tile_busy voq_len")
+      .Outputs     ("dec_valid flush_valid read_valid link_dbe stats_flushed head_change ext_cand tile_busy voq_len read_mark")
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -60,7 +61,8 @@ module mv_voq_reset_tb #(
         head_change,
         ext_cand,
         tile_busy,
-        voq_len
+        voq_len,
+        read_mark
       })
   );
 
@@ -92,6 +94,7 @@ module mv_voq_reset_tb #(
       .commit_bitmap     ({NumPorts{1'b0}}),
       .read_valid        (read_valid),
       .read_ptr          (read_ptr),
+      .read_mark         (read_mark),
       .link_sbe_count    (link_sbe_count),
       .link_dbe          (link_dbe),
       .link_dbe_addr     (link_dbe_addr),
@@ -102,7 +105,8 @@ module mv_voq_reset_tb #(
       .tile_busy         (tile_busy),
       .stats_flushed     (stats_flushed),
       .stats_flush_class (stats_flush_class),
-      .stats_flush_count (stats_flush_count)
+      .stats_flush_count (stats_flush_count),
+      .at_limit          ({NumClasses{1'b0}})
   );
 
 endmodule

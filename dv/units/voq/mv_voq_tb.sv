@@ -38,7 +38,10 @@ module mv_voq_tb;
     CallFence,
     CallCheckFenced,
     CallCheckSbeBanks,
-    CallCheckWalkErrors
+    CallCheckWalkErrors,
+    CallMarkConfig,
+    CallMarkWindow,
+    CallMarkCheck
   } call_e;
 
   typedef struct packed {
@@ -63,6 +66,8 @@ module mv_voq_tb;
   mv_ecc_link_if ecc_link ();
   mv_flush_if flush ();
   mv_stats_if stats ();
+  mv_limit_if limit ();
+  mv_mark_rand_if mark_rand ();
 
   mv_slot_timer u_timer (
       .clk  (clk),
@@ -70,21 +75,30 @@ module mv_voq_tb;
       .slot (slot)
   );
 
+  mv_mark_rng u_rng (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot),
+      .mark_rand(mark_rand)
+  );
+
   mv_voq_mgr #(
       .Index(Index)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot),
-      .cfg     (cfg),
-      .voq_enq (voq_enq),
-      .refcnt  (refcnt),
-      .weight  (weight),
-      .sched   (sched),
-      .read    (read),
-      .ecc_link(ecc_link),
-      .flush   (flush),
-      .stats   (stats)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot),
+      .cfg      (cfg),
+      .voq_enq  (voq_enq),
+      .refcnt   (refcnt),
+      .weight   (weight),
+      .sched    (sched),
+      .read     (read),
+      .ecc_link (ecc_link),
+      .flush    (flush),
+      .stats    (stats),
+      .limit    (limit),
+      .mark_rand(mark_rand)
   );
 
   // reference model: per output and class FIFO of cell pointers
@@ -151,6 +165,65 @@ module mv_voq_tb;
   int stat_walk_dbe;
   int stat_sbe_banks;
 
+  // congestion marking as the testbench configures it, applied at a slot start
+  typedef struct {
+    bit enable[NumClasses];
+    int low[NumClasses];
+    int span[NumClasses];
+    int pexp[NumClasses];
+  } mark_cfg_t;
+
+  // one slot of the independence measurement, chances of a mark and the marks seen
+  typedef struct {
+    int  slot;
+    real chance_a;
+    real chance_b;
+    bit  mark_a;
+    bit  mark_b;
+  } mark_sample_t;
+
+  // The generator is modelled from its recurrence a(n + 521) = a(n + 32) ^ a(n). The window
+  // holds the 521 positions that form the state of the current slot, and a slot step appends
+  // the next 521 positions one at a time.
+  localparam int GenDegree = 521;
+  localparam int GenTap = 32;
+  localparam logic [30:0] GenSeed = 31'h2B5C_39E7;
+  localparam int DrawWidth = 16;
+  localparam int SpanCeiling = 12;
+
+  bit gen_window[$];
+  logic gen_started;
+  int slot_index;
+
+  mark_cfg_t mark_cfg;
+  mark_cfg_t mark_cfg_next;
+  logic mark_cfg_due;
+  mark_cfg_t mark_script[$];
+  int limit_script[$];
+  int limit_percent;
+  port_mask_t mark_due;
+  logic mark_pending;
+
+  localparam int MarkOutA = 1 % NumPorts;
+  localparam int MarkOutB = 2 % NumPorts;
+  logic mark_window;
+  logic sample_pending;
+  mark_sample_t sample_next;
+  mark_sample_t samples[$];
+
+  int stat_marks;
+  int stat_mark_judged;
+  int stat_mark_at_min;
+  int stat_mark_ramp_top;
+  int stat_mark_above;
+  int stat_mark_off;
+  int stat_mark_wide_span;
+  int stat_mark_wide_draw;
+  int stat_mark_limit;
+  int stat_mark_split;
+  int stat_mark_multicast_ramp;
+  int stat_mark_checks;
+
   longint unsigned rng_state;
 
   function automatic int unsigned rand32();
@@ -179,6 +252,214 @@ module mv_voq_tb;
     count = 0;
     for (int j = 0; j < NumPorts; j++) count += int'(bits[j]);
     return count;
+  endfunction
+
+  // marking generator
+  function automatic void gen_reset();
+    gen_window.delete();
+    for (int k = 0; k < GenDegree; k++) gen_window.push_back(GenSeed[k%31]);
+    gen_started = 1'b0;
+  endfunction
+
+  function automatic void gen_advance();
+    for (int n = 0; n < GenDegree; n++) gen_window.push_back(gen_window[n+GenTap] ^ gen_window[n]);
+    for (int n = 0; n < GenDegree; n++) void'(gen_window.pop_front());
+  endfunction
+
+  function automatic int gen_number(int out);
+    int value;
+    value = 0;
+    for (int b = 0; b < DrawWidth; b++) value |= int'(gen_window[DrawWidth*out+b]) << b;
+    return value;
+  endfunction
+
+  // marking rule
+  function automatic int mark_span(int cls);
+    return (mark_cfg.span[cls] > SpanCeiling) ? SpanCeiling : mark_cfg.span[cls];
+  endfunction
+
+  function automatic int mark_draw_bits(int cls);
+    int bits;
+    bits = mark_span(cls) + mark_cfg.pexp[cls];
+    return (bits > DrawWidth) ? DrawWidth : bits;
+  endfunction
+
+  function automatic logic mark_above(int length, int cls);
+    return length >= mark_cfg.low[cls] + (1 << mark_span(cls));
+  endfunction
+
+  function automatic logic mark_in_ramp(int length, int cls);
+    return length >= mark_cfg.low[cls] && !mark_above(length, cls);
+  endfunction
+
+  function automatic logic mark_rule(int length, int cls, int number, logic at_limit);
+    int draw;
+    if (!mark_cfg.enable[cls]) return 1'b0;
+    if (mark_above(length, cls) || at_limit) return 1'b1;
+    draw = number % (1 << mark_draw_bits(cls));
+    return length >= mark_cfg.low[cls] && length - mark_cfg.low[cls] > draw;
+  endfunction
+
+  // chance of a mark of a copy in the ramp
+  function automatic real mark_chance(int length, int cls);
+    return real'(length - mark_cfg.low[cls]) / real'(1 << mark_draw_bits(cls));
+  endfunction
+
+  function automatic mark_cfg_t reset_marking();
+    mark_cfg_t values;
+    for (int c = 0; c < NumClasses; c++) begin
+      values.enable[c] = 1'b0;
+      values.low[c] = 16;
+      values.span[c] = 4;
+      values.pexp[c] = 0;
+    end
+    return values;
+  endfunction
+
+  function automatic mark_cfg_t random_marking();
+    mark_cfg_t values;
+    for (int c = 0; c < NumClasses; c++) begin
+      values.enable[c] = chance(70);
+      values.low[c] = int'(rand_below(8));
+      values.span[c] = chance(20) ? SpanCeiling + int'(rand_below(4)) : int'(rand_below(6));
+      values.pexp[c] = chance(50) ? 0 : int'(rand_below(16));
+    end
+    return values;
+  endfunction
+
+  function automatic void drive_marking(mark_cfg_t values);
+    mark_cfg = values;
+    for (int c = 0; c < NumClasses; c++) begin
+      cfg.active.mark_enable[c] = values.enable[c];
+      cfg.active.mark_min[c] = len_t'(values.low[c]);
+      cfg.active.mark_span[c] = MarkSpanWidth'(values.span[c]);
+      cfg.active.mark_pexp[c] = MarkPexpWidth'(values.pexp[c]);
+    end
+  endfunction
+
+  // judge every copy of a commit before the model removes it, and count the cases covered
+  function automatic void mark_judge(int cls, port_mask_t commit);
+    int in_ramp;
+    int length_a;
+    int length_b;
+    mark_due = '0;
+    in_ramp  = 0;
+    for (int j = 0; j < NumPorts; j++) begin
+      if (commit[j]) begin
+        int   length;
+        int   low;
+        int   top;
+        logic at_limit;
+        length = model_q[j][cls].size();
+        low = mark_cfg.low[cls];
+        top = low + (1 << mark_span(cls));
+        at_limit = limit.at_limit[cls];
+        mark_due[j] = mark_rule(length, cls, gen_number(j), at_limit);
+        stat_mark_judged++;
+        if (mark_cfg.enable[cls]) begin
+          if (!at_limit && length == low) stat_mark_at_min++;
+          if (!at_limit && length == top - 1) stat_mark_ramp_top++;
+          if (!at_limit && length == top) stat_mark_above++;
+          if (at_limit && !mark_rule(length, cls, gen_number(j), 1'b0)) stat_mark_limit++;
+          if (mark_cfg.span[cls] > SpanCeiling) stat_mark_wide_span++;
+          if (mark_span(cls) + mark_cfg.pexp[cls] > DrawWidth) stat_mark_wide_draw++;
+          if (mark_in_ramp(length, cls)) in_ramp++;
+        end else if (at_limit || mark_above(length, cls)) begin
+          stat_mark_off++;
+        end
+      end
+    end
+    if (mark_due != '0 && (commit & ~mark_due) != '0) stat_mark_split++;
+    if (in_ramp >= 2) stat_mark_multicast_ramp++;
+    mark_pending = 1'b1;
+
+    // the measured outputs both in the ramp, with no limit bit
+    length_a = model_q[MarkOutA][cls].size();
+    length_b = model_q[MarkOutB][cls].size();
+    sample_pending = mark_window && commit[MarkOutA] && commit[MarkOutB] &&
+        !limit.at_limit[cls] && mark_cfg.enable[cls] && mark_in_ramp(length_a, cls) &&
+        mark_in_ramp(length_b, cls);
+    if (sample_pending) begin
+      sample_next.slot = slot_index;
+      sample_next.chance_a = mark_chance(length_a, cls);
+      sample_next.chance_b = mark_chance(length_b, cls);
+    end
+  endfunction
+
+  // Marks of one output in consecutive slots and of two outputs in one slot, against
+  // independence. Each count is a sum of indicators whose chances are known from the queue
+  // lengths, so under independence its mean and variance are known, with the covariance of
+  // overlapping slot pairs included for the count along one output. A count within four
+  // standard deviations of its mean passes. For a normal count a window of the sequence fails
+  // with a chance of about 6e-5, while a draw repeated across slots or shared by two outputs
+  // (a pair rate of p instead of p^2, at p = 1/2) moves the count by about 25 standard
+  // deviations over 2,000 slots.
+  function automatic void mark_check_window();
+    real mean[4];
+    real variance[4];
+    int seen[4];
+    int pairs[4];
+    int leading;
+    string names[4];
+    names = '{"output A", "mark after mark on A", "mark after mark on B", "A and B in one slot"};
+    for (int k = 0; k < 4; k++) begin
+      mean[k] = 0.0;
+      variance[k] = 0.0;
+      seen[k] = 0;
+      pairs[k] = 0;
+    end
+    leading = 0;
+    foreach (samples[index]) begin
+      real a;
+      real b;
+      a = samples[index].chance_a;
+      b = samples[index].chance_b;
+      mean[0] += a;
+      variance[0] += a * (1.0 - a);
+      seen[0] += int'(samples[index].mark_a);
+      pairs[0]++;
+      mean[3] += a * b;
+      variance[3] += a * b * (1.0 - a * b);
+      seen[3] += int'(samples[index].mark_a && samples[index].mark_b);
+      pairs[3]++;
+      if (index + 1 < samples.size() && samples[index+1].slot == samples[index].slot + 1) begin
+        real next_a;
+        real next_b;
+        next_a = samples[index+1].chance_a;
+        next_b = samples[index+1].chance_b;
+        mean[1] += a * next_a;
+        variance[1] += a * next_a * (1.0 - a * next_a);
+        seen[1] += int'(samples[index].mark_a && samples[index+1].mark_a);
+        leading += int'(samples[index].mark_a);
+        pairs[1]++;
+        mean[2] += b * next_b;
+        variance[2] += b * next_b * (1.0 - b * next_b);
+        seen[2] += int'(samples[index].mark_b && samples[index+1].mark_b);
+        pairs[2]++;
+        if (index + 2 < samples.size() && samples[index+2].slot == samples[index].slot + 2) begin
+          real last_a;
+          real last_b;
+          last_a = samples[index+2].chance_a;
+          last_b = samples[index+2].chance_b;
+          variance[1] += 2.0 * (a * next_a * last_a - a * next_a * next_a * last_a);
+          variance[2] += 2.0 * (b * next_b * last_b - b * next_b * next_b * last_b);
+        end
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      real tolerance;
+      tolerance = 4.0 * $sqrt(variance[k]);
+      $display("mark rate %s: %0d of %0d, expected %0.1f +- %0.1f", names[k], seen[k], pairs[k],
+               mean[k], tolerance);
+      if (pairs[k] < 1000) fail($sformatf("mark window: %0d samples for %s", pairs[k], names[k]));
+      if ((real'(seen[k]) - mean[k]) > tolerance || (mean[k] - real'(seen[k])) > tolerance)
+        fail($sformatf("mark rate %s outside the tolerance", names[k]));
+    end
+    if (leading != 0) begin
+      $display("mark rate after a mark on A: %0.3f, mean chance %0.3f",
+               real'(seen[1]) / real'(leading), mean[0] / real'(pairs[0]));
+    end
+    stat_mark_checks++;
   endfunction
 
   function automatic plan_t idle_plan();
@@ -229,6 +510,11 @@ module mv_voq_tb;
     walk_seen_valid = 1'b0;
     sbe_banks_max = 0;
     frozen_checked = 1'b0;
+    gen_reset();
+    mark_pending   = 1'b0;
+    sample_pending = 1'b0;
+    // a reset breaks the run of consecutive slots of the mark window
+    slot_index += 2;
   endfunction
 
   // a tile that has found an uncorrectable error takes no more walk steps
@@ -398,6 +684,20 @@ module mv_voq_tb;
 
   // per-cycle monitors
   task automatic monitor();
+    port_mask_t mark_expect;
+    mark_expect = (mark_pending && int'(slot.phase) == PhRead) ? mark_due : '0;
+    if (read.mark != mark_expect) fail($sformatf("read.mark %b, model %b", read.mark, mark_expect));
+    stat_marks += ones(read.mark);
+    if (int'(slot.phase) == PhRead) begin
+      if (mark_pending && sample_pending) begin
+        sample_next.mark_a = read.mark[MarkOutA];
+        sample_next.mark_b = read.mark[MarkOutB];
+        samples.push_back(sample_next);
+      end
+      mark_pending   = 1'b0;
+      sample_pending = 1'b0;
+    end
+
     for (int j = 0; j < NumPorts; j++) begin
       for (int c = 0; c < NumClasses; c++) begin
         seen_head_change[j][c] += int'(weight.head_change[j][c]);
@@ -563,6 +863,17 @@ module mv_voq_tb;
         walk_seen_valid = 1'b0;
       end
       monitor();
+
+      // the generator steps and a new marking configuration applies at each slot start, and the
+      // admission limit bits change in every cycle
+      if (phase == 0) begin
+        if (gen_started) gen_advance();
+        gen_started = 1'b1;
+        slot_index++;
+        if (mark_cfg_due) drive_marking(mark_cfg_next);
+        mark_cfg_due = 1'b0;
+      end
+      for (int c = 0; c < NumClasses; c++) limit.at_limit[c] = chance(limit_percent);
       if (phase == PhMatch || phase == PhBind) flush_update(phase, plan.flush_start);
 
       if (int'(slot.phase) != phase)
@@ -703,6 +1014,14 @@ module mv_voq_tb;
         if (seen_dbe != 0 && seen_dbe_addr != expect_dbe_addr) begin
           fail($sformatf("dbe_addr %0d, model %0d", seen_dbe_addr, expect_dbe_addr));
         end
+        for (int j = 0; j < NumPorts; j++) begin
+          int number;
+          number = gen_number(j);
+          if (int'(mark_rand.value[j]) != number)
+            fail($sformatf("output %0d draws %04x, model %04x", j, mark_rand.value[j], number));
+        end
+        if (matched) mark_judge(bind_cls, commit);
+        else mark_due = '0;
         if (matched) begin
           if (!read.valid || read.ptr != bind_ptr) begin
             fail($sformatf("read %b ptr %0d, model %0d", read.valid, read.ptr, bind_ptr));
@@ -984,6 +1303,84 @@ module mv_voq_tb;
     add_plan(plan);
   endfunction
 
+  function automatic void add_marking(mark_cfg_t values, int limit_chance);
+    mark_script.push_back(values);
+    limit_script.push_back(limit_chance);
+    add_call(CallMarkConfig);
+  endfunction
+
+  // one class marked on the given ramp, the others at the reset values
+  function automatic mark_cfg_t ramp_marking(int cls, int low, int span, int pexp);
+    mark_cfg_t values;
+    values = reset_marking();
+    values.enable[cls] = 1'b1;
+    values.low[cls] = low;
+    values.span[cls] = span;
+    values.pexp[cls] = pexp;
+    return values;
+  endfunction
+
+  // a queue filled past its ramp and drained, so that every length from above the ramp down to
+  // one cell is judged, both bounds of the ramp included
+  function automatic void script_mark_ramp(int out, int cls, int low, int span, int pexp);
+    add_clear();
+    add_marking(ramp_marking(cls, low, span, pexp), 0);
+    for (int k = 0; k < low + (1 << span) + 2; k++) add_enqueue(cls, bit_of(out));
+    add_drain();
+  endfunction
+
+  // the two copies of one cell judged on their own lengths, one at the lower bound of the ramp
+  // and the other above it
+  function automatic void script_mark_multicast(int cls);
+    add_clear();
+    add_marking(ramp_marking(cls, 4, 2, 0), 0);
+    for (int k = 0; k < 4; k++) add_enqueue(cls, bit_of(MarkOutA) | bit_of(MarkOutB));
+    for (int k = 0; k < 4; k++) add_enqueue(cls, bit_of(MarkOutB));
+    add_drain();
+  endfunction
+
+  // the limit bit marks below the ramp, and never marks a class with marking off
+  function automatic void script_mark_limit(int out, int cls);
+    add_clear();
+    add_marking(ramp_marking(cls, 100, 2, 0), 50);
+    for (int k = 0; k < 8; k++) add_enqueue(cls, bit_of(out));
+    for (int k = 0; k < 8; k++) add_enqueue((cls + 1) % NumClasses, bit_of(out));
+    add_drain();
+  endfunction
+
+  // A long queue drained under a ramp wider than 12 cells and two draws wider than 16 bits.
+  // At a few hundred cells a draw of the wrong width changes a few marks in a hundred.
+  function automatic void script_mark_wide(int out, int cls, int cells);
+    add_clear();
+    add_marking(ramp_marking(cls, 0, 14, 0), 0);
+    for (int k = 0; k < cells; k++) add_enqueue(cls, bit_of(out));
+    for (int k = 0; k < cells / 3; k++) add_match(out);
+    add_marking(ramp_marking(cls, 0, 8, 12), 0);
+    for (int k = 0; k < cells / 3; k++) add_match(out);
+    add_marking(ramp_marking(cls, 0, 12, 9), 0);
+    add_drain();
+  endfunction
+
+  // The measurement window. A multicast cell for outputs A and B arrives in every slot and the
+  // head cell leaves on both in the same slot, so both queues stay at 37 cells, 32 into a ramp
+  // of 64, and every copy is marked with a chance of one half.
+  function automatic void script_mark_window(int cls, int slots);
+    plan_t plan;
+    add_clear();
+    add_marking(ramp_marking(cls, 5, 6, 0), 0);
+    for (int k = 0; k < 36; k++) add_enqueue(cls, bit_of(MarkOutA) | bit_of(MarkOutB));
+    add_call(CallMarkWindow);
+    plan = match_plan(MarkOutA);
+    plan.ext_all = 1'b1;
+    plan.enq = 1'b1;
+    plan.cls = class_t'(cls);
+    plan.bitmap = bit_of(MarkOutA) | bit_of(MarkOutB);
+    for (int k = 0; k < slots; k++) add_plan(plan);
+    add_idle(1);
+    add_call(CallMarkCheck);
+    add_drain();
+  endfunction
+
   function automatic void run_call(call_e call);
     int out;
     out = 5 % NumPorts;
@@ -1028,6 +1425,19 @@ module mv_voq_tb;
           fail("errors found by the walk not reported");
         end
       end
+      CallMarkConfig: begin
+        mark_cfg_next = mark_script.pop_front();
+        mark_cfg_due  = 1'b1;
+        limit_percent = limit_script.pop_front();
+      end
+      CallMarkWindow: begin
+        samples.delete();
+        mark_window = 1'b1;
+      end
+      CallMarkCheck: begin
+        mark_window = 1'b0;
+        mark_check_window();
+      end
       default: fail("unknown script call");
     endcase
   endfunction
@@ -1053,6 +1463,9 @@ module mv_voq_tb;
         group[g] = port_mask_t'({rand32(), rand32()});
         if (group[g] == '0) group[g][0] = 1'b1;
       end
+      mark_cfg_next = random_marking();
+      mark_cfg_due  = 1'b1;
+      limit_percent = chance(50) ? 0 : int'(rand_below(30));
     end
     plan = idle_plan();
     if (chance(enq_percent)) begin
@@ -1151,9 +1564,11 @@ module mv_voq_tb;
   initial begin
     int seed;
     int slots;
+    int mark_slots;
     plan_t plan;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", slots)) slots = 4000;
+    if (!$value$plusargs("mark_slots=%d", mark_slots)) mark_slots = 2000;
     rng_state = longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'd1;
     errors = 0;
     random_left = 0;
@@ -1164,6 +1579,13 @@ module mv_voq_tb;
     ecc_link.fenced = 1'b0;
     clear_keys();
     weight.class_key = next_key;
+    slot_index = 0;
+    mark_window = 1'b0;
+    mark_cfg_due = 1'b0;
+    limit.at_limit = '0;
+    // the scripts before the marking cases run at the reset values, with limit bits set
+    drive_marking(reset_marking());
+    limit_percent = 30;
     model_clear();
 
     script_r1(5 % NumPorts);
@@ -1173,8 +1595,15 @@ module mv_voq_tb;
     script_sbe_banks(1 % NumPorts, 2 % NumPorts);
     script_flush_ecc(6 % NumPorts, 7 % NumPorts);
     script_ecc(2 % NumPorts);
+    script_mark_ramp(3 % NumPorts, 4, 3, 2, 0);
+    script_mark_ramp(5 % NumPorts, 1, 0, 3, 2);
+    script_mark_ramp(0, 7, 6, 0, 3);
+    script_mark_multicast(2);
+    script_mark_limit(6 % NumPorts, 3);
+    script_mark_wide(7 % NumPorts, 5, 300);
     add_step(StepRandom, CallClearKeys, slots);
     add_drain();
+    script_mark_window(6, mark_slots);
 
     do_reset(4);
     check_lengths("after reset", '0, -1);
@@ -1193,6 +1622,14 @@ module mv_voq_tb;
         "flushes %0d, walk steps %0d, walk and service of one cell in a slot %0d, fenced reports %0d",
         stat_flushes, stat_walks, stat_walk_same_slot, stat_fenced_reports);
 
+    $display(
+        "marks %0d of %0d copies, ramp at MIN %0d, at MIN + 2^SPAN - 1 %0d, at MIN + 2^SPAN %0d",
+        stat_marks, stat_mark_judged, stat_mark_at_min, stat_mark_ramp_top, stat_mark_above);
+    $display(
+        "mark cases: marking off %0d, SPAN over 12 %0d, SPAN + PEXP over 16 %0d, limit bit alone %0d, multicast split %0d, multicast in the ramp %0d",
+        stat_mark_off, stat_mark_wide_span, stat_mark_wide_draw, stat_mark_limit, stat_mark_split,
+        stat_mark_multicast_ramp);
+
     // the directed cases and the random mix must have exercised every path
     if (stat_r1 == 0 || stat_sbe == 0 || stat_dbe == 0 || stat_resets < 3) begin
       fail("a directed case did not run");
@@ -1205,6 +1642,12 @@ module mv_voq_tb;
     if (stat_ext_taken == 0 || stat_class_skip == 0 || stat_multicast == 0 || stat_served_age == 0)
       fail("random mix too narrow");
     for (int k = 1; k < 4; k++) if (stat_short_same_slot[k] == 0) fail("short list case missing");
+    if (stat_marks == 0 || stat_mark_at_min == 0 || stat_mark_ramp_top == 0 || stat_mark_above == 0)
+      fail("a bound of the mark ramp was not judged");
+    if (stat_mark_off == 0 || stat_mark_wide_span == 0 || stat_mark_wide_draw == 0 ||
+        stat_mark_limit == 0 || stat_mark_split == 0 || stat_mark_multicast_ramp == 0)
+      fail("a marking case did not run");
+    if (stat_mark_checks == 0) fail("the mark rates were not measured");
 
     if (errors != 0) $fatal(1, "FAIL seed %0d with %0d errors", seed, errors);
     $display("PASS seed %0d", seed);

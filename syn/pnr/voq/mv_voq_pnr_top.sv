@@ -28,6 +28,7 @@ module mv_voq_pnr_top
     input  port_mask_t                                     commit_bitmap,
     output logic                                           read_valid,
     output ptr_t                                           read_ptr,
+    output port_mask_t                                     read_mark,
     output sbe_count_t                                     link_sbe_count,
     output logic                                           link_dbe,
     output ptr_t                                           link_dbe_addr,
@@ -38,7 +39,8 @@ module mv_voq_pnr_top
     output port_mask_t                                     tile_busy,
     output logic                                           stats_flushed,
     output class_t                                         stats_flush_class,
-    output len_t                                           stats_flush_count
+    output len_t                                           stats_flush_count,
+    input  logic        [                  NumClasses-1:0] at_limit
 );
 
   localparam int Row = 0;
@@ -53,6 +55,8 @@ module mv_voq_pnr_top
   mv_weight_if weight ();
   mv_read_if read ();
   mv_ecc_link_if ecc_link ();
+  mv_limit_if limit ();
+  mv_mark_rand_if mark_rand ();
 
   assign slot.slot_start = slot_start;
   assign slot.phase = phase;
@@ -90,6 +94,9 @@ module mv_voq_pnr_top
 
   assign read_valid = read.valid;
   assign read_ptr = read.ptr;
+  assign read_mark = read.mark;
+
+  assign limit.at_limit = at_limit;
 
   assign link_sbe_count = ecc_link.sbe_count;
   assign link_dbe = ecc_link.dbe;
@@ -108,18 +115,28 @@ module mv_voq_pnr_top
   mv_voq_mgr #(
       .Index(Row)
   ) u_voq_mgr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot.unit),
-      .cfg     (cfg.unit),
-      .voq_enq (voq_enq.voq),
-      .refcnt  (refcnt.voq),
-      .weight  (weight.voq),
-      .sched   (sched.voq),
-      .read    (read.voq),
-      .ecc_link(ecc_link.voq),
-      .flush   (flush.tile),
-      .stats   (stats.voq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .cfg      (cfg.unit),
+      .voq_enq  (voq_enq.voq),
+      .refcnt   (refcnt.voq),
+      .weight   (weight.voq),
+      .sched    (sched.voq),
+      .read     (read.voq),
+      .ecc_link (ecc_link.voq),
+      .flush    (flush.tile),
+      .stats    (stats.voq),
+      .limit    (limit.voq),
+      .mark_rand(mark_rand.voq)
+  );
+
+  // the generator of the tile feeds only the queue manager, so the block holds it
+  mv_mark_rng u_mark_rng (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .mark_rand(mark_rand.rng)
   );
 
 endmodule
