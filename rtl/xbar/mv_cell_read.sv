@@ -14,6 +14,7 @@ module mv_cell_read
   logic reading_q;
   ptr_t ptr_q;
   logic out_valid_q;
+  port_mask_t mark_q;
 
   // bank b is read in phase read_phase(b)
   always_ff @(posedge clk) begin
@@ -21,12 +22,15 @@ module mv_cell_read
       reading_q <= 1'b0;
       ptr_q <= '0;
       out_valid_q <= 1'b0;
+      mark_q <= '0;
     end else begin
       if (slot.phase == phase_t'(PhDequeue)) begin
         reading_q <= read.valid;
         ptr_q <= read.ptr;
       end
       out_valid_q <= reading_q;
+      // the mark comes a cycle after the pointer and goes out with beat 0
+      mark_q <= (slot.phase == phase_t'(PhRead) && reading_q) ? read.mark : '0;
     end
   end
 
@@ -37,5 +41,6 @@ module mv_cell_read
   // read data leaves one cycle after the read
   assign xbar.in_valid[Index] = out_valid_q;
   assign xbar.in_data[Index] = cbuf.rd_data;
+  assign xbar.in_mark[Index] = mark_q;
 
 endmodule

@@ -16,8 +16,10 @@ module mv_xbar_checker
     input ptr_t rd_ptr,
     input logic read_valid,
     input ptr_t read_ptr,
+    input port_mask_t read_mark,
     input port_mask_t in_valid,
     input data_t in_data[NumPorts],
+    input port_mask_t in_mark[NumPorts],
     input port_mask_t src_valid,
     input port_t src[NumPorts],
     input port_mask_t cells_valid,
@@ -81,6 +83,23 @@ module mv_xbar_checker
 
     a_no_beat_without_read :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && !rd_en |=> !in_valid[Index]);
+
+    // the mark of each copy arrives a cycle after the pointer and leaves with beat 0
+    localparam phase_t BeatZeroPhase = phase_t'((PhDequeue + 2) % SlotCycles);
+
+    a_mark_with_first_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_mark[Index] != '0 |-> in_valid[Index] && phase == BeatZeroPhase);
+
+    a_mark_carried :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase == phase_t'(PhDequeue) && read_valid |=> ##1 in_mark[Index] == $past(
+        read_mark
+    ));
+
+    a_mark_only_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phase == phase_t'(PhDequeue) && !read_valid |=> ##1 in_mark[Index] == '0);
 `endif
   end
 
@@ -165,8 +184,10 @@ bind mv_cell_buffer mv_xbar_checker #(
     .rd_ptr     (cbuf.rd_ptr),
     .read_valid (1'b0),
     .read_ptr   ('0),
+    .read_mark  ('0),
     .in_valid   ('0),
     .in_data    ('{default: '0}),
+    .in_mark    ('{default: '0}),
     .src_valid  ('0),
     .src        ('{default: '0}),
     .cells_valid('0),
@@ -189,8 +210,10 @@ bind mv_cell_read mv_xbar_checker #(
     .rd_ptr     (cbuf.rd_ptr),
     .read_valid (read.valid),
     .read_ptr   (read.ptr),
+    .read_mark  (read.mark),
     .in_valid   (xbar.in_valid),
     .in_data    ('{default: '0}),
+    .in_mark    (xbar.in_mark),
     .src_valid  ('0),
     .src        ('{default: '0}),
     .cells_valid('0),
@@ -212,8 +235,10 @@ bind mv_crossbar mv_xbar_checker #(
     .rd_ptr     ('0),
     .read_valid (1'b0),
     .read_ptr   ('0),
+    .read_mark  ('0),
     .in_valid   (xbar.in_valid),
     .in_data    (xbar.in_data),
+    .in_mark    ('{default: '0}),
     .src_valid  (sched.src_valid),
     .src        (sched.src),
     .cells_valid(cells.valid),

@@ -32,8 +32,10 @@ module mv_cellread_netlist
       .cbuf_wr_data(cbuf.wr_data),
       .read_valid  (read.valid),
       .read_ptr    (read.ptr),
+      .read_mark   (read.mark),
       .xbar_valid  (xbar.in_valid[Index]),
-      .xbar_data   (xbar.in_data[Index])
+      .xbar_data   (xbar.in_data[Index]),
+      .xbar_mark   (xbar.in_mark[Index])
   );
 
 endmodule

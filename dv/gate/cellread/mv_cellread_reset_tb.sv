@@ -4,7 +4,8 @@
 module mv_cellread_reset_tb #(
     parameter int SlotCycles = 8,
     parameter int DataWidth  = 256,
-    parameter int PtrWidth   = 6
+    parameter int PtrWidth   = 6,
+    parameter int NumPorts   = 4
 );
 
   localparam int PhaseWidth = $clog2(SlotCycles);
@@ -16,19 +17,20 @@ module mv_cellread_reset_tb #(
   logic [15:0] slot_count;
   logic xbar_valid;
   logic [DataWidth-1:0] xbar_data;
+  logic [NumPorts-1:0] xbar_mark;
 
   mv_gate_reset_check #(
       .SlotCycles  (SlotCycles),
-      .ControlWidth(1),
+      .ControlWidth(1 + NumPorts),
       .Unit        ("cell read"),
-      .Outputs     ("xbar_valid")
+      .Outputs     ("xbar_valid xbar_mark")
   ) u_check (
       .clk       (clk),
       .rst_n     (rst_n),
       .slot_start(slot_start),
       .phase     (phase),
       .slot_count(slot_count),
-      .control   (xbar_valid)
+      .control   ({xbar_valid, xbar_mark})
   );
 
   mv_cellread_pnr_top u_netlist (
@@ -43,8 +45,10 @@ module mv_cellread_reset_tb #(
       .cbuf_wr_data({DataWidth{1'b0}}),
       .read_valid  (1'b0),
       .read_ptr    ({PtrWidth{1'b0}}),
+      .read_mark   ({NumPorts{1'b0}}),
       .xbar_valid  (xbar_valid),
-      .xbar_data   (xbar_data)
+      .xbar_data   (xbar_data),
+      .xbar_mark   (xbar_mark)
   );
 
 endmodule

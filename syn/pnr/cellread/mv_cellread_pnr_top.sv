@@ -12,8 +12,10 @@ module mv_cellread_pnr_top
     input  data_t       cbuf_wr_data,
     input  logic        read_valid,
     input  ptr_t        read_ptr,
+    input  port_mask_t  read_mark,
     output logic        xbar_valid,
-    output data_t       xbar_data
+    output data_t       xbar_data,
+    output port_mask_t  xbar_mark
 );
 
   localparam int Row = 0;
@@ -34,9 +36,11 @@ module mv_cellread_pnr_top
 
   assign read.valid = read_valid;
   assign read.ptr = read_ptr;
+  assign read.mark = read_mark;
 
   assign xbar_valid = xbar.in_valid[Row];
   assign xbar_data = xbar.in_data[Row];
+  assign xbar_mark = xbar.in_mark[Row];
 
   mv_cell_buffer u_cell_buffer (
       .clk (clk),
