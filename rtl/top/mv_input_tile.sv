@@ -38,8 +38,8 @@ module mv_input_tile
     input  port_mask_t commit_bitmap,
 
     // crossbar
-    output logic  xbar_valid,
-    output data_t xbar_data,
+    output logic       xbar_valid,
+    output data_t      xbar_data,
     output port_mask_t xbar_mark,
 
     // memory errors, inject_valid already decoded for this input
@@ -182,6 +182,7 @@ module mv_input_tile
       .err     (err.admission),
       .sched   (sched.admission),
       .stats   (stats.admission),
+      .limit   (limit.admission),
       .xoff    (xoff)
   );
 
@@ -202,18 +203,27 @@ module mv_input_tile
   mv_voq_mgr #(
       .Index(Row)
   ) u_voq_mgr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot    (slot.unit),
-      .cfg     (cfg.unit),
-      .voq_enq (voq_enq.voq),
-      .refcnt  (refcnt.voq),
-      .weight  (weight.voq),
-      .sched   (sched.voq),
-      .read    (read.voq),
-      .ecc_link(ecc_link.voq),
-      .flush   (flush.tile),
-      .stats   (stats.voq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .cfg      (cfg.unit),
+      .voq_enq  (voq_enq.voq),
+      .refcnt   (refcnt.voq),
+      .weight   (weight.voq),
+      .sched    (sched.voq),
+      .read     (read.voq),
+      .ecc_link (ecc_link.voq),
+      .flush    (flush.tile),
+      .stats    (stats.voq),
+      .limit    (limit.voq),
+      .mark_rand(mark_rand.voq)
+  );
+
+  mv_mark_rng u_mark_rng (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot     (slot.unit),
+      .mark_rand(mark_rand.rng)
   );
 
   mv_weight_gen #(
