@@ -11,6 +11,12 @@ module mv_crossbar
 
   // one identical slice per output, so that synthesis maps one and reuses it
   for (genvar out = 0; out < NumPorts; out++) begin : g_out
+    port_mask_t mark_column;
+
+    for (genvar source = 0; source < NumPorts; source++) begin : g_source
+      assign mark_column[source] = xbar.in_mark[source][out];
+    end
+
     mv_xbar_slice u_slice (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -19,9 +25,11 @@ module mv_crossbar
         .src      (sched.src[out]),
         .in_valid (xbar.in_valid),
         .in_data  (xbar.in_data),
+        .in_mark  (mark_column),
         .out_valid(cells.valid[out]),
         .out_first(cells.first[out]),
         .out_last (cells.last[out]),
+        .out_mark (cells.mark[out]),
         .out_data (cells.data[out])
     );
   end

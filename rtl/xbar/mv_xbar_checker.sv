@@ -18,11 +18,13 @@ module mv_xbar_checker
     input ptr_t read_ptr,
     input port_mask_t in_valid,
     input data_t in_data[NumPorts],
+    input port_mask_t in_mark[NumPorts],
     input port_mask_t src_valid,
     input port_t src[NumPorts],
     input port_mask_t cells_valid,
     input port_mask_t cells_first,
     input port_mask_t cells_last,
+    input port_mask_t cells_mark,
     input data_t cells_data[NumPorts]
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -110,10 +112,15 @@ module mv_xbar_checker
       end
     end
 
+    port_mask_t selected_mark_q;
+    port_mask_t expected_mark_q;
+
     always_ff @(posedge clk) begin
       for (int out = 0; out < NumPorts; out++) begin
         selected_q[out] <= in_data[window_src_q[out]];
         expected_q[out] <= selected_q[out];
+        selected_mark_q[out] <= in_mark[window_src_q[out]][out];
+        expected_mark_q[out] <= selected_mark_q[out];
       end
     end
 
@@ -144,6 +151,16 @@ module mv_xbar_checker
       a_beat_data :
       assert property (@(posedge clk) disable iff (!rst_n)
           cells_valid[out] |-> cells_data[out] == expected_q[out]);
+
+      a_mark_on_first :
+      assert property (@(posedge clk) disable iff (!rst_n) cells_mark[out] |-> cells_first[out]);
+
+      a_mark_of_source :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cells_first[out] |-> cells_mark[out] == expected_mark_q[out]);
+
+      c_mark_carried :
+      cover property (@(posedge clk) disable iff (!rst_n) cells_mark[out]);
     end
 `endif
   end
@@ -167,11 +184,13 @@ bind mv_cell_buffer mv_xbar_checker #(
     .read_ptr   ('0),
     .in_valid   ('0),
     .in_data    ('{default: '0}),
+    .in_mark    ('{default: '0}),
     .src_valid  ('0),
     .src        ('{default: '0}),
     .cells_valid('0),
     .cells_first('0),
     .cells_last ('0),
+    .cells_mark ('0),
     .cells_data ('{default: '0})
 );
 
@@ -191,11 +210,13 @@ bind mv_cell_read mv_xbar_checker #(
     .read_ptr   (read.ptr),
     .in_valid   (xbar.in_valid),
     .in_data    ('{default: '0}),
+    .in_mark    ('{default: '0}),
     .src_valid  ('0),
     .src        ('{default: '0}),
     .cells_valid('0),
     .cells_first('0),
     .cells_last ('0),
+    .cells_mark ('0),
     .cells_data ('{default: '0})
 );
 
@@ -214,10 +235,12 @@ bind mv_crossbar mv_xbar_checker #(
     .read_ptr   ('0),
     .in_valid   (xbar.in_valid),
     .in_data    (xbar.in_data),
+    .in_mark    (xbar.in_mark),
     .src_valid  (sched.src_valid),
     .src        (sched.src),
     .cells_valid(cells.valid),
     .cells_first(cells.first),
     .cells_last (cells.last),
+    .cells_mark (cells.mark),
     .cells_data (cells.data)
 );

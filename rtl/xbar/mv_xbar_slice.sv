@@ -8,9 +8,11 @@ module mv_xbar_slice
     input  port_t      src,
     input  port_mask_t in_valid,
     input  data_t      in_data  [NumPorts],
+    input  port_mask_t in_mark,
     output logic       out_valid,
     output logic       out_first,
     output logic       out_last,
+    output logic       out_mark,
     output data_t      out_data
 );
 
@@ -54,6 +56,7 @@ module mv_xbar_slice
   logic stage_valid_q;
   logic stage_first_q;
   logic stage_last_q;
+  logic stage_mark_q;
   bundle_t stage_bundle_q;
   logic [Bundles-1:0][DataWidth-1:0] stage_data_q;
 
@@ -62,11 +65,13 @@ module mv_xbar_slice
       stage_valid_q  <= 1'b0;
       stage_first_q  <= 1'b0;
       stage_last_q   <= 1'b0;
+      stage_mark_q   <= 1'b0;
       stage_bundle_q <= '0;
     end else begin
       stage_valid_q  <= select_valid_q && in_valid[select_src_q];
       stage_first_q  <= phase == FirstPhase;
       stage_last_q   <= phase == LastPhase;
+      stage_mark_q   <= in_mark[select_src_q];
       stage_bundle_q <= select_src_q[PortWidth-1:LocalWidth];
     end
   end
@@ -83,6 +88,7 @@ module mv_xbar_slice
   logic  out_valid_q;
   logic  out_first_q;
   logic  out_last_q;
+  logic  out_mark_q;
   data_t out_data_q;
 
   always_ff @(posedge clk) begin
@@ -90,10 +96,12 @@ module mv_xbar_slice
       out_valid_q <= 1'b0;
       out_first_q <= 1'b0;
       out_last_q  <= 1'b0;
+      out_mark_q  <= 1'b0;
     end else begin
       out_valid_q <= stage_valid_q;
       out_first_q <= stage_valid_q && stage_first_q;
       out_last_q  <= stage_valid_q && stage_last_q;
+      out_mark_q  <= stage_valid_q && stage_first_q && stage_mark_q;
     end
   end
 
@@ -104,6 +112,7 @@ module mv_xbar_slice
   assign out_valid = out_valid_q;
   assign out_first = out_first_q;
   assign out_last  = out_last_q;
+  assign out_mark  = out_mark_q;
   assign out_data  = out_data_q;
 
 endmodule

@@ -10,9 +10,11 @@ module mv_xbar_synth_top
     input  logic        [NumPorts*PortWidth-1:0] src,
     input  port_mask_t                           in_valid,
     input  logic        [NumPorts*DataWidth-1:0] in_data,
+    input  logic        [ NumPorts*NumPorts-1:0] in_mark,
     output port_mask_t                           out_valid,
     output port_mask_t                           out_first,
     output port_mask_t                           out_last,
+    output port_mask_t                           out_mark,
     output logic        [NumPorts*DataWidth-1:0] out_data
 );
 
@@ -31,12 +33,14 @@ module mv_xbar_synth_top
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     assign sched.src[port] = src[port*PortWidth+:PortWidth];
     assign xbar.in_data[port] = in_data[port*DataWidth+:DataWidth];
+    assign xbar.in_mark[port] = in_mark[port*NumPorts+:NumPorts];
     assign out_data[port*DataWidth+:DataWidth] = cells.data[port];
   end
 
   assign out_valid = cells.valid;
   assign out_first = cells.first;
   assign out_last  = cells.last;
+  assign out_mark  = cells.mark;
 
   mv_crossbar u_crossbar (
       .clk  (clk),

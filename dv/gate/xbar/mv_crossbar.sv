@@ -13,10 +13,12 @@ module mv_crossbar
   logic [NumPorts*PortWidth-1:0] src;
   logic [NumPorts*DataWidth-1:0] in_data;
   logic [NumPorts*DataWidth-1:0] out_data;
+  logic [ NumPorts*NumPorts-1:0] in_mark;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     assign src[port*PortWidth+:PortWidth] = sched.src[port];
     assign in_data[port*DataWidth+:DataWidth] = xbar.in_data[port];
+    assign in_mark[port*NumPorts+:NumPorts] = xbar.in_mark[port];
     assign cells.data[port] = out_data[port*DataWidth+:DataWidth];
   end
 
@@ -30,9 +32,11 @@ module mv_crossbar
       .src       (src),
       .in_valid  (xbar.in_valid),
       .in_data   (in_data),
+      .in_mark   (in_mark),
       .out_valid (cells.valid),
       .out_first (cells.first),
       .out_last  (cells.last),
+      .out_mark  (cells.mark),
       .out_data  (out_data)
   );
 

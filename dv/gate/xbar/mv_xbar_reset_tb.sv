@@ -19,20 +19,21 @@ module mv_xbar_reset_tb #(
   logic [NumPorts-1:0] out_valid;
   logic [NumPorts-1:0] out_first;
   logic [NumPorts-1:0] out_last;
+  logic [NumPorts-1:0] out_mark;
   logic [NumPorts*DataWidth-1:0] out_data;
 
   mv_gate_reset_check #(
       .SlotCycles  (SlotCycles),
-      .ControlWidth(3 * NumPorts),
+      .ControlWidth(4 * NumPorts),
       .Unit        ("crossbar"),
-      .Outputs     ("out_valid out_first out_last")
+      .Outputs     ("out_valid out_first out_last out_mark")
   ) u_check (
       .clk       (clk),
       .rst_n     (rst_n),
       .slot_start(slot_start),
       .phase     (phase),
       .slot_count(slot_count),
-      .control   ({out_valid, out_first, out_last})
+      .control   ({out_valid, out_first, out_last, out_mark})
   );
 
   mv_xbar_synth_top u_netlist (
@@ -45,9 +46,11 @@ module mv_xbar_reset_tb #(
       .src       ({NumPorts * PortWidth{1'b0}}),
       .in_valid  ({NumPorts{1'b0}}),
       .in_data   ({NumPorts * DataWidth{1'b0}}),
+      .in_mark   ({NumPorts * NumPorts{1'b0}}),
       .out_valid (out_valid),
       .out_first (out_first),
       .out_last  (out_last),
+      .out_mark  (out_mark),
       .out_data  (out_data)
   );
 
