@@ -26,6 +26,7 @@ module mv_egress
   localparam int OutDepth = 3;
   localparam int OutIndexWidth = $clog2(OutDepth);
   localparam int OutLevelWidth = $clog2(OutDepth + 1);
+  localparam int ThresholdWidth = (CountWidth > EgressMarkWidth) ? CountWidth : EgressMarkWidth;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [EgressCells-1:0] slot_mask_t;
@@ -34,12 +35,26 @@ module mv_egress
   typedef logic [OutIndexWidth-1:0] out_index_t;
   typedef logic [OutLevelWidth-1:0] out_level_t;
 
+  typedef logic [ThresholdWidth-1:0] threshold_t;
+
+  // the mark fields are kept on first beats only
   typedef struct packed {
     class_t cls;
     logic   first;
     logic   last;
+    logic   input_mark;
+    logic   markable;
+    logic   rewritten;
     data_t  data;
   } out_beat_t;
+
+  // bits that change when the core sets CE, check bytes by the check of that one bit
+  localparam header_t CeFlip = '{
+      crc_low: CrcCeDelta[7:0],
+      crc_high: CrcCeDelta[15:8],
+      ce: 1'b1,
+      default: '0
+  };
 
   // beats of a cell not yet presented are dropped from the output stage during a flush, which
   // never holds a whole cell, so a dropped cell always ends on the read side
@@ -54,6 +69,7 @@ module mv_egress
   logic in_valid;
   logic in_first;
   logic in_last;
+  logic in_mark;
   data_t in_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the class and the payload length matter here
@@ -63,6 +79,7 @@ module mv_egress
   assign in_valid  = cells.valid[Index];
   assign in_first  = cells.first[Index];
   assign in_last   = cells.last[Index];
+  assign in_mark   = cells.mark[Index];
   assign in_data   = cells.data[Index];
   assign in_header = header_t'(in_data[HeaderWidth-1:0]);
 
@@ -85,6 +102,14 @@ module mv_egress
     end else begin
       free_q <= (free_q & ~(slot_mask_t'(alloc) << alloc_slot)) | release_mask;
     end
+  end
+
+  // input-side mark of each stored cell
+  logic [EgressCells-1:0] slot_mark_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_mark_q <= '0;
+    else if (alloc) slot_mark_q[alloc_slot] <= in_mark;
   end
 
   // cell being written
@@ -268,8 +293,12 @@ module mv_egress
   logic rd_first_q;
   logic rd_last_q;
   class_t rd_class_q;
+  slot_t rd_slot_q;
   out_level_t out_level_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the presented beat needs only its rewrite state, the other mark fields serve the waiting beats
   out_beat_t out_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic out_pop;
 
   // a cell is only chosen, and stays in its class list, until its first beat is presented. If the
@@ -323,6 +352,7 @@ module mv_egress
       rd_first_q <= 1'b0;
       rd_last_q <= 1'b0;
       rd_class_q <= '0;
+      rd_slot_q <= '0;
     end else begin
       if (take) begin
         cur_valid_q  <= 1'b1;
@@ -345,6 +375,7 @@ module mv_egress
       rd_first_q <= rd_en && (fresh || rd_beat_q == '0);
       rd_last_q <= rd_last;
       rd_class_q <= fresh ? pick_class : cur_class_q;
+      rd_slot_q <= rd_addr[AddrWidth-1:BeatWidth];
     end
   end
 
@@ -402,14 +433,82 @@ module mv_egress
     end
   end
 
+  // cells held by class, from the cycle after the last beat is written until the last beat is
+  // accepted or the cell is discarded
+  count_t held_q[NumClasses];
+
   always_ff @(posedge clk) begin
-    if (out_push)
-      out_q[out_push_index] <= '{
-          cls: rd_class_q,
-          first: rd_first_q,
-          last: rd_last_q,
-          data: rd_data
-      };
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) held_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        held_q[c] <= held_q[c] + count_t'(append && wr_class_q == class_t'(c))
+            - count_t'(list_drop && list_drop_class == class_t'(c))
+            - count_t'(out_pop && out_head.last && out_head.cls == class_t'(c));
+      end
+    end
+  end
+
+  // classes whose next presented copy is marked at the output
+  threshold_t egress_mark;
+  logic [NumClasses-1:0] crowded;
+
+  assign egress_mark = threshold_t'(cfg.active.egress_mark);
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      count_t at_or_above;
+      at_or_above = '0;
+      for (int k = 0; k < NumClasses; k++) begin
+        if (cfg.active.class_tier[k] >= cfg.active.class_tier[c]) at_or_above += held_q[k];
+      end
+      crowded[c] = (egress_mark != '0) && (threshold_t'(at_or_above) >= egress_mark);
+    end
+  end
+
+  // The decision belongs to the cycle before presentation, which is not known while a first beat
+  // waits behind the presented cell. Every first beat not on tx_tvalid is therefore rewritten
+  // again each cycle with that cycle's decision, and the pins see only the register.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only ECT and CE matter here
+  header_t rd_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_markable;
+  logic rd_input_mark;
+  logic rd_rewritten;
+  logic [OutDepth-1:0] refresh;
+  logic [OutDepth-1:0] rewritten_next;
+
+  assign rd_header = header_t'(rd_data[HeaderWidth-1:0]);
+  assign rd_markable = rd_first_q && rd_header.ect && !rd_header.ce;
+  assign rd_input_mark = slot_mark_q[rd_slot_q];
+  assign rd_rewritten = rd_markable && (rd_input_mark || crowded[rd_class_q]);
+
+  always_comb begin
+    for (int k = 0; k < OutDepth; k++) begin
+      refresh[k] = out_q[k].first && !(tx_tvalid && out_head_q == out_index_t'(k));
+      rewritten_next[k] = out_q[k].markable && (out_q[k].input_mark || crowded[out_q[k].cls]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < OutDepth; k++) begin
+      if (out_push && out_push_index == out_index_t'(k)) begin
+        out_q[k] <= '{
+            cls: rd_class_q,
+            first: rd_first_q,
+            last: rd_last_q,
+            input_mark: rd_input_mark,
+            markable: rd_markable,
+            rewritten: rd_rewritten,
+            data: rd_data ^ (rd_rewritten ? data_t'(CeFlip) : '0)
+        };
+      end else if (refresh[k]) begin
+        out_q[k].rewritten <= rewritten_next[k];
+        out_q[k].data <= out_q[k].data ^
+            ((rewritten_next[k] != out_q[k].rewritten) ? data_t'(CeFlip) : '0);
+      end
+    end
   end
 
   assign tx_tvalid = rst_n && (out_level_q != '0) && (presented_q || !flushing);
@@ -417,17 +516,23 @@ module mv_egress
   assign tx_tlast  = tx_tvalid && out_head.last;
   assign tx_tkeep  = '1;
 
-  // credit and service report
+  // credit and service report, with the mark of the presented copy
   logic   sent_q;
   class_t sent_class_q;
+  logic   tx_rewritten_q;
+  logic   sent_marked_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_q <= 1'b0;
       sent_class_q <= '0;
+      tx_rewritten_q <= 1'b0;
+      sent_marked_q <= 1'b0;
     end else begin
       sent_q <= out_pop && tx_tlast;
       sent_class_q <= out_head.cls;
+      if (tx_tvalid && out_head.first) tx_rewritten_q <= out_head.rewritten;
+      sent_marked_q <= out_pop && tx_tlast && tx_rewritten_q;
     end
   end
 
@@ -478,5 +583,7 @@ module mv_egress
 
   assign stats.served[Index] = sent_q;
   assign stats.out_class[Index] = sent_class_q;
+  assign stats.marked[Index] = sent_marked_q;
+  assign stats.mark_class[Index] = sent_class_q;
 
 endmodule

@@ -7,9 +7,12 @@ module mv_egress_checker
     input logic rst_n,
     input logic [NumClasses-1:0][TierWidth-1:0] class_tier,
     input logic [NumClasses-1:0][QuantumWidth-1:0] quantum,
+    input logic [EgressMarkWidth-1:0] egress_mark,
     input logic in_valid,
     input logic in_first,
     input logic in_last,
+    input logic in_mark,
+    input data_t in_data,
     input logic alloc,
     input logic append,
     input logic [$clog2(EgressCells)-1:0] wr_slot_q,
@@ -38,6 +41,9 @@ module mv_egress_checker
     input keep_t tx_tkeep,
     input logic tx_tlast,
     input logic sent_q,
+    input class_t sent_class,
+    input logic marked,
+    input class_t mark_class,
     input logic flushing,
     input logic presented_q,
     input logic discarded,
@@ -318,6 +324,158 @@ module mv_egress_checker
   ))
   else $error("egress: credit without a sent cell");
 
+  // congestion marks: the first beat as it arrived, the input-side mark, and the cells held
+  localparam header_t CeFlip = '{
+      crc_low: CrcCeDelta[7:0],
+      crc_high: CrcCeDelta[15:8],
+      ce: 1'b1,
+      default: '0
+  };
+
+  data_t arriving_beat_q;
+  logic arriving_mark_q;
+  data_t slot_beat_q[EgressCells];
+  logic [EgressCells-1:0] slot_mark_q;
+  logic presenting_q;
+  class_t presenting_class_q;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_first) begin
+      arriving_beat_q <= in_data;
+      arriving_mark_q <= in_mark;
+    end
+    if (append) begin
+      slot_beat_q[wr_slot_q] <= arriving_beat_q;
+      slot_mark_q[wr_slot_q] <= arriving_mark_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      presenting_q <= 1'b0;
+      presenting_class_q <= '0;
+    end else if (commit) begin
+      presenting_q <= 1'b1;
+      presenting_class_q <= slot_class_q[cur_slot_q];
+    end else if (tx_tvalid && tx_tready && tx_tlast) begin
+      presenting_q <= 1'b0;
+    end
+  end
+
+  // queued cells by the class recorded for their slot
+  int unsigned queued_class_q[NumClasses];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) queued_class_q[c] <= 0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        queued_class_q[c] <= queued_class_q[c] + 32'(append && wr_class_q == class_t'(c))
+            - 32'(commit && slot_class_q[cur_slot_q] == class_t'(c))
+            - 32'(list_drop && slot_class_q[list_drop_slot] == class_t'(c));
+      end
+    end
+  end
+
+  // classes whose copy would be marked at its output if presented in the next cycle
+  int unsigned held_total;
+  logic [NumClasses-1:0] crowded;
+  logic [NumClasses-1:0] crowded_q;
+  logic [EgressMarkWidth-1:0] egress_mark_q;
+
+  always_comb begin
+    held_total = 32'(presenting_q);
+    for (int k = 0; k < NumClasses; k++) held_total += queued_class_q[k];
+    for (int c = 0; c < NumClasses; c++) begin
+      int unsigned at_or_above;
+      at_or_above = 32'(presenting_q && class_tier[presenting_class_q] >= class_tier[c]);
+      for (int k = 0; k < NumClasses; k++) begin
+        if (class_tier[k] >= class_tier[c]) at_or_above += queued_class_q[k];
+      end
+      crowded[c] = egress_mark != '0 && at_or_above >= 32'(egress_mark);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crowded_q <= '0;
+      egress_mark_q <= '0;
+    end else begin
+      crowded_q <= crowded;
+      egress_mark_q <= egress_mark;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the flags alone, the whole beat is compared separately
+  header_t arrived;
+  header_t shown;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rewritten;
+  logic rewrite_due;
+  logic sent_rewritten_q;
+
+  assign arrived = header_t'(slot_beat_q[cur_slot_q][HeaderWidth-1:0]);
+  assign shown = header_t'(tx_tdata[HeaderWidth-1:0]);
+  assign rewritten = tx_tdata != slot_beat_q[cur_slot_q];
+  assign rewrite_due = arrived.ect && !arrived.ce &&
+      (slot_mark_q[cur_slot_q] || crowded_q[slot_class_q[cur_slot_q]]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sent_rewritten_q <= 1'b0;
+    else if (commit) sent_rewritten_q <= rewritten;
+  end
+
+  a_held_within_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total <= EgressCells)
+  else $error("egress: %0d cells held", held_total);
+
+  a_mark_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> rewritten == rewrite_due)
+  else
+    $error(
+        "egress: class %0d copy rewritten %0b, expected %0b",
+        slot_class_q[cur_slot_q],
+        rewritten,
+        rewrite_due
+    );
+
+  a_ce_never_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) commit && arrived.ce |-> shown.ce)
+  else $error("egress: CE cleared");
+
+  a_rewrite_flag_and_check_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit && rewritten |-> tx_tdata == (slot_beat_q[cur_slot_q] ^ data_t'(CeFlip)))
+  else $error("egress: a rewrite changed more than CE and the check bytes");
+
+  a_rewrite_ect_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit && rewritten |-> arrived.ect && !arrived.ce)
+  else $error("egress: a copy without ECT, or with CE set, rewritten");
+
+  a_no_mark_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit && egress_mark_q == '0 && !slot_mark_q[cur_slot_q] |-> !rewritten)
+  else $error("egress: a copy marked with the output mark off and no input mark");
+
+  a_marked_when_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sent_q |-> marked == sent_rewritten_q && mark_class == sent_class)
+  else $error("egress: marked report %0b for a copy rewritten %0b", marked, sent_rewritten_q);
+
+  a_marked_only_served :
+  assert property (@(posedge clk) disable iff (!rst_n) marked |-> sent_q)
+  else $error("egress: marked report without a served copy");
+
+  c_mark_output :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    commit && rewritten && !slot_mark_q[cur_slot_q]);
+
+  c_mark_input :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    commit && rewritten && slot_mark_q[cur_slot_q] && !crowded_q[slot_class_q[cur_slot_q]]);
+
   // output flush
   a_flush_presented_only :
   assert property (@(posedge clk) disable iff (!rst_n) flushing && tx_tvalid |-> presented_q)
@@ -351,9 +509,12 @@ bind mv_egress mv_egress_checker #(
     .rst_n         (rst_n),
     .class_tier    (cfg.active.class_tier),
     .quantum       (cfg.active.drr_quantum),
+    .egress_mark   (cfg.active.egress_mark),
     .in_valid      (in_valid),
     .in_first      (in_first),
     .in_last       (in_last),
+    .in_mark       (in_mark),
+    .in_data       (in_data),
     .alloc         (alloc),
     .append        (append),
     .wr_slot_q     (wr_slot_q),
@@ -382,6 +543,9 @@ bind mv_egress mv_egress_checker #(
     .tx_tkeep      (tx_tkeep),
     .tx_tlast      (tx_tlast),
     .sent_q        (sent_q),
+    .sent_class    (stats.out_class[Index]),
+    .marked        (stats.marked[Index]),
+    .mark_class    (stats.mark_class[Index]),
     .flushing      (flushing),
     .presented_q   (presented_q),
     .discarded     (stats.discarded[Index]),

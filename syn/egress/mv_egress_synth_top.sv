@@ -12,12 +12,15 @@ module mv_egress_synth_top
     input  logic        in_valid,
     input  logic        in_first,
     input  logic        in_last,
+    input  logic        in_mark,
     input  data_t       in_data,
     output logic        credit_return,
     output logic        served,
     output class_t      served_class,
     output logic        discarded,
     output class_t      discard_class,
+    output logic        marked,
+    output class_t      mark_class,
     input  logic        flushing,
     output logic        egress_busy,
     output logic        tx_tvalid,
@@ -43,12 +46,15 @@ module mv_egress_synth_top
   assign cells.valid[Index] = in_valid;
   assign cells.first[Index] = in_first;
   assign cells.last[Index] = in_last;
+  assign cells.mark[Index] = in_mark;
   assign cells.data[Index] = in_data;
   assign credit_return = credit.credit_return[Index];
   assign served = stats.served[Index];
   assign served_class = stats.out_class[Index];
   assign discarded = stats.discarded[Index];
   assign discard_class = stats.discard_class[Index];
+  assign marked = stats.marked[Index];
+  assign mark_class = stats.mark_class[Index];
   assign flush.flushing[Index] = flushing;
   assign egress_busy = flush.egress_busy[Index];
 

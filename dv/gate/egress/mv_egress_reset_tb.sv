@@ -3,7 +3,7 @@
 // the netlist carries no package, so the build figures are parameters here
 module mv_egress_reset_tb #(
     parameter int DataWidth = 256,
-    parameter int CfgWidth = 396
+    parameter int CfgWidth = 563
 );
 
   localparam int BeatBytes = DataWidth / 8;
@@ -20,6 +20,8 @@ module mv_egress_reset_tb #(
   logic [2:0] served_class;
   logic discarded;
   logic [2:0] discard_class;
+  logic marked;
+  logic [2:0] mark_class;
   logic egress_busy;
   logic tx_tvalid;
   logic [DataWidth-1:0] tx_tdata;
@@ -28,16 +30,16 @@ module mv_egress_reset_tb #(
 
   mv_gate_reset_check #(
       .SlotCycles  (SlotCycles),
-      .ControlWidth(6),
+      .ControlWidth(7),
       .Unit        ("egress"),
-      .Outputs     ("tx_tvalid tx_tlast credit_return served discarded egress_busy")
+      .Outputs     ("tx_tvalid tx_tlast credit_return served discarded marked egress_busy")
   ) u_check (
       .clk       (clk),
       .rst_n     (rst_n),
       .slot_start(slot_start),
       .phase     (phase),
       .slot_count(slot_count),
-      .control   ({tx_tvalid, tx_tlast, credit_return, served, discarded, egress_busy})
+      .control   ({tx_tvalid, tx_tlast, credit_return, served, discarded, marked, egress_busy})
   );
 
   mv_egress_synth_top u_netlist (
@@ -50,12 +52,15 @@ module mv_egress_reset_tb #(
       .in_valid     (1'b0),
       .in_first     (1'b0),
       .in_last      (1'b0),
+      .in_mark      (1'b0),
       .in_data      ({DataWidth{1'b0}}),
       .credit_return(credit_return),
       .served       (served),
       .served_class (served_class),
       .discarded    (discarded),
       .discard_class(discard_class),
+      .marked       (marked),
+      .mark_class   (mark_class),
       .flushing     (1'b0),
       .egress_busy  (egress_busy),
       .tx_tvalid    (tx_tvalid),
