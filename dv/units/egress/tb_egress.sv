@@ -5,6 +5,7 @@ module tb_egress;
   localparam int Rounds = 40;
   localparam int StreamCells = 3000;
   localparam int FlushRuns = 20;
+  localparam int MarkRounds = 16;
   localparam int FlushSettleCycles = FlushSettleSlots * SlotCycles;
   localparam int Seed = 7;
 
@@ -48,17 +49,44 @@ module tb_egress;
   assign slot.phase = '0;
   assign slot.slot_count = '0;
 
-  // cells under test
+  // cells under test, the id is in payload bytes 16 to 19 of beat 0 and bytes 0 to 3 of beat 1
   typedef struct {
     int id;
     int cls;
     int len;
+    bit input_mark;
     data_t beats[SlotCycles];
   } cell_t;
 
   cell_t sent_cells[$];
   int errors = 0;
   bit done = 1'b0;
+
+  // reference header check, bit by bit over bytes 0 to 13
+  function automatic logic [15:0] check_of(data_t beat);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int k = 0; k < 14; k++) begin
+      for (int b = 7; b >= 0; b--) begin
+        logic top;
+        top = crc[15] ^ beat[8*k+b];
+        crc = crc << 1;
+        if (top) crc ^= 16'h1021;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic data_t with_check(data_t beat);
+    logic [15:0] crc;
+    crc = check_of(beat);
+    beat[8*14+:8] = crc[15:8];
+    beat[8*15+:8] = crc[7:0];
+    return beat;
+  endfunction
+
+  // ECT, CE and the input-side mark are drawn with the rest of the header
+  int input_mark_percent = 0;
 
   function automatic cell_t make_cell(int id, int cls, int len);
     cell_t   entry;
@@ -73,7 +101,18 @@ module tb_egress;
     header.cls = class_t'(cls);
     header.payload_len = 8'(len);
     entry.beats[0][HeaderWidth-1:0] = header;
+    entry.beats[0] = with_check(entry.beats[0]);
+    entry.beats[0][159:128] = id;
     entry.beats[1][31:0] = id;
+    entry.input_mark = $urandom_range(0, 99) < input_mark_percent;
+    return entry;
+  endfunction
+
+  function automatic cell_t with_flags(cell_t entry, bit ect, bit ce, bit input_mark);
+    entry.beats[0][4] = ect;
+    entry.beats[0][5] = ce;
+    entry.beats[0] = with_check(entry.beats[0]);
+    entry.input_mark = input_mark;
     return entry;
   endfunction
 
@@ -134,6 +173,8 @@ module tb_egress;
     end
   endfunction
 
+  int egress_mark_cfg = 0;
+
   task automatic apply_cfg();
     cfg_t active;
     active = '0;
@@ -142,6 +183,7 @@ module tb_egress;
       active.class_tier[c]  = tier_t'(tier_cfg[c]);
       active.drr_quantum[c] = QuantumWidth'(quantum_cfg[c]);
     end
+    active.egress_mark = EgressMarkWidth'(egress_mark_cfg);
     cfg.active = active;
   endtask
 
@@ -153,24 +195,114 @@ module tb_egress;
     cells.valid = '0;
     cells.first = '0;
     cells.last  = '0;
+    cells.mark  = '0;
     for (int p = 0; p < NumPorts; p++) cells.data[p] = '0;
   end
+
+  cell_t cell_by_id[int];
 
   task automatic send_cell(cell_t entry);
     while (outstanding >= EgressCells) @(negedge clk);
     outstanding++;
     sent_cells.push_back(entry);
+    cell_by_id[entry.id] = entry;
     for (int b = 0; b < SlotCycles; b++) begin
       cells.valid[Index] = 1'b1;
       cells.first[Index] = (b == 0);
       cells.last[Index]  = (b == SlotCycles - 1);
+      cells.mark[Index]  = (b == 0) && entry.input_mark;
       cells.data[Index]  = entry.beats[b];
       @(negedge clk);
     end
     cells.valid[Index] = 1'b0;
     cells.first[Index] = 1'b0;
     cells.last[Index]  = 1'b0;
+    cells.mark[Index]  = 1'b0;
   endtask
+
+  // Reference of the output-side mark. A cell is held from the cycle after its last beat arrives
+  // until its last beat is accepted. Nothing is presented during a flush and every cell but the
+  // presented one is gone at its end, so the model drops them in any flushing cycle.
+  int held_class[NumClasses];
+  int held_id[int];
+  int arriving_id = -1;
+  int presenting_id = -1;
+  bit crowded_before[NumClasses];
+  bit crowded_at_tail[NumClasses];
+  bit tail_shown = 1'b0;
+  int above_before[NumClasses];
+  int total_before = 0;
+  int egress_mark_cfg_before = 0;
+  bit rewrite_by_id[int];
+  bit marked_by_served[$];
+  longint stall_cycle = -10;
+
+  // mark coverage, counted over copies with ECT set and CE clear unless named otherwise
+  int mark_below = 0;
+  int mark_at = 0;
+  int mark_tier_excluded = 0;
+  int mark_input = 0;
+  int mark_refreshed = 0;
+  int mark_after_stall = 0;
+  int mark_ce_kept = 0;
+  int mark_ect_clear = 0;
+  int mark_total = 0;
+
+  function automatic void held_recount();
+    foreach (held_class[c]) held_class[c] = 0;
+    foreach (held_id[id]) held_class[held_id[id]]++;
+  endfunction
+
+  function automatic void check_presented(data_t beat, bit after_stall);
+    int id;
+    cell_t entry;
+    header_t arrived;
+    bit markable;
+    bit rewrite;
+    data_t expected;
+    id = int'(beat[159:128]);
+    if (!cell_by_id.exists(id)) begin
+      $display("ERROR: presented cell %0d unknown", id);
+      errors++;
+      return;
+    end
+    entry = cell_by_id[id];
+    arrived = header_t'(entry.beats[0][HeaderWidth-1:0]);
+    markable = arrived.ect && !arrived.ce;
+    rewrite = markable && (entry.input_mark || crowded_before[entry.cls]);
+    rewrite_by_id[id] = rewrite;
+    expected = entry.beats[0];
+    if (rewrite) begin
+      expected[5] = 1'b1;
+      expected = with_check(expected);
+    end
+    if (beat !== expected) begin
+      $display(
+          "ERROR: cell %0d class %0d ect %0b ce %0b input mark %0b, %0d held at or above: beat 0 wrong, rewrite %0b expected",
+          id, entry.cls, arrived.ect, arrived.ce, entry.input_mark, above_before[entry.cls],
+          rewrite);
+      errors++;
+    end
+    if ({beat[8*14+:8], beat[8*15+:8]} != check_of(beat)) begin
+      $display("ERROR: cell %0d leaves with a wrong header check", id);
+      errors++;
+    end
+    mark_total += int'(rewrite);
+    if (egress_mark_cfg_before != 0 && !entry.input_mark) begin
+      if (markable && above_before[entry.cls] == egress_mark_cfg_before - 1) mark_below++;
+      if (markable && above_before[entry.cls] == egress_mark_cfg_before) mark_at++;
+      if (markable && above_before[entry.cls] < egress_mark_cfg_before &&
+          total_before >= egress_mark_cfg_before)
+        mark_tier_excluded++;
+      if (markable && after_stall) mark_after_stall++;
+      if (markable && ended_cycle.size() != 0 && ended_cycle[$] == cycle - 1 &&
+          crowded_at_tail[entry.cls] != crowded_before[entry.cls])
+        mark_refreshed++;
+    end
+    if (markable && entry.input_mark && !crowded_before[entry.cls]) mark_input++;
+    if (arrived.ce && (entry.input_mark || crowded_before[entry.cls])) mark_ce_kept++;
+    if (!arrived.ect && (entry.input_mark || crowded_before[entry.cls])) mark_ect_clear++;
+  endfunction
 
   // transmit monitor
   data_t rx_beats[SlotCycles];
@@ -192,8 +324,20 @@ module tb_egress;
   longint arrival_cycle = 0;
 
   always @(posedge clk) begin
+    bit crowded_now[NumClasses];
+    int above_now  [NumClasses];
+    int total_now;
     cycle++;
     if (rst_n) begin
+      total_now = 0;
+      foreach (held_class[k]) total_now += held_class[k];
+      for (int c = 0; c < NumClasses; c++) begin
+        above_now[c] = 0;
+        for (int k = 0; k < NumClasses; k++) begin
+          if (cfg.active.class_tier[k] >= cfg.active.class_tier[c]) above_now[c] += held_class[k];
+        end
+        crowded_now[c] = cfg.active.egress_mark != 0 && above_now[c] >= int'(cfg.active.egress_mark);
+      end
       if (hold_q && !(tx_tvalid && tx_tdata == hold_data && tx_tlast == hold_last)) begin
         $display("ERROR: transmit beat changed under backpressure at cycle %0d", cycle);
         errors++;
@@ -210,12 +354,41 @@ module tb_egress;
         presented = 1'b1;
         presented_beat0 = tx_tdata;
         presented_cycle.push_back(cycle);
+        check_presented(tx_tdata, stall_cycle == cycle - 2);
+        presenting_id = int'(tx_tdata[159:128]);
       end
       if (cells.valid[Index] && cells.last[Index]) arrival_cycle = cycle;
       if (tx_tvalid && tx_tready && tx_tlast) begin
         presented = 1'b0;
         ended_cycle.push_back(cycle);
       end
+      if (tx_tvalid && !tx_tready) stall_cycle = cycle;
+
+      // held cells after this cycle
+      if (cells.valid[Index] && cells.first[Index]) arriving_id = int'(cells.data[Index][159:128]);
+      if (cells.valid[Index] && cells.last[Index] && !flush.flushing[Index]) begin
+        held_id[arriving_id] = cell_by_id[arriving_id].cls;
+        held_class[cell_by_id[arriving_id].cls]++;
+      end
+      if (tx_tvalid && tx_tready && tx_tlast && held_id.exists(presenting_id)) begin
+        held_class[held_id[presenting_id]]--;
+        held_id.delete(presenting_id);
+        presenting_id = -1;
+      end
+      if (flush.flushing[Index]) begin
+        int kept_class;
+        kept_class = held_id.exists(presenting_id) ? held_id[presenting_id] : -1;
+        held_id.delete();
+        if (kept_class >= 0) held_id[presenting_id] = kept_class;
+        held_recount();
+      end
+      // the decision as the last beat ahead is first shown, while the next first beat waits
+      if (tx_tvalid && tx_tlast && !tail_shown) crowded_at_tail = crowded_now;
+      tail_shown = tx_tvalid && tx_tlast && !tx_tready;
+      crowded_before = crowded_now;
+      above_before = above_now;
+      total_before = total_now;
+      egress_mark_cfg_before = int'(cfg.active.egress_mark);
       if (stats.discarded[Index]) begin
         discards[stats.discard_class[Index]]++;
         discard_total++;
@@ -246,7 +419,19 @@ module tb_egress;
         credits++;
         outstanding--;
       end
-      if (stats.served[Index]) served_class.push_back(int'(stats.out_class[Index]));
+      if (stats.served[Index]) begin
+        served_class.push_back(int'(stats.out_class[Index]));
+        marked_by_served.push_back(stats.marked[Index]);
+      end
+      if (stats.marked[Index] &&
+          (!stats.served[Index] || stats.mark_class[Index] != stats.out_class[Index])) begin
+        $display("ERROR: marked report without its service report or with another class");
+        errors++;
+      end
+      if (stats.marked != port_mask_t'(stats.marked[Index]) << Index) begin
+        $display("ERROR: marked report on another output");
+        errors++;
+      end
       if (credit.credit_return != port_mask_t'(credit.credit_return[Index]) << Index) begin
         $display("ERROR: credit on another output");
         errors++;
@@ -254,7 +439,12 @@ module tb_egress;
     end
   end
 
+  // a copy rewritten at presentation leaves with CE set and its check recomputed
   function automatic void check_cell(cell_t got, cell_t want, string what);
+    if (rewrite_by_id.exists(want.id) && rewrite_by_id[want.id]) begin
+      want.beats[0][5] = 1'b1;
+      want.beats[0] = with_check(want.beats[0]);
+    end
     if (got.id != want.id) begin
       $display("ERROR: %s: cell %0d sent, cell %0d expected", what, got.id, want.id);
       errors++;
@@ -279,6 +469,7 @@ module tb_egress;
       quantum_cfg[c] = ($urandom_range(0, 3) == 0) ? $urandom_range(16, 239) :
           $urandom_range(240, 700);
     end
+    egress_mark_cfg = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, EgressCells + 1);
   endtask
 
   int next_id = 0;
@@ -786,6 +977,112 @@ module tb_egress;
     else tier_copy_new++;
   endtask
 
+  // Output-side marks around the threshold. A stalled port fills the buffer, then the port drains
+  // it with stalls while more cells arrive, so the held count passes the threshold from above and
+  // below. Odd rounds share one tier, even rounds keep tier c for class c.
+  task automatic run_mark(int round);
+    int threshold;
+    int count;
+    int first_rx;
+    int total;
+    cell_t batch[$];
+
+    stall_at_reset_tiers();
+    if (round % 2 == 1) for (int c = 0; c < NumClasses; c++) tier_cfg[c] = 3;
+    threshold = 1 + round % ((EgressCells < 12) ? EgressCells : 12);
+    egress_mark_cfg = threshold;
+    apply_cfg();
+    count = threshold + 4;
+    if (count > EgressCells) count = EgressCells;
+    total = count + count / 2;
+    for (int k = 0; k < total; k++) begin
+      cell_t entry;
+      int kind;
+      entry = make_cell(next_id++, $urandom_range(0, 7), $urandom_range(1, PayloadMaxBytes));
+      kind  = $urandom_range(0, 7);
+      // mostly ECT without CE, and some of each other combination
+      entry = with_flags(entry, kind != 5, kind == 6 || kind == 7, kind == 4 || kind == 7);
+      batch.push_back(entry);
+    end
+
+    first_rx = received.size();
+    send_cell(batch[0]);
+    while (!presented) @(negedge clk);
+    for (int k = 1; k < count; k++) send_cell(batch[k]);
+    repeat (2 * SlotCycles) @(negedge clk);
+    fork
+      for (int k = count; k < total; k++) begin
+        repeat ($urandom_range(0, 2 * SlotCycles)) @(negedge clk);
+        send_cell(batch[k]);
+      end
+      while (received.size() < first_rx + total) begin
+        tx_tready = ($urandom_range(0, 3) != 0);
+        @(negedge clk);
+      end
+    join
+    tx_tready = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int k = first_rx; k < received.size(); k++) begin
+      check_cell(received[k], cell_by_id[received[k].id], $sformatf("mark round %0d", round));
+    end
+
+    restart_turns();
+  endtask
+
+  // a first beat waits behind a last beat held by the port while its decision changes, by an
+  // arrival that reaches the threshold (variant 0) or by an apply that lowers it (variant 1)
+  task automatic run_mark_wait(int variant);
+    int threshold;
+    int first_rx;
+    cell_t batch[$];
+
+    stall_at_reset_tiers();
+    threshold = 3;
+    egress_mark_cfg = threshold;
+    apply_cfg();
+    for (int k = 0; k < threshold; k++) begin
+      batch.push_back(with_flags(make_cell(next_id++, 0, PayloadMaxBytes), 1'b1, 1'b0, 1'b0));
+    end
+    first_rx = received.size();
+    send_cell(batch[0]);
+    while (!presented) @(negedge clk);
+    for (int k = 1; k < threshold - 1; k++) send_cell(batch[k]);
+    repeat (4 * SlotCycles) @(negedge clk);
+
+    tx_tready = 1'b1;
+    while (!(tx_tvalid && tx_tlast)) @(negedge clk);
+    tx_tready = 1'b0;
+    repeat (2) @(negedge clk);
+    if (variant == 0) begin
+      send_cell(batch[threshold-1]);
+    end else begin
+      egress_mark_cfg = threshold - 1;
+      apply_cfg();
+    end
+    repeat (2) @(negedge clk);
+    tx_tready = 1'b1;
+    while (received.size() < first_rx + threshold - 1 + int'(variant == 0)) @(negedge clk);
+    tx_tready = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int k = first_rx; k < received.size(); k++) begin
+      check_cell(received[k], cell_by_id[received[k].id], $sformatf("mark wait %0d", variant));
+    end
+    if (!rewrite_by_id[batch[1].id]) begin
+      $display("ERROR: mark wait %0d: the waiting copy was not marked", variant);
+      errors++;
+    end
+    restart_turns();
+  endtask
+
+  // the order of the mark cells is not modelled, so a flush of the empty buffer restarts the turns
+  task automatic restart_turns();
+    flush.flushing[Index] = 1'b1;
+    repeat (SlotCycles) @(negedge clk);
+    flush.flushing[Index] = 1'b0;
+    @(negedge clk);
+    model_reset();
+  endtask
+
   // free-running traffic with random backpressure and configuration changes
   task automatic run_stream();
     int first_rx;
@@ -881,6 +1178,19 @@ module tb_egress;
       $display("ERROR: tier copy offsets missed a side of the apply");
       errors++;
     end
+    for (int round = 0; round < MarkRounds; round++) run_mark(round);
+    run_mark_wait(0);
+    run_mark_wait(1);
+    $display(
+        "marks: threshold less one %0d, at threshold %0d, lower tiers left out %0d, input %0d, changed while waiting %0d, after a stall %0d",
+        mark_below, mark_at, mark_tier_excluded, mark_input, mark_refreshed, mark_after_stall);
+    $display("marks: CE already set %0d, ECT clear %0d", mark_ce_kept, mark_ect_clear);
+    if (mark_below == 0 || mark_at == 0 || mark_tier_excluded == 0 || mark_input == 0 ||
+        mark_refreshed == 0 || mark_after_stall == 0 || mark_ce_kept == 0 || mark_ect_clear == 0) begin
+      $display("ERROR: mark rounds missed a case");
+      errors++;
+    end
+    input_mark_percent = 15;
     for (int round = 0; round < Rounds; round++) run_round(round);
     for (int run = 0; run < FlushRuns; run++) run_flush(run);
     if (flush_presented_runs == 0 || flush_idle_runs == 0 || flush_arrival_drops == 0) begin
@@ -891,6 +1201,18 @@ module tb_egress;
     run_stream();
     tx_tready = 1'b1;
     repeat (10) @(negedge clk);
+
+    // one marked report for each copy rewritten at presentation
+    if (marked_by_served.size() == received.size()) begin
+      foreach (received[k]) begin
+        if (marked_by_served[k] != rewrite_by_id[received[k].id]) begin
+          $display("ERROR: cell %0d: marked report %0b, rewritten %0b", received[k].id,
+                   marked_by_served[k], rewrite_by_id[received[k].id]);
+          errors++;
+        end
+      end
+    end
+    $display("marked copies %0d of %0d", mark_total, received.size());
 
     // one credit per cell and one service or discard report per cell, with its class
     if (credits != received.size() + discard_total || served_class.size() != received.size()) begin
