@@ -147,6 +147,7 @@ module mv_ingress_tb;
     bit header_fail;
     bit body_bad;
     bit multicast;
+    int flags;
     int cls;
     int destination;
     data_t beats[$];
@@ -182,6 +183,8 @@ module mv_ingress_tb;
   int count_masked = 0;
   int count_emptied = 0;
   int count_by_phase[SlotCycles];
+  int count_by_flags[4];
+  int count_marks = 0;
   int slots_by_phase[SlotCycles];
 
   // replicator expectations, and the outputs in service by slot start
@@ -246,8 +249,10 @@ module mv_ingress_tb;
     length = rand_range(1, 240);
     if (kind == KindLength) length = (rand_range(0, 1) == 1) ? 0 : rand_range(241, 255);
 
+    // ECT and CE in any combination
+    item.flags = rand_range(0, 3);
     foreach (header[k]) header[k] = 8'h00;
-    header[0] = 8'(item.cls) | (item.multicast ? 8'h08 : 8'h00);
+    header[0] = 8'(item.cls) | (item.multicast ? 8'h08 : 8'h00) | 8'(item.flags << 4);
     header[1] = 8'(item.destination);
     header[2] = 8'(item.destination >> 8) & 8'h0F;
     header[3] = 8'(length);
@@ -257,7 +262,7 @@ module mv_ingress_tb;
       case (rand_range(
           0, 2
       ))
-        0: header[0] = header[0] | (8'h10 << rand_range(0, 3));
+        0: header[0] = header[0] | (8'h40 << rand_range(0, 1));
         1: header[2] = header[2] | (8'h10 << rand_range(0, 3));
         default: header[rand_range(6, 13)] = 8'h01 << rand_range(0, 7);
       endcase
@@ -301,6 +306,7 @@ module mv_ingress_tb;
   // crossbar reference
   localparam int Ring = 64;
   data_t in_history[Ring][NumPorts];
+  port_mask_t mark_history[Ring][NumPorts];
   port_mask_t window_valid;
   port_mask_t pending_window;
   int commit_cycle_ring[Ring];
@@ -346,6 +352,7 @@ module mv_ingress_tb;
     foreach (sched.src[j]) sched.src[j] = '0;
     xbar_in.in_valid = '0;
     foreach (xbar_in.in_data[i]) xbar_in.in_data[i] = '0;
+    foreach (xbar_in.in_mark[i]) xbar_in.in_mark[i] = '0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -638,6 +645,7 @@ module mv_ingress_tb;
     end
     reading_beat++;
     if (reading_beat == S) begin
+      count_by_flags[reading_q[0].flags]++;
       free_q.push_back(reading_q[0].ptr);
       void'(reading_q.pop_front());
       void'(reading_issue_q.pop_front());
@@ -652,6 +660,8 @@ module mv_ingress_tb;
       int beat;
       int commit_cycle;
       data_t expect_data;
+      bit expect_mark;
+      port_t source;
       // beat b of the cell committed in cycle t arrives at t + 5 + b
       beat = (int'(slot.phase) - (PhDequeue + 4) + 2 * S) % S;
       commit_cycle = cycle - (PhDequeue + 4 - PhCommit) - beat;
@@ -659,7 +669,10 @@ module mv_ingress_tb;
       if (commit_cycle > 0 && commit_cycle_ring[commit_cycle%Ring] == commit_cycle
           && commit_valid_ring[commit_cycle%Ring][out]) begin
         expect_valid = 1'b1;
-        expect_data  = in_history[(cycle-2)%Ring][commit_src_ring[commit_cycle%Ring][out]];
+        source = commit_src_ring[commit_cycle%Ring][out];
+        expect_data = in_history[(cycle-2)%Ring][source];
+        // the input-side mark is taken with the first beat only
+        expect_mark = beat == 0 && mark_history[(cycle-2)%Ring][source][out];
       end
       if (cells.valid[out] != expect_valid) begin
         fail($sformatf("crossbar output %0d valid %0b", out, cells.valid[out]));
@@ -668,7 +681,9 @@ module mv_ingress_tb;
         if (cells.data[out] != expect_data) fail($sformatf("crossbar output %0d data", out));
         if (cells.first[out] != (beat == 0)) fail($sformatf("crossbar output %0d first", out));
         if (cells.last[out] != (beat == S - 1)) fail($sformatf("crossbar output %0d last", out));
-      end else if (cells.first[out] || cells.last[out]) begin
+        if (cells.mark[out] != expect_mark) fail($sformatf("crossbar output %0d mark", out));
+        count_marks += int'(expect_mark);
+      end else if (cells.first[out] || cells.last[out] || cells.mark[out]) begin
         fail($sformatf("crossbar output %0d marker without valid", out));
       end
     end
@@ -821,14 +836,18 @@ module mv_ingress_tb;
 
   task automatic drive_crossbar(input bit in_reset);
     data_t row[NumPorts];
+    port_mask_t marks[NumPorts];
     // input windows open at PhDequeue + 2 and hold their valid for a slot
     if (slot.phase == phase_t'((PhDequeue + 2) % S)) window_valid = pending_window;
     xbar_in.in_valid = window_valid;
     for (int i = 0; i < NumPorts; i++) begin
       for (int word = 0; word < DataWidth / 32; word++) row[i][32*word+:32] = $urandom;
       xbar_in.in_data[i] = row[i];
+      marks[i] = port_mask_t'({$urandom, $urandom});
+      xbar_in.in_mark[i] = marks[i];
     end
     in_history[cycle%Ring] = row;
+    mark_history[cycle%Ring] = marks;
 
     sched.src_valid = '0;
     for (int out = 0; out < NumPorts; out++) sched.src[out] = port_t'($urandom);
@@ -862,6 +881,13 @@ module mv_ingress_tb;
       $display("  last beat in phase %0d: %0d cells, queued %0d slots later", phase,
                count_by_phase[phase], slots_by_phase[phase]);
     end
+    $display("read back by ECT and CE: %0d %0d %0d %0d, crossbar marks %0d", count_by_flags[0],
+             count_by_flags[1], count_by_flags[2], count_by_flags[3], count_marks);
+    foreach (count_by_flags[flags]) begin
+      if (count_by_flags[flags] < minimum)
+        fail($sformatf("too few cells read back with flags %0d", flags));
+    end
+    if (count_marks < minimum) fail("too few crossbar marks");
     for (int kind = 0; kind < KindCount; kind++) begin
       kind_e name;
       name = kind_e'(kind);
