@@ -33,7 +33,8 @@ uint16_t crc16(const uint8_t* data, int length) {
 
 void encode_header(uint8_t* bytes, const Header& header) {
   std::memset(bytes, 0, 16);
-  bytes[0] = static_cast<uint8_t>((header.cls & 7) | (header.multicast ? 8 : 0));
+  bytes[0] = static_cast<uint8_t>((header.cls & 7) | (header.multicast ? 8 : 0) | (header.ect ? 0x10 : 0) |
+                                  (header.ce ? 0x20 : 0));
   bytes[1] = static_cast<uint8_t>(header.dest & 0xFF);
   bytes[2] = static_cast<uint8_t>((header.dest >> 8) & 0xF);
   bytes[3] = static_cast<uint8_t>(header.length & 0xFF);
@@ -48,6 +49,8 @@ Header decode_header(const uint8_t* bytes) {
   Header header;
   header.cls = bytes[0] & 7;
   header.multicast = (bytes[0] >> 3) & 1;
+  header.ect = (bytes[0] >> 4) & 1;
+  header.ce = (bytes[0] >> 5) & 1;
   header.dest = bytes[1] | ((bytes[2] & 0xF) << 8);
   header.length = bytes[3];
   header.flow = static_cast<uint16_t>(bytes[4] | (bytes[5] << 8));
@@ -92,7 +95,26 @@ bool cell_format_self_test() {
   encode_header(bytes, header);
   const uint8_t expected[6] = {0x05, 0x03, 0x00, 0xF0, 0x34, 0x12};
   if (std::memcmp(bytes, expected, 6) != 0) return false;
-  return bytes[14] == 0x47 && bytes[15] == 0x04;
+  if (bytes[14] != 0x47 || bytes[15] != 0x04) return false;
+
+  // setting CE changes the check by the same value for every header
+  for (uint16_t flow : {0x0000, 0x1234, 0xBEEF}) {
+    for (int cls = 0; cls < 8; cls += 3) {
+      Header plain = header;
+      plain.flow = flow;
+      plain.cls = cls;
+      plain.ect = true;
+      Header marked = plain;
+      marked.ce = true;
+      uint8_t before[16];
+      uint8_t after[16];
+      encode_header(before, plain);
+      encode_header(after, marked);
+      uint16_t change = static_cast<uint16_t>(((before[14] ^ after[14]) << 8) | (before[15] ^ after[15]));
+      if (change != kMarkCheckXor || after[0] != (before[0] | 0x20)) return false;
+    }
+  }
+  return true;
 }
 
 }  // namespace mv
