@@ -95,6 +95,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", nargs="*", help="run only these test names")
     parser.add_argument("--tag", help="run only the cases tagged @TAG")
+    parser.add_argument("--skip-tag", help="leave out the cases tagged @TAG")
     parser.add_argument("--builds", nargs="*", default=["small", "large"])
     parser.add_argument("--coverage-dir", help="write each case's coverage data here")
     arguments = parser.parse_args()
@@ -106,6 +107,11 @@ def main():
         cases = [case for case in cases if case["name"] in arguments.only]
     if arguments.tag:
         cases = [case for case in cases if arguments.tag in case["tags"]]
+    if arguments.skip_tag:
+        left_out = [case for case in cases if arguments.skip_tag in case["tags"]]
+        cases = [case for case in cases if arguments.skip_tag not in case["tags"]]
+        for case in left_out:
+            print(f"NOT RUN {case['name']}  (tagged @{arguments.skip_tag}, make test-top-{arguments.skip_tag})")
     if not cases:
         print("ERROR no test case selected")
         return 1

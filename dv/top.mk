@@ -5,10 +5,10 @@ TOPDV_TB := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.vlt dv/model/*.cpp dv/model
 TOPDV_RTL := $(wildcard $(TOPDV_RTL_ROOT)/rtl/*.f $(TOPDV_RTL_ROOT)/rtl/*/*.sv $(TOPDV_RTL_ROOT)/rtl/lint.vlt)
 TOPDV_CPP := $(abspath dv/tb/main.cpp dv/tb/harness.cpp dv/tb/scenarios.cpp dv/tb/scenarios_fair.cpp dv/tb/traffic.cpp \
   dv/model/model.cpp dv/model/ecc.cpp dv/model/egress.cpp \
-  dv/model/cell.cpp)
+  dv/model/cell.cpp dv/model/mark.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_flush.cpp dv/tb/scenarios_flow.cpp dv/tb/scenarios_stats.cpp)
 TOPDV_CPP += $(abspath dv/tb/scenarios_errors.cpp)
-TOPDV_CPP += $(abspath dv/tb/scenarios_sched.cpp dv/tb/scenarios_regs.cpp)
+TOPDV_CPP += $(abspath dv/tb/scenarios_sched.cpp dv/tb/scenarios_regs.cpp dv/tb/scenarios_mark.cpp)
 
 # The large model has no coverage counters, because its compile is the longest
 # of the run and its one case in make test adds little to the figures.
@@ -20,7 +20,7 @@ TOPDV_VFLAGS := --cc --exe --assert --top-module mv_switch --hierarchical \
   -x-assign unique -x-initial unique --output-groups $(TOPDV_GROUPS) -CFLAGS -std=c++17
 TOPDV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: test-top test-top-large test-top-large-short topdv-small topdv-large
+.PHONY: test-top test-top-long test-top-large test-top-large-short topdv-small topdv-large
 
 topdv-small: $(TOPDV_DIR)/small/Vmv_switch
 topdv-large: $(TOPDV_DIR)/large/Vmv_switch
@@ -38,7 +38,11 @@ $(TOPDV_DIR)/%/Vmv_switch: $(TOPDV_TB) $(TOPDV_RTL)
 # The longest case takes about 300 CPU seconds with the counters, and on a
 # loaded machine up to twice that in wall time, near the runner's default limit.
 test-top: $(TOPDV_DIR)/small/Vmv_switch | coverage-data
-	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small --timeout 3600 $(top_coverage)
+	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small --timeout 3600 --skip-tag long $(top_coverage)
+
+# small cases tagged @long, each several CPU minutes, which make test leaves out
+test-top-long: $(TOPDV_DIR)/small/Vmv_switch
+	python3 dv/run_tests.py --build-dir $(TOPDV_DIR) --jobs $(TOPDV_JOBS) --builds small --tag long --timeout 3600
 
 # the weighted-share cases run 32,500 slots, about 25 CPU minutes each, and a loaded machine doubles the wall time
 test-top-large: $(TOPDV_DIR)/large/Vmv_switch

@@ -87,7 +87,8 @@ def expected_top_cases(path, build):
     with open(path) as handle:
         for line in handle:
             fields = line.split("#", 1)[0].split()
-            if len(fields) >= 4 and fields[1] == build:
+            # make test-top leaves out the cases tagged @long, so they write no data there
+            if len(fields) >= 4 and fields[1] == build and "@long" not in fields[4:]:
                 names.append("top-" + fields[0])
     return names
 

@@ -34,6 +34,7 @@ void Model::egress_last(int output, int64_t cycle) {
   order.arriving = false;
   order.incoming.arrived = cycle;
   order.held.push_back(order.incoming);
+  mark_egress_arrival(output, cycle);
 }
 
 // the tier maps that may order a cell presented in the cycle

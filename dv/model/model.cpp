@@ -46,6 +46,9 @@ ActiveConfig::ActiveConfig() {
   alpha.fill(6);
   for (int cls = 0; cls < kClasses; ++cls) tier[cls] = cls;
   quantum.fill(256);
+  mark_min.fill(16);
+  mark_span.fill(4);
+  mark_pexp.fill(0);
 }
 
 int64_t OutPeriod::back_early() const {
@@ -87,7 +90,11 @@ Model::Model()
       egress_cells_(kPorts),
       egress_latest_(kPorts, -1),
       egress_done_(kPorts, 0),
-      egress_now_(kPorts, 0) {
+      egress_now_(kPorts, 0),
+      xoff_high_(kPorts),
+      limit_possible_(kPorts),
+      mark_held_(kPorts),
+      mark_last_sent_(kPorts) {
   reset_begin(0);
   reset_end(0);
 }
@@ -106,6 +113,13 @@ void Model::error(const char* format, ...) {
 
 void Model::reset_begin(int64_t cycle) {
   (void)cycle;
+  mark_judge();
+  for (auto& row : xoff_high_)
+    for (Spans& spans : row) spans.clear();
+  for (auto& row : limit_possible_)
+    for (Spans& spans : row) spans.clear();
+  for (auto& held : mark_held_) held.clear();
+  std::fill(mark_last_sent_.begin(), mark_last_sent_.end(), MarkHeld());
 
   // the output periods and fences that decided a finished cell are cleared below
   for (CellRecord& cell : records_) {
@@ -218,6 +232,7 @@ void Model::apply(const ActiveConfig& shadow, int64_t write_cycle) {
   for (int cls = 0; cls < kClasses; ++cls) {
     event.config.reserved_min[cls] = std::min(event.config.reserved_min[cls], max_cells);
     event.config.headroom[cls] = std::min(event.config.headroom[cls], max_cells);
+    event.config.mark_min[cls] = std::min(event.config.mark_min[cls], max_cells);
   }
   event.config.xon_hyst = std::min(event.config.xon_hyst, max_cells);
   applies_.push_back(event);
@@ -540,8 +555,9 @@ Model::XoffFlags Model::xoff_flags(const Bounds& counts, int input, int cls, int
     bool head_known = counts.head_up[cls] == 0 || steady;
     flags.limit_definite &= lossless && head_known && counts.use_low[cls] >= reserved &&
                             64 * own_low >= scaled(free_up, alpha);
-    flags.limit_possible |=
-        lossless && counts.use_up[cls] >= reserved && 64 * pool.shared_up[cls] >= scaled(pool.free_low, alpha);
+    bool limit_possible = counts.use_up[cls] >= reserved && 64 * pool.shared_up[cls] >= scaled(pool.free_low, alpha);
+    flags.limit_possible |= lossless && limit_possible;
+    flags.admission_possible |= limit_possible;
     flags.xon_definite &= counts.use_up[cls] <= xon_point(*config, cls, pool.free_low) && counts.head_up[cls] == 0;
     flags.xon_possible |= counts.use_low[cls] <= xon_point(*config, cls, pool.free_up);
   }
@@ -589,6 +605,8 @@ void Model::xoff_check(int64_t cycle, const std::vector<uint8_t>& xoff) {
 
   for (int input = 0; input < kPorts; ++input) {
     uint8_t level = xoff[input];
+    for (int cls = 0; cls < kClasses; ++cls)
+      if ((level >> cls) & 1) extend_spans(xoff_high_[input][cls], cycle);
     if (fence_seen_[input] <= cycle) {
       fenced_xoff_check(input, cycle, level);
       for (XoffState& state : xoff_state_[input]) state.seen = false;
@@ -609,6 +627,7 @@ void Model::xoff_check(int64_t cycle, const std::vector<uint8_t>& xoff) {
       }
       if (others != 0 || recent_apply) state.head_steady = false;
       XoffFlags flags = xoff_flags(counts, input, cls, cycle, state.head_era && state.head_steady);
+      if (flags.admission_possible) extend_spans(limit_possible_[input][cls], cycle);
       bool high = (level >> cls) & 1;
       bool rose = state.seen && high && !state.level;
       bool fell = state.seen && !high && state.level;
@@ -887,14 +906,17 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
   ++egress_done_[output];
   egress_presented(output, tag, present_cycle);
   CellRecord& cell = records_[tag];
-  uint8_t header[16];
-  encode_header(header, cell.header);
-  bool header_same = true;
-  if (cell.kind == CellKind::Good)
-    for (int index = 0; index < 16; ++index) header_same &= header[index] == bytes[index];
-  if (!payload_ok(bytes, tag) || !header_same)
-    error("output %d cycle %lld: cell %llu from input %d left with changed bytes", output,
+  bool marked = false;
+  if (!payload_ok(bytes, tag))
+    error("output %d cycle %lld: cell %llu from input %d left with changed payload bytes", output,
           static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input);
+  if (cell.kind == CellKind::Good) {
+    const char* fault = header_change(cell.header, bytes, marked);
+    if (fault)
+      error("output %d cycle %lld: cell %llu from input %d left with header %s: %s", output,
+            static_cast<long long>(start_cycle), static_cast<unsigned long long>(tag), cell.input,
+            header_bytes(bytes).c_str(), fault);
+  }
 
   if (cell.kind != CellKind::Good) {
     error("output %d cycle %lld: malformed cell %llu (%s) from input %d was transmitted", output,
@@ -959,6 +981,8 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
 
   cell.departed |= bit(output);
   cell.departures.push_back({output, start_cycle, end_cycle, present_cycle});
+  cell.departures.back().marked = marked;
+  mark_egress_count(output, tag, cell.header.cls, present_cycle, cell.departures.back());
   ++served_[cell.input][output];
   if (voq_[cell.input][output] > 0) --voq_[cell.input][output];
   if (cell.sure && (cell.sure_copies & bit(output))) {
@@ -1044,6 +1068,7 @@ CounterExpectation Model::counters() const {
   result.malformed.resize(kPorts);
   result.served.resize(kPorts);
   result.discarded.resize(kPorts);
+  result.marked.resize(kPorts);
   result.offered.resize(kPorts);
   result.corrected.resize(kPorts);
   result.uncorrectable.resize(kPorts);
@@ -1070,8 +1095,10 @@ CounterExpectation Model::counters() const {
     int input = cell.input;
     int cls = cell.header.cls;
     if (cell.kind == CellKind::Good)
-      for (const Departure& departure : cell.departures)
+      for (const Departure& departure : cell.departures) {
         count(result.served[departure.output][cls], clear_side(departure.end, departure.end));
+        if (departure.marked) count(result.marked[departure.output][cls], clear_side(departure.end, departure.end));
+      }
     if (cell.last_cycle < 0) continue;
     if (cell.kind != CellKind::Good) {
       count(result.malformed[input], clear_side(cell.last_cycle, malformed_flag_cycle(cell.tag)));

@@ -36,7 +36,18 @@ struct Departure {
   int64_t cycle;
   int64_t end;
   int64_t present;
+  // left with CE set by the core
+  bool marked = false;
+  bool judged = false;
+  // cells of the copy's tier or above held by the egress buffer in the cycle before the first beat, copy included
+  int egress_low = 0;
+  int egress_high = 0;
 };
+
+// the header a copy left with against the one it arrived with: null when unchanged or marked by the rules, and
+// otherwise what is wrong
+const char* header_change(const Header& arrived, const uint8_t* bytes, bool& marked);
+std::string header_bytes(const uint8_t* bytes);
 
 // destination expectation of one cell for one group bitmap it may have read
 struct Expectation {
@@ -80,9 +91,57 @@ struct ActiveConfig {
   std::array<int, kClasses> quantum{};
   uint32_t rate_cfg = 0x0040008C;
   int age_limit = 512;
+  uint32_t mark_enable = 0;
+  int egress_mark = 0;
+  std::array<int, kClasses> mark_min{};
+  std::array<int, kClasses> mark_span{};
+  std::array<int, kClasses> mark_pexp{};
 
   ActiveConfig();
   bool is_lossless(int cls) const { return (lossless >> cls) & 1; }
+  bool marks(int cls) const { return (mark_enable >> cls) & 1; }
+  bool marking_at_reset() const;
+};
+
+// the ramp of one class as the datapath takes it
+struct MarkRamp {
+  int min = 0;
+  int span = 0;
+  int bits = 0;
+  int top() const { return min + (1 << span); }
+};
+MarkRamp mark_ramp(const ActiveConfig& config, int cls);
+
+// the random number of an output in a slot counted from reset (Congestion marking)
+uint16_t mark_random(int64_t slot, int output);
+bool mark_random_self_test();
+
+// every copy that left with ECT set and CE clear, judged against the rules
+struct MarkTally {
+  uint64_t copies = 0;
+  uint64_t marked = 0;
+  uint64_t unmarkable = 0;
+  uint64_t required = 0;
+  uint64_t forbidden = 0;
+  uint64_t allowed = 0;
+  uint64_t required_queue = 0;
+  uint64_t required_pause = 0;
+  uint64_t required_egress = 0;
+  uint64_t missed = 0;
+  uint64_t unwanted = 0;
+  uint64_t exact_windows = 0;
+  int64_t widest_window = 0;
+  // copies whose queue length is known to within two cells and which no other rule can mark
+  uint64_t ramp_copies = 0;
+  uint64_t ramp_marked = 0;
+  double ramp_low = 0;
+  double ramp_high = 0;
+  double ramp_variance = 0;
+  std::vector<uint64_t> input_copies = std::vector<uint64_t>(kPorts, 0);
+  std::vector<uint64_t> input_marked = std::vector<uint64_t>(kPorts, 0);
+  std::vector<uint64_t> output_copies = std::vector<uint64_t>(kPorts, 0);
+  std::vector<uint64_t> output_marked = std::vector<uint64_t>(kPorts, 0);
+  double tolerance(double sigmas) const;
 };
 
 // one period in which an output is out of service
@@ -141,6 +200,7 @@ struct CounterExpectation {
   std::vector<CounterRange> malformed;
   std::vector<std::array<CounterRange, kClasses>> served;
   std::vector<std::array<CounterRange, kClasses>> discarded;
+  std::vector<std::array<CounterRange, kClasses>> marked;
   std::array<CounterRange, kClasses> removed_total{};
   // flushed over every input and class, and discarded over every class of each output
   CounterRange flushed_total;
@@ -238,6 +298,14 @@ class Model {
   uint64_t xoff_checks() const { return xoff_tally_.cycles; }
   uint64_t xoff_must_high() const { return xoff_tally_.limit_high; }
 
+  // congestion marks: every copy not yet judged, and the figures of every copy judged since the start of the case
+  void mark_judge();
+  const MarkTally& mark_tally() const { return mark_tally_; }
+  void print_mark_tally(const std::string& name) const;
+  void check_mark_ramp(const std::string& name);
+  // a mark register was written, so the case reads them back and every marked counter
+  bool marking_touched = false;
+
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   int errors() const { return errors_; }
   // counts an error whose message a caller has already summarized
@@ -273,6 +341,8 @@ class Model {
     bool xon_possible = false;
     bool lossless_all = false;
     bool lossy_all = false;
+    // the admission limit of the class may hold, lossy or lossless
+    bool admission_possible = false;
   };
   struct XoffState {
     uint8_t level = 0;
@@ -344,6 +414,19 @@ class Model {
     int cls;
     bool head;
   };
+  struct MarkHeld {
+    uint64_t tag = 0;
+    int cls = 0;
+    int64_t arrived = 0;
+    int64_t end = -1;
+  };
+  using Spans = std::vector<std::pair<int64_t, int64_t>>;
+  static void extend_spans(Spans& spans, int64_t cycle);
+  static bool spans_cover(const Spans& spans, int64_t from, int64_t to);
+  static bool spans_touch(const Spans& spans, int64_t from, int64_t to);
+  const ActiveConfig& config_at(int64_t cycle) const;
+  void mark_egress_arrival(int output, int64_t cycle);
+  void mark_egress_count(int output, uint64_t tag, int cls, int64_t present, Departure& departure);
 
   std::vector<const ActiveConfig*> configs_between(int64_t from, int64_t to) const;
   std::vector<uint64_t> group_options(int group, int64_t cycle) const;
@@ -421,6 +504,11 @@ class Model {
   int64_t clear_done_ = -1;
   bool clear_open_ = false;
   int64_t slot_origin_ = 0;
+  std::vector<std::array<Spans, kClasses>> xoff_high_;
+  std::vector<std::array<Spans, kClasses>> limit_possible_;
+  std::vector<std::vector<MarkHeld>> mark_held_;
+  std::vector<MarkHeld> mark_last_sent_;
+  MarkTally mark_tally_;
   uint64_t dropped_ = 0;
   uint64_t possible_lossless_drops_ = 0;
   int errors_ = 0;

@@ -286,6 +286,10 @@ void Env::sample_apb() {
                  static_cast<long long>(apb_access_start_), apb_result_.error, verdict.error, verdict.rule);
   // the copy follows the port, and a refused write changes nothing
   if (apb_write_ && !apb_result_.error) shadow_written(apb_address_ & 0xFFF, apb_data_);
+  uint32_t offset = apb_address_ & 0xFFF;
+  if (apb_write_ && (offset == reg::kMarkEnable || offset == reg::kEgressMark ||
+                     (offset >= reg::kMarkCfg && offset < reg::kMarkCfg + 4 * kClasses)))
+    model_.marking_touched = true;
   // a counter clear starts with its write and is done by the first read that shows it no longer running
   if (!apb_result_.error && (apb_address_ & 0xFFF) == reg::kCtrl && apb_write_ && (apb_data_ & reg::kCtrlStatClear))
     model_.stat_clear_written(cycle_);
@@ -491,7 +495,8 @@ ApbVerdict Env::apb_verdict(bool write, uint32_t address, uint32_t data, int64_t
                   address == reg::kRateCfg || address == reg::kAgeLimit || address == reg::kXonHyst ||
                   address == reg::kAlpha || in_array(reg::kReservedMin, kClasses) ||
                   in_array(reg::kDrrQuantum, kClasses) || address == reg::kGroupIndex || address == reg::kGroupData ||
-                  address == reg::kErrInject || in_array(reg::kHeadroom, kClasses) || address == reg::kStatSelect;
+                  address == reg::kErrInject || in_array(reg::kHeadroom, kClasses) || address == reg::kStatSelect ||
+                  address == reg::kMarkEnable || address == reg::kEgressMark || in_array(reg::kMarkCfg, kClasses);
   if ((address & 3) || (!read_only && !writable)) return refused("unlisted address");
   if (!write) return ApbVerdict();
   if (read_only) return refused("read-only register");
@@ -531,7 +536,14 @@ void Env::shadow_written(uint32_t address, uint32_t data) {
   else if (in_array(reg::kDrrQuantum)) shadow_.quantum[(address - reg::kDrrQuantum) / 4] = static_cast<int>(data & 0xFFF);
   else if (address == reg::kRateCfg) shadow_.rate_cfg = data & 0xFFFF01FFu;
   else if (address == reg::kAgeLimit) shadow_.age_limit = static_cast<int>(data & 0xFFFF);
-  else if (address == reg::kCtrl && (data & reg::kCtrlApply)) {
+  else if (address == reg::kMarkEnable) shadow_.mark_enable = data & 0xFF;
+  else if (address == reg::kEgressMark) shadow_.egress_mark = static_cast<int>(data & 0x7F);
+  else if (in_array(reg::kMarkCfg)) {
+    int cls = static_cast<int>((address - reg::kMarkCfg) / 4);
+    shadow_.mark_min[cls] = static_cast<int>(data & 0xFFF);
+    shadow_.mark_span[cls] = static_cast<int>((data >> 16) & 0xF);
+    shadow_.mark_pexp[cls] = static_cast<int>((data >> 24) & 0xF);
+  } else if (address == reg::kCtrl && (data & reg::kCtrlApply)) {
     apply_done_ = cycle_;
     apply_copy_ = model_.next_slot_start(cycle_ + 1);
   }
@@ -559,6 +571,13 @@ void Env::check_shadow_copy() {
     compare(reg::kHeadroom + 4 * cls, static_cast<uint32_t>(shadow_.headroom[cls]), "HEADROOM");
     compare(reg::kDrrQuantum + 4 * cls, static_cast<uint32_t>(shadow_.quantum[cls]), "DRR_QUANTUM");
   }
+  // the mark registers are read only where a case wrote them
+  if (!model_.marking_touched) return;
+  compare(reg::kMarkEnable, shadow_.mark_enable, "MARK_ENABLE");
+  compare(reg::kEgressMark, static_cast<uint32_t>(shadow_.egress_mark), "EGRESS_MARK");
+  for (int cls = 0; cls < kClasses; ++cls)
+    compare(reg::kMarkCfg + 4 * cls,
+            reg::mark_cfg(shadow_.mark_min[cls], shadow_.mark_span[cls], shadow_.mark_pexp[cls]), "MARK_CFG");
 }
 
 void Env::expect_read(uint32_t address, uint32_t expected, const char* name) {
@@ -637,7 +656,8 @@ Frame Env::make_frame(int input, Header header, CellKind kind) {
     }
     case CellKind::Reserved: {
       int choice = random_.below(3);
-      if (choice == 0) frame.bytes[0] |= static_cast<uint8_t>(0x10 << random_.below(4));
+      // bits 4 and 5 of byte 0 are ECT and CE, so only bits 7:6 are reserved there
+      if (choice == 0) frame.bytes[0] |= static_cast<uint8_t>(0x40 << random_.below(2));
       else if (choice == 1) frame.bytes[2] |= static_cast<uint8_t>(0x10 << random_.below(4));
       else frame.bytes[random_.range(6, 13)] |= static_cast<uint8_t>(1u << random_.below(8));
       uint16_t check = crc16(frame.bytes.data(), 14);
@@ -740,6 +760,10 @@ void Env::check_fenced_buffer(int input) {
 
 int Env::finish(bool expect_no_drops) {
   check_shadow_copy();
+  model_.mark_judge();
+  if (model_.marking_touched || model_.mark_tally().copies > 0)
+    model_.print_mark_tally(test_name);
+  model_.check_mark_ramp(test_name);
   model_.print_egress_tally(test_name);
   model_.print_xoff_tally(test_name);
   model_.require_xoff_checks();
@@ -913,14 +937,46 @@ void Env::check_counters() {
     if (model_.possibly_fenced(input)) check_fenced_buffer(input);
 
   // selections outside the table read zero
-  in_range("set 8", 0, 0, read_counter(8, 0, 0), 0, 0);
+  uint64_t total_marked = 0;
+  for (int port = 0; port < kPorts; ++port)
+    for (int cls = 0; cls < kClasses; ++cls) {
+      // one counter of set 8 where no case wrote a mark register, every one where a case did
+      if (!model_.marking_touched && (port != 0 || cls != 0)) continue;
+      uint64_t marked = read_counter(reg::kSetMarked, port, cls);
+      in_range("marked", port, cls, marked, expected.marked[port][cls].low, expected.marked[port][cls].high);
+      total_marked += marked;
+    }
+  in_range("set 9", 0, 0, read_counter(9, 0, 0), 0, 0);
   in_range("set 15", 1, 1, read_counter(15, 1, 1), 0, 0);
   if (kPorts < 32) in_range("port N", kPorts, 0, read_counter(reg::kSetServed, kPorts, 0), 0, 0);
   in_range("memory 3", 0, 3, read_counter(reg::kSetCorrected, 0, 3), 0, 0);
-  std::printf("RESULT %s counters accepted=%llu dropped=%llu flushed=%llu served=%llu discarded=%llu mismatches=%d\n",
+  std::printf("RESULT %s counters accepted=%llu dropped=%llu flushed=%llu served=%llu discarded=%llu marked=%llu "
+              "mismatches=%d\n",
               test_name.c_str(), static_cast<unsigned long long>(total_accepted),
               static_cast<unsigned long long>(total_dropped), static_cast<unsigned long long>(total_flushed),
               static_cast<unsigned long long>(total_served), static_cast<unsigned long long>(total_discarded),
+              static_cast<unsigned long long>(total_marked), mismatches);
+}
+
+void Env::check_marked_counters() {
+  run(16 * kSlot + 4);
+  CounterExpectation expected = model_.counters();
+  uint64_t total = 0;
+  int mismatches = 0;
+  for (int port = 0; port < kPorts; ++port)
+    for (int cls = 0; cls < kClasses; ++cls) {
+      uint64_t seen = read_counter(reg::kSetMarked, port, cls);
+      const CounterRange& range = expected.marked[port][cls];
+      total += seen;
+      if (seen >= range.low && seen <= range.high) continue;
+      if (++mismatches <= 8)
+        model_.error("counter marked port %d class %d reads %llu, expected %llu to %llu", port, cls,
+                     static_cast<unsigned long long>(seen), static_cast<unsigned long long>(range.low),
+                     static_cast<unsigned long long>(range.high));
+      else
+        model_.silent_error();
+    }
+  std::printf("RESULT %s marked counters %llu, mismatches %d\n", test_name.c_str(), static_cast<unsigned long long>(total),
               mismatches);
 }
 

@@ -132,6 +132,8 @@ class Env {
   // statistics, flush and interrupt checks against the model
   uint64_t read_counter(int set, int port, int field);
   void check_counters();
+  // counter set 8 alone, for the cases that change nothing else the full check would add
+  void check_marked_counters();
   void stat_clear();
   void wait_flush_done(int64_t limit_cycles);
   void check_int_status(uint32_t must, uint32_t may);

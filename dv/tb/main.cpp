@@ -36,6 +36,11 @@ int main(int argc, char** argv) {
     return 1;
   }
 
+  if (!mark_random_self_test()) {
+    std::printf("ERROR random generator self test against its defining sequence failed\nFAIL %s\n", name.c_str());
+    return 1;
+  }
+
   using Scenario = int (*)(Env&, Options&);
   const std::map<std::string, Scenario> scenarios = {
       {"traffic", scenario_traffic},
@@ -89,6 +94,14 @@ int main(int argc, char** argv) {
       {"apply_slot_start", scenario_apply_slot_start},
       {"clip_cells", scenario_clip_cells},
       {"stat_clear_traffic", scenario_stat_clear_traffic},
+      {"mark_ramp", scenario_mark_ramp},
+      {"mark_fan_in", scenario_mark_fan_in},
+      {"mark_egress_stall", scenario_mark_egress_stall},
+      {"mark_multicast", scenario_mark_multicast},
+      {"mark_apply", scenario_mark_apply},
+      {"mark_flush_fence", scenario_mark_flush_fence},
+      {"mark_registers", scenario_mark_registers},
+      {"mark_closed_loop", scenario_mark_closed_loop},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

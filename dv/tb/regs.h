@@ -32,7 +32,10 @@ constexpr uint32_t kStatLow = 0x0D4;
 constexpr uint32_t kStatHigh = 0x0D8;
 constexpr uint32_t kOutActive = 0x0C0;
 constexpr uint32_t kFlushBusy = 0x0C4;
+constexpr uint32_t kMarkEnable = 0x0E0;
+constexpr uint32_t kEgressMark = 0x0E4;
 constexpr uint32_t kBufUsed = 0x100;
+constexpr uint32_t kMarkCfg = 0x180;
 
 constexpr uint32_t kIdValue = 0x4D565130;
 
@@ -63,7 +66,15 @@ constexpr int kSetServed = 4;
 constexpr int kSetDiscarded = 5;
 constexpr int kSetCorrected = 6;
 constexpr int kSetUncorrectable = 7;
-constexpr int kStatSets = 8;
+constexpr int kSetMarked = 8;
+constexpr int kStatSets = 9;
+
+// MARK_CFG[c]
+inline uint32_t mark_cfg(int min, int span, int pexp) {
+  return static_cast<uint32_t>((min & 0xFFF) | ((span & 0xF) << 16) | ((pexp & 0xF) << 24));
+}
+constexpr uint32_t kMarkCfgReset = 0x00040010;
+constexpr uint32_t kMarkCfgMask = 0x0F0F0FFF;
 
 inline uint32_t stat_select(int set, int port, int field) {
   return static_cast<uint32_t>((set & 0xF) | ((port & 0x1F) << 8) | ((field & 0x7) << 16));

@@ -57,6 +57,15 @@ int scenario_apply_slot_start(Env& env, Options& options);
 int scenario_clip_cells(Env& env, Options& options);
 int scenario_stat_clear_traffic(Env& env, Options& options);
 
+int scenario_mark_ramp(Env& env, Options& options);
+int scenario_mark_fan_in(Env& env, Options& options);
+int scenario_mark_egress_stall(Env& env, Options& options);
+int scenario_mark_multicast(Env& env, Options& options);
+int scenario_mark_apply(Env& env, Options& options);
+int scenario_mark_flush_fence(Env& env, Options& options);
+int scenario_mark_registers(Env& env, Options& options);
+int scenario_mark_closed_loop(Env& env, Options& options);
+
 int scenario_age_claim(Env& env, Options& options);
 int scenario_age_accept(Env& env, Options& options);
 

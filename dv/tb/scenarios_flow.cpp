@@ -108,11 +108,12 @@ std::pair<bool, bool> apply_xoff(Env& env, int input, int cls) {
   return {before, after};
 }
 
-int finish_flow(Env& env, bool no_drops) {
+int finish_flow(Env& env, bool no_drops, bool every_counter = true) {
   env.per_slot = nullptr;
   env.drain(drain_limit());
   env.check_quiescent();
-  env.check_counters();
+  if (every_counter) env.check_counters();
+  else env.check_marked_counters();
   uint32_t may = reg::kIntLosslessDrop * (env.model().possible_lossless_drops() != 0);
   uint32_t must = 0;
   CounterExpectation counters = env.model().counters();
@@ -182,11 +183,25 @@ int scenario_flow_flood(Env& env, Options& options) {
   double lossless_load = options.number("lossless_load", 0.2);
   std::string lossless_dest = options.text("lossless_dest", "hot");
   int lone_input = options.integer("lone_input", -1);
+  // ECT on every cell, the lossless class marked above MARK_MIN, and its reserved cells
+  bool ect = options.integer("ect", 0) != 0;
+  int mark_min = options.integer("mark_min", -1);
+  int reserved = options.integer("reserved", -1);
+  int least_paused_marks = options.integer("least_paused_marks", 1);
   if (!options.all_used()) return 1;
 
   wait_sweep(env);
   if (pool >= 0) shrink_pool(env, pool, headroom);
+  if (reserved >= 0) env.set_reserved_min(kLossless, reserved);
+  if (mark_min >= 0) {
+    env.write(reg::kMarkCfg + 4 * kLossless, reg::mark_cfg(mark_min, 0, 0));
+    env.write(reg::kMarkEnable, bit(kLossless));
+  }
   configure_lossless(env, headroom, alpha_lossless, alpha_lossy);
+  auto with_ect = [&](Header header) {
+    header.ect = ect;
+    return header;
+  };
   for (int input = 0; input < kPorts; ++input) env.rx(input).xoff_delay = delay_cycles;
   env.set_rx_gap(0.0);
   const int hot = 0;
@@ -204,10 +219,10 @@ int scenario_flow_flood(Env& env, Options& options) {
     for (int input = 0; input < kPorts; ++input) {
       xoff_at[input].push_back(static_cast<uint8_t>((env.xoff_bits(input) >> kLossless) & 1));
       if (flooding && input != lone_input && queued_of_class(env, input, kLossy) < 2)
-        lossy.push_back(env.send(input, unicast(hot, kLossy)));
+        lossy.push_back(env.send(input, with_ect(unicast(hot, kLossy))));
       if (flooding && env.random().chance(lossless_load)) {
         int output = lossless_dest == "hot" ? hot : env.random().below(kPorts);
-        lossless.push_back(env.send(input, unicast(output, kLossless)));
+        lossless.push_back(env.send(input, with_ect(unicast(output, kLossless))));
       }
       int high = (env.xoff_bits(input) >> kLossless) & 1;
       xoff_slots += high;
@@ -278,7 +293,18 @@ int scenario_flow_flood(Env& env, Options& options) {
   if (result.lossy_dropped == 0) env.model().error("the lossy flood lost nothing, so the buffer never filled");
   if (xoff_slots == 0) env.model().error("xoff never rose for the lossless class, so the case was not exercised");
   if (result.offered == 0) env.model().error("no lossless cell was offered");
-  return finish_flow(env, false);
+  if (mark_min < 0) return finish_flow(env, false);
+
+  // the copies of the paused class that left while xoff was high throughout their dequeue window must be marked
+  env.model().mark_judge();
+  const MarkTally& marks = env.model().mark_tally();
+  std::printf("RESULT %s MARK_MIN %d, copies marked for the pause %llu, ECT copies %llu, marked %llu\n",
+              env.test_name.c_str(), mark_min, static_cast<unsigned long long>(marks.required_pause),
+              static_cast<unsigned long long>(marks.copies), static_cast<unsigned long long>(marks.marked));
+  if (marks.required_pause < static_cast<uint64_t>(least_paused_marks))
+    env.model().error("%llu copies left with xoff high throughout their dequeue window, the case needs %d",
+                      static_cast<unsigned long long>(marks.required_pause), least_paused_marks);
+  return finish_flow(env, false, false);
 }
 
 // the lossless class drains to zero under a lossy flood that leaves no free pool, and its xoff falls

@@ -18,6 +18,8 @@ void TrafficSpec::read(Options& options) {
   pattern = options.text("pattern", pattern);
   hot_output = options.integer("hot_output", hot_output);
   arrivals = options.text("arrivals", arrivals);
+  ect = options.number("ect", ect);
+  ce = options.number("ce", ce);
 }
 
 uint64_t random_bitmap(Random& random, int fanout) {
@@ -66,6 +68,9 @@ Header Traffic::next_header(int input) {
   header.cls = random.below(spec.classes);
   header.length = random.range(1, kPayloadMax);
   header.flow = static_cast<uint16_t>(random.next());
+  // no draw without the options, so that the traffic of the older cases is unchanged
+  if (spec.ect > 0) header.ect = random.chance(spec.ect);
+  if (spec.ce > 0) header.ce = random.chance(spec.ce);
   if (!bitmaps_.empty() && random.chance(spec.multicast)) {
     header.multicast = true;
     header.dest = random.below(static_cast<int>(bitmaps_.size()));

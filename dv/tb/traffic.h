@@ -26,6 +26,9 @@ struct TrafficSpec {
   uint64_t inputs = kPortMask;
   std::string arrivals = "bernoulli";
   std::vector<double> input_load;
+  // chance that a cell arrives with ECT set, and with CE set
+  double ect = 0.0;
+  double ce = 0.0;
 
   void read(Options& options);
 };
