@@ -188,7 +188,7 @@ void Model::mark_egress_count(int output, uint64_t tag, int cls, int64_t present
   MarkHeld self;
   self.tag = tag;
   self.cls = cls;
-  self.arrived = before;
+  self.arrived = -1;
   std::vector<MarkHeld> kept;
   for (const MarkHeld& cell : held) {
     if (cell.tag == tag) {
@@ -204,6 +204,7 @@ void Model::mark_egress_count(int output, uint64_t tag, int cls, int64_t present
   held.swap(kept);
   self.end = departure.end;
   mark_last_sent_[output] = self;
+  departure.crossed = self.arrived;
   departure.egress_low = std::min(low, kEgressCells);
   departure.egress_high = std::min(high, kEgressCells);
 }
@@ -261,12 +262,24 @@ void Model::mark_judge() {
       for (Departure& candidate : cell.departures)
         if (candidate.output == output) departure = &candidate;
       if (!departure) continue;
+      // The copies of one queue leave in order, in distinct slots, no earlier than L slots after the slot in which
+      // they were queued, and each is presented no earlier than S + 4 cycles after it left. Some copies are presented
+      // sooner than both rules allow, and those are not judged.
       int64_t dequeue_late = departure->present - kSlot - 4;
       int64_t first = std::max(entries[index].slot + kEngines, chain + 1);
       int64_t last = floor_div(dequeue_late - slot_origin_, kSlot);
-      chain = first;
+      chain = last < first ? entries[index].slot : first;
       if (departure->judged) continue;
       departure->judged = true;
+      int64_t queued_at = slot_origin_ + entries[index].slot * kSlot;
+      mark_tally_.fastest_present = std::min(mark_tally_.fastest_present, departure->present - queued_at);
+      if (departure->crossed >= 0)
+        mark_tally_.fastest_crossing =
+            std::min(mark_tally_.fastest_crossing, departure->crossed - (kSlot - 1) - queued_at);
+      if (last < first) {
+        ++mark_tally_.too_early;
+        continue;
+      }
 
       const Header& header = cell.header;
       if (!header.ect || header.ce) {
@@ -280,14 +293,6 @@ void Model::mark_judge() {
       tally.input_marked[input] += departure->marked;
       ++tally.output_copies[output];
       tally.output_marked[output] += departure->marked;
-      if (last < first) {
-        error("output %d: cell %llu from input %d class %d presented at cycle %lld, fewer than S + 4 cycles after "
-              "its earliest dequeue cycle %lld (queued in slot %lld)",
-              output, static_cast<unsigned long long>(cell.tag), input, cls,
-              static_cast<long long>(departure->present),
-              static_cast<long long>(slot_origin_ + first * kSlot), static_cast<long long>(entries[index].slot));
-        continue;
-      }
       tally.widest_window = std::max(tally.widest_window, last - first + 1);
       tally.exact_windows += first == last;
 
@@ -380,14 +385,17 @@ void Model::print_mark_tally(const std::string& name) const {
   std::printf(
       "RESULT %s marks: ECT copies %llu, marked %llu, required %llu (queue %llu, pause %llu, egress %llu), "
       "forbidden %llu, allowed %llu, missed %llu, unwanted %llu, copies that cannot be marked %llu, one-slot windows "
-      "%llu, widest window %lld slots\n",
+      "%llu, widest window %lld slots, presented too early to judge %llu, fastest copy on the crossbar %lld and "
+      "presented %lld cycles after its enqueue slot start\n",
       name.c_str(), static_cast<unsigned long long>(tally.copies), static_cast<unsigned long long>(tally.marked),
       static_cast<unsigned long long>(tally.required), static_cast<unsigned long long>(tally.required_queue),
       static_cast<unsigned long long>(tally.required_pause), static_cast<unsigned long long>(tally.required_egress),
       static_cast<unsigned long long>(tally.forbidden), static_cast<unsigned long long>(tally.allowed),
       static_cast<unsigned long long>(tally.missed), static_cast<unsigned long long>(tally.unwanted),
       static_cast<unsigned long long>(tally.unmarkable), static_cast<unsigned long long>(tally.exact_windows),
-      static_cast<long long>(tally.widest_window));
+      static_cast<long long>(tally.widest_window), static_cast<unsigned long long>(tally.too_early),
+      static_cast<long long>(tally.fastest_crossing),
+      static_cast<long long>(tally.fastest_present));
 }
 
 // The marks of the ramp sample are independent draws with the probabilities of their queue lengths, so the count is

@@ -42,6 +42,8 @@ struct Departure {
   // cells of the copy's tier or above held by the egress buffer in the cycle before the first beat, copy included
   int egress_low = 0;
   int egress_high = 0;
+  // last beat on the crossbar stream into the egress buffer
+  int64_t crossed = -1;
 };
 
 // the header a copy left with against the one it arrived with: null when unchanged or marked by the rules, and
@@ -131,6 +133,11 @@ struct MarkTally {
   uint64_t unwanted = 0;
   uint64_t exact_windows = 0;
   int64_t widest_window = 0;
+  // the fastest copies: first beat on the crossbar and first beat presented, from the enqueue slot start
+  int64_t fastest_crossing = INT64_MAX;
+  int64_t fastest_present = INT64_MAX;
+  // copies presented sooner than the two timing rules of the dequeue allow, which are not judged
+  uint64_t too_early = 0;
   // copies whose queue length is known to within two cells and which no other rule can mark
   uint64_t ramp_copies = 0;
   uint64_t ramp_marked = 0;

@@ -102,6 +102,7 @@ int main(int argc, char** argv) {
       {"mark_flush_fence", scenario_mark_flush_fence},
       {"mark_registers", scenario_mark_registers},
       {"mark_closed_loop", scenario_mark_closed_loop},
+      {"mark_timing", scenario_mark_timing},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

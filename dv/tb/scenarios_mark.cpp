@@ -522,6 +522,69 @@ int scenario_mark_registers(Env& env, Options& options) {
   return env.finish(true);
 }
 
+// A copy leaves its queue no earlier than L slots after the slot in which it was queued and is presented no earlier
+// than S + 4 cycles after that, so no first beat comes sooner than L x S + S + 4 cycles after the enqueue slot starts.
+
+int scenario_mark_timing(Env& env, Options& options) {
+  TrafficSpec spec;
+  spec.load = 0.3;
+  spec.read(options);
+  int slots = options.integer("slots", 500);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  Traffic traffic(env, spec);
+  env.set_rx_gap(0.0);
+  env.per_slot = [&] { traffic.slot(); };
+  run_slots(env, slots);
+  env.per_slot = nullptr;
+  env.drain(drain_limit());
+
+  const int64_t bound = static_cast<int64_t>(kEngines) * kSlot + kSlot + 4;
+  int64_t fastest = INT64_MAX;
+  // by the phase of the last beat: first beat on the crossbar and presented, from the last beat
+  std::vector<int64_t> crossing_after(kSlot, INT64_MAX);
+  std::vector<int64_t> present_after(kSlot, INT64_MAX);
+  uint64_t copies = 0;
+  uint64_t early = 0;
+  for (size_t tag = 0; tag < env.model().record_count(); ++tag) {
+    const CellRecord& cell = env.model().record(tag);
+    if (cell.kind != CellKind::Good || cell.last_cycle < 0) continue;
+    int64_t due = cell.last_cycle + kEnqueueDelay - env.slot_origin();
+    int64_t queued_at = env.slot_origin() + (due + kSlot - 1) / kSlot * kSlot;
+    int phase = static_cast<int>((cell.last_cycle - env.slot_origin()) % kSlot);
+    for (const Departure& departure : cell.departures) {
+      ++copies;
+      fastest = std::min(fastest, departure.present - queued_at);
+      present_after[phase] = std::min(present_after[phase], departure.present - cell.last_cycle);
+      if (departure.crossed >= 0)
+        crossing_after[phase] = std::min(crossing_after[phase], departure.crossed - (kSlot - 1) - cell.last_cycle);
+      if (departure.present - queued_at >= bound) continue;
+      if (++early <= 5)
+        env.model().error("output %d: cell %llu from input %d presented at cycle %lld, %lld cycles after the start of "
+                          "its enqueue slot, sooner than L x S + S + 4 = %lld",
+                          departure.output, static_cast<unsigned long long>(tag), cell.input,
+                          static_cast<long long>(departure.present), static_cast<long long>(departure.present - queued_at),
+                          static_cast<long long>(bound));
+      else
+        env.model().silent_error();
+    }
+  }
+  std::printf("RESULT %s copies %llu, presented sooner than %lld cycles after the enqueue slot start %llu, fastest "
+              "%lld\n",
+              env.test_name.c_str(), static_cast<unsigned long long>(copies), static_cast<long long>(bound),
+              static_cast<unsigned long long>(early), static_cast<long long>(fastest));
+  std::string phases;
+  for (int phase = 0; phase < kSlot; ++phase)
+    phases += " " + std::to_string(phase) + ":" + std::to_string(crossing_after[phase]) + "/" +
+              std::to_string(present_after[phase]);
+  std::printf("RESULT %s fastest first beat on the crossbar and presented, in cycles after the last beat, by its phase:%s\n",
+              env.test_name.c_str(), phases.c_str());
+  require(env, copies, static_cast<uint64_t>(slots * kPorts * spec.load / 2), "copies sent");
+  env.check_buffers_free();
+  return env.finish(true);
+}
+
 // Each loop input halves its offered rate on every marked copy seen at the output and raises it a little every slot.
 // The queues settle near MARK_MIN without a drop.
 
