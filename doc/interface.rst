@@ -427,7 +427,12 @@ the head in the slot in which it is queued (see Destinations) when its queue
 is empty in that slot, and otherwise in the slot in which the cell ahead of
 it leaves.
 
-A queued cell leaves its input no earlier than L slots after it was queued.
+A queued cell leaves its input no earlier than the slot after the one in
+which it was queued. A cell whose queues held no cell of any class on every
+output of its set when it was queued leaves no earlier than L slots after it
+was queued. A scheduler grant reserves a queue of one input and output, not a
+cell, so a grant made before the cell arrived can send it sooner when its
+queue held a cell of another class.
 No fixed bound is given for a cell behind the head of its queue. It waits
 for every cell ahead of it, and the bound above holds for each of them only
 while no other queue of the same output or input has an aged head cell, which
@@ -553,8 +558,8 @@ sequence's own statistics. Every input starts from the same state. Two copies
 of one output never leave in the same slot, so inputs that share an output
 never draw the same number.
 
-A copy leaves its queue no earlier than L slots after it was queued
-(Queues and service), and its first beat is presented on ``tx_tvalid`` no
+A copy leaves its queue no earlier than the bounds of Queues and service,
+and its first beat is presented on ``tx_tvalid`` no
 earlier than S + 4 cycles after its dequeue cycle.
 
 Output-side mark
