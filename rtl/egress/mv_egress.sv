@@ -27,6 +27,7 @@ module mv_egress
   localparam int OutIndexWidth = $clog2(OutDepth);
   localparam int OutLevelWidth = $clog2(OutDepth + 1);
   localparam int ThresholdWidth = (CountWidth > EgressMarkWidth) ? CountWidth : EgressMarkWidth;
+  localparam int NumTiers = 2 ** TierWidth;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [EgressCells-1:0] slot_mask_t;
@@ -279,6 +280,7 @@ module mv_egress
 
   // cell being read
   beat_t rd_beat_q;
+  beat_t rd_addr_beat_q;
   logic chosen;
   logic changed;
   logic next_ready;
@@ -323,7 +325,7 @@ module mv_egress
   // the address and the buffer enable leave out the pick's fit tests and the room after a drop,
   // which would not meet timing, so a read can be wasted but never missed
   assign reader_free = !cur_valid_q || cancel;
-  assign rd_addr = reader_free ? {pick_slot, beat_t'(0)} : {cur_slot_q, rd_beat_q};
+  assign rd_addr = reader_free ? {pick_slot, beat_t'(0)} : {cur_slot_q, rd_addr_beat_q};
   assign ram_read = chosen || (32'(out_level_q) + 32'(rd_pending_q) < OutDepth);
 
   // a chosen cell is never read to its end, so the picker steps on the end of a committed cell
@@ -348,6 +350,7 @@ module mv_egress
       cur_open_q <= 1'b0;
       cur_rest_q <= '0;
       rd_beat_q <= '0;
+      rd_addr_beat_q <= '0;
       rd_pending_q <= 1'b0;
       rd_first_q <= 1'b0;
       rd_last_q <= 1'b0;
@@ -370,6 +373,13 @@ module mv_egress
       if (take) rd_beat_q <= beat_t'(fresh && room);
       else if (cancel) rd_beat_q <= '0;
       else if (rd_en) rd_beat_q <= rd_beat_q + beat_t'(1);
+
+      // Synthesis shared the address bits, which load every macro of the buffer, with the
+      // reader's control logic. The address therefore takes its beat from a copy of rd_beat_q
+      // that counts from its own value, so that synthesis keeps the two apart.
+      if (take) rd_addr_beat_q <= beat_t'(fresh && room);
+      else if (cancel) rd_addr_beat_q <= '0;
+      else if (rd_en) rd_addr_beat_q <= rd_addr_beat_q + beat_t'(1);
 
       rd_pending_q <= rd_en;
       rd_first_q <= rd_en && (fresh || rd_beat_q == '0);
@@ -449,20 +459,22 @@ module mv_egress
     end
   end
 
-  // classes whose next presented copy is marked at the output
+  // tiers whose next presented copy is marked at the output. Summing by fixed tiers, and looking
+  // up only the tiers of the beats in the output stage, keeps the load on the tier fields low,
+  // because they start the critical path of the picker.
   threshold_t egress_mark;
-  logic [NumClasses-1:0] crowded;
+  logic [NumTiers-1:0] crowded;
 
   assign egress_mark = threshold_t'(cfg.active.egress_mark);
 
   always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
+    for (int t = 0; t < NumTiers; t++) begin
       count_t at_or_above;
       at_or_above = '0;
       for (int k = 0; k < NumClasses; k++) begin
-        if (cfg.active.class_tier[k] >= cfg.active.class_tier[c]) at_or_above += held_q[k];
+        if (cfg.active.class_tier[k] >= tier_t'(t)) at_or_above += held_q[k];
       end
-      crowded[c] = (egress_mark != '0) && (threshold_t'(at_or_above) >= egress_mark);
+      crowded[t] = (egress_mark != '0) && (threshold_t'(at_or_above) >= egress_mark);
     end
   end
 
@@ -482,12 +494,14 @@ module mv_egress
   assign rd_header = header_t'(rd_data[HeaderWidth-1:0]);
   assign rd_markable = rd_first_q && rd_header.ect && !rd_header.ce;
   assign rd_input_mark = slot_mark_q[rd_slot_q];
-  assign rd_rewritten = rd_markable && (rd_input_mark || crowded[rd_class_q]);
+  assign rd_rewritten = rd_markable &&
+      (rd_input_mark || crowded[cfg.active.class_tier[rd_class_q]]);
 
   always_comb begin
     for (int k = 0; k < OutDepth; k++) begin
       refresh[k] = out_q[k].first && !(tx_tvalid && out_head_q == out_index_t'(k));
-      rewritten_next[k] = out_q[k].markable && (out_q[k].input_mark || crowded[out_q[k].cls]);
+      rewritten_next[k] = out_q[k].markable &&
+          (out_q[k].input_mark || crowded[cfg.active.class_tier[out_q[k].cls]]);
     end
   end
 

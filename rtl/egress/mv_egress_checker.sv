@@ -32,6 +32,8 @@ module mv_egress_checker
     input logic [$clog2(EgressCells)-1:0] cur_slot_q,
     input class_t cur_class_q,
     input logic rd_en,
+    input beat_t rd_beat_q,
+    input beat_t rd_addr_beat_q,
     input logic ram_read,
     input logic rd_last,
     input logic picker_due,
@@ -147,6 +149,10 @@ module mv_egress_checker
   a_read_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> ram_read)
   else $error("egress: a beat read with the buffer read disabled");
+
+  a_address_beat_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_addr_beat_q == rd_beat_q)
+  else $error("egress: address beat %0d, reader beat %0d", rd_addr_beat_q, rd_beat_q);
 
   a_picker_due :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -534,6 +540,8 @@ bind mv_egress mv_egress_checker #(
     .cur_slot_q    (cur_slot_q),
     .cur_class_q   (cur_class_q),
     .rd_en         (rd_en),
+    .rd_beat_q     (rd_beat_q),
+    .rd_addr_beat_q(rd_addr_beat_q),
     .ram_read      (ram_read),
     .rd_last       (rd_last),
     .picker_due    (picker_due),
