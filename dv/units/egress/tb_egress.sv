@@ -62,8 +62,10 @@ module tb_egress;
   int errors = 0;
   bit done = 1'b0;
 
-  // reference header check, bit by bit over bytes 0 to 13
+  // Reference header check, bit by bit over bytes 0 to 13. These helpers are kept out of line,
+  // because Verilator otherwise copies them into every caller, which slows the build by a minute.
   function automatic logic [15:0] check_of(data_t beat);
+    /*verilator no_inline_task*/
     logic [15:0] crc;
     crc = 16'hFFFF;
     for (int k = 0; k < 14; k++) begin
@@ -78,6 +80,7 @@ module tb_egress;
   endfunction
 
   function automatic data_t with_check(data_t beat);
+    /*verilator no_inline_task*/
     logic [15:0] crc;
     crc = check_of(beat);
     beat[8*14+:8] = crc[15:8];
@@ -109,6 +112,7 @@ module tb_egress;
   endfunction
 
   function automatic cell_t with_flags(cell_t entry, bit ect, bit ce, bit input_mark);
+    /*verilator no_inline_task*/
     entry.beats[0][4] = ect;
     entry.beats[0][5] = ce;
     entry.beats[0] = with_check(entry.beats[0]);
@@ -236,6 +240,8 @@ module tb_egress;
   bit rewrite_by_id[int];
   bit marked_by_served[$];
   longint stall_cycle = -10;
+  longint first_beat_cycle[int];
+  longint shortest_wait = 1 << 30;
 
   // mark coverage, counted over copies with ECT set and CE clear unless named otherwise
   int mark_below = 0;
@@ -356,6 +362,10 @@ module tb_egress;
         presented_cycle.push_back(cycle);
         check_presented(tx_tdata, stall_cycle == cycle - 2);
         presenting_id = int'(tx_tdata[159:128]);
+        if (first_beat_cycle.exists(
+                presenting_id
+            ) && cycle - first_beat_cycle[presenting_id] < shortest_wait)
+          shortest_wait = cycle - first_beat_cycle[presenting_id];
       end
       if (cells.valid[Index] && cells.last[Index]) arrival_cycle = cycle;
       if (tx_tvalid && tx_tready && tx_tlast) begin
@@ -365,7 +375,10 @@ module tb_egress;
       if (tx_tvalid && !tx_tready) stall_cycle = cycle;
 
       // held cells after this cycle
-      if (cells.valid[Index] && cells.first[Index]) arriving_id = int'(cells.data[Index][159:128]);
+      if (cells.valid[Index] && cells.first[Index]) begin
+        arriving_id = int'(cells.data[Index][159:128]);
+        first_beat_cycle[arriving_id] = cycle;
+      end
       if (cells.valid[Index] && cells.last[Index] && !flush.flushing[Index]) begin
         held_id[arriving_id] = cell_by_id[arriving_id].cls;
         held_class[cell_by_id[arriving_id].cls]++;
@@ -1212,7 +1225,8 @@ module tb_egress;
         end
       end
     end
-    $display("marked copies %0d of %0d", mark_total, received.size());
+    $display("marked copies %0d of %0d, first beat to presentation at least %0d cycles",
+             mark_total, received.size(), shortest_wait);
 
     // one credit per cell and one service or discard report per cell, with its class
     if (credits != received.size() + discard_total || served_class.size() != received.size()) begin
