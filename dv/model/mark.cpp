@@ -332,6 +332,15 @@ void Model::mark_judge() {
         pause_maybe |= pause_may;
       }
 
+      if (first == last && length_low == length_high && length_low > ramp.min && length_low < ramp.top() &&
+          config_at(dequeue_early).marks(cls)) {
+        int mask = (1 << ramp.bits) - 1;
+        int above = length_low - ramp.min;
+        ++tally.exact_copies[input];
+        tally.exact_agree[input] += (above > (mark_random(first, output) & mask)) == departure->marked;
+        tally.exact_before[input] += (above > (mark_random(std::max<int64_t>(0, first - 1), output) & mask)) == departure->marked;
+        tally.exact_after[input] += (above > (mark_random(first + 1, output) & mask)) == departure->marked;
+      }
       const ActiveConfig& egress_config = config_at(departure->present - 1);
       int threshold = egress_config.egress_mark;
       bool egress_sure = threshold != 0 && departure->egress_low >= threshold;
@@ -351,14 +360,19 @@ void Model::mark_judge() {
       if ((required && !departure->marked) || (forbidden && departure->marked)) {
         if (required) ++tally.missed;
         else ++tally.unwanted;
+        int mask = (1 << ramp.bits) - 1;
         error("output %d: cell %llu from input %d class %d presented at cycle %lld %s CE, but the mark is %s: "
-              "dequeue slots %lld to %lld, queue length %d to %d, MARK_ENABLE %d, MARK_MIN %d, span %d, bits %d, "
-              "first random %u, pause %s, egress held %d to %d against EGRESS_MARK %d",
+              "queued in slot %lld and presented %lld cycles after its start, dequeue slots %lld to %lld, queue "
+              "length %d to %d, MARK_ENABLE %d, MARK_MIN %d, span %d, bits %d, random %u (slot before %u, after %u), "
+              "pause %s, egress held %d to %d against EGRESS_MARK %d",
               output, static_cast<unsigned long long>(cell.tag), input, cls,
               static_cast<long long>(departure->present), departure->marked ? "left with" : "left without",
-              required ? "required" : "forbidden", static_cast<long long>(first), static_cast<long long>(last),
-              length_low, length_high, config_at(dequeue_early).marks(cls), ramp.min, ramp.span, ramp.bits,
-              static_cast<unsigned>(mark_random(first, output) & ((1 << ramp.bits) - 1)),
+              required ? "required" : "forbidden", static_cast<long long>(entries[index].slot),
+              static_cast<long long>(departure->present - queued_at), static_cast<long long>(first),
+              static_cast<long long>(last), length_low, length_high, config_at(dequeue_early).marks(cls), ramp.min,
+              ramp.span, ramp.bits, static_cast<unsigned>(mark_random(first, output) & mask),
+              static_cast<unsigned>(mark_random(std::max<int64_t>(0, first - 1), output) & mask),
+              static_cast<unsigned>(mark_random(last + 1, output) & mask),
               pause_sure ? "throughout" : (pause_maybe ? "possible" : "never"), departure->egress_low,
               departure->egress_high, threshold);
       }

@@ -148,6 +148,12 @@ struct MarkTally {
   std::vector<uint64_t> input_marked = std::vector<uint64_t>(kPorts, 0);
   std::vector<uint64_t> output_copies = std::vector<uint64_t>(kPorts, 0);
   std::vector<uint64_t> output_marked = std::vector<uint64_t>(kPorts, 0);
+  // copies of a one-slot window and a known queue length in the ramp, and how many of their marks the random
+  // number of that slot, of the slot before and of the slot after would give
+  std::vector<uint64_t> exact_copies = std::vector<uint64_t>(kPorts, 0);
+  std::vector<uint64_t> exact_agree = std::vector<uint64_t>(kPorts, 0);
+  std::vector<uint64_t> exact_before = std::vector<uint64_t>(kPorts, 0);
+  std::vector<uint64_t> exact_after = std::vector<uint64_t>(kPorts, 0);
   double tolerance(double sigmas) const;
 };
 

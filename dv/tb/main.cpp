@@ -104,6 +104,7 @@ int main(int argc, char** argv) {
       {"mark_registers", scenario_mark_registers},
       {"mark_closed_loop", scenario_mark_closed_loop},
       {"mark_timing", scenario_mark_timing},
+      {"mark_random", scenario_mark_random},
   };
   auto found = scenarios.find(scenario);
   if (found == scenarios.end()) {

@@ -66,6 +66,7 @@ int scenario_mark_flush_fence(Env& env, Options& options);
 int scenario_mark_registers(Env& env, Options& options);
 int scenario_mark_closed_loop(Env& env, Options& options);
 int scenario_mark_timing(Env& env, Options& options);
+int scenario_mark_random(Env& env, Options& options);
 
 int scenario_age_claim(Env& env, Options& options);
 int scenario_age_accept(Env& env, Options& options);

@@ -228,17 +228,17 @@ int scenario_mark_egress_stall(Env& env, Options& options) {
 
   const MarkTally& tally = env.model().mark_tally();
   uint64_t high_copies = 0;
-  uint64_t high_forbidden_full = 0;
+  uint64_t high_below = 0;
   for (size_t tag = 0; tag < env.model().record_count(); ++tag) {
     const CellRecord& cell = env.model().record(tag);
     if (cell.header.cls != high || cell.departures.empty()) continue;
     ++high_copies;
-    const Departure& departure = cell.departures.front();
-    if (departure.egress_high < setting.egress && !departure.marked) ++high_forbidden_full;
+    high_below += cell.departures.front().egress_high < setting.egress;
   }
-  std::printf("RESULT %s %s, high-tier copies %llu, of them held under the threshold of their tier %llu\n",
+  std::printf("RESULT %s %s, high-tier copies %llu, of them presented with fewer cells of their tier held than the "
+              "threshold %llu\n",
               env.test_name.c_str(), setting.text().c_str(), static_cast<unsigned long long>(high_copies),
-              static_cast<unsigned long long>(high_forbidden_full));
+              static_cast<unsigned long long>(high_below));
   require(env, tally.required_egress, 1, "copies that the egress rule must mark");
   require(env, tally.forbidden, 1, "copies that must not be marked");
   require(env, tally.ramp_copies, static_cast<uint64_t>(least_ramp), "copies in the ramp sample");
@@ -334,12 +334,14 @@ int scenario_mark_apply(Env& env, Options& options) {
     env.write(reg::kMarkEnable, setting.enable);
     env.write(reg::kEgressMark, static_cast<uint32_t>(setting.egress));
     env.apply_config();
-    char field[40];
-    std::snprintf(field, sizeof field, " 0x%02x/%d", setting.enable, setting.egress);
+    char field[48];
+    std::snprintf(field, sizeof field, " 0x%02x/%d from slot %lld", setting.enable, setting.egress,
+                  static_cast<long long>(env.slot()));
     applied += field;
     run_slots(env, period_slots);
   }
-  std::printf("RESULT %s applies (MARK_ENABLE/EGRESS_MARK):%s\n", env.test_name.c_str(), applied.c_str());
+  std::printf("RESULT %s applies (MARK_ENABLE/EGRESS_MARK, copied by the slot named):%s\n", env.test_name.c_str(),
+              applied.c_str());
   settle(env);
   print_outputs(env);
   const MarkTally& tally = env.model().mark_tally();
@@ -519,6 +521,45 @@ int scenario_mark_registers(Env& env, Options& options) {
   env.model().mark_judge();
   const MarkTally& tally = env.model().mark_tally();
   require(env, tally.required, static_cast<uint64_t>(2 * kPorts * kClasses), "copies that must be marked");
+  return env.finish(true);
+}
+
+// Isolated cells from every input to every output meet an empty queue, so L is 1 and a ramp that starts at zero
+// marks a copy exactly when the random number of its output is zero in the slot of its dequeue.
+
+int scenario_mark_random(Env& env, Options& options) {
+  MarkSetting setting;
+  setting.enable = 0xFF;
+  setting.min = 0;
+  setting.span = 2;
+  setting.pexp = 1;
+  setting.read(options);
+  int rounds = options.integer("rounds", 40);
+  if (!options.all_used()) return 1;
+
+  wait_sweep(env);
+  set_marking(env, setting);
+  env.set_rx_gap(0.0);
+  for (int round = 0; round < rounds; ++round) {
+    for (int input = 0; input < kPorts; ++input)
+      env.send(input, ect_unicast((input + round) % kPorts, round % kClasses));
+    run_slots(env, 2 * kEngines + 4);
+  }
+  settle(env);
+
+  const MarkTally& tally = env.model().mark_tally();
+  uint64_t copies = 0;
+  for (int input = 0; input < kPorts; ++input) {
+    copies += tally.exact_copies[input];
+    std::printf("RESULT %s input %2d copies with a one-slot window %3llu, marks as the random number of that slot "
+                "gives %3llu, of the slot before %3llu, of the slot after %3llu\n",
+                env.test_name.c_str(), input, static_cast<unsigned long long>(tally.exact_copies[input]),
+                static_cast<unsigned long long>(tally.exact_agree[input]),
+                static_cast<unsigned long long>(tally.exact_before[input]),
+                static_cast<unsigned long long>(tally.exact_after[input]));
+  }
+  require(env, copies, static_cast<uint64_t>(rounds * kPorts / 2), "copies with a one-slot window");
+  require(env, tally.required_queue, 1, "copies that the random number must mark");
   return env.finish(true);
 }
 
