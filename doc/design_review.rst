@@ -664,3 +664,69 @@ assertion passed every case of ``make test-weight`` in both builds, and a
 proof of it by k-induction on the formal and large lanes, run for the
 review and not kept in the repository, passed.
 
+
+Review of congestion marking
+----------------------------
+
+Congestion marking was reviewed against the requirements and the plan
+before its RTL, by one reviewer with the requirements and the whole plan.
+The cases below were found. The reviewer also worked the header check of
+ECT and CE cells at the ingress, the check constant on 10,000 random
+headers, and the tile and crossbar cost of marking, and found no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - Copies of class 2 to output 5 sit in the marking ramp while egress 5
+       is stalled. The top-level model sees only the ports, so any dequeue
+       cycle in a window of slots fits, and neither the length nor the
+       random number at the dequeue is known. An exact mark check flags
+       legal marks or passes wrong ones.
+     - high
+     - The top-level model bounds each copy's queue length from arrival
+       and departure times and requires, forbids or allows each mark, and
+       checks the marked fraction in the ramp against the programmed
+       probability. The exact marks, random numbers included, are checked
+       by the queue manager and egress testbenches.
+     - ``test-voq`` predicts every input-side mark and ``test-egress``
+       every output-side mark. ``mark_egress_stall_{small,large}``
+       requires and forbids marks and checks the ramp fraction.
+   * - M2
+     - Class 3 is lossless and a lossy flood at ``ALPHA`` 15 shares its
+       input. The free pool falls to a few cells and class 3 pauses far
+       below any useful ``MARK_MIN``, so its flows are paused and never
+       marked. Lossy classes likewise drop before they mark.
+     - high
+     - A copy is also marked while its input's class is at its admission
+       limit (``xoff`` for a lossless class, the shared-pool test failing
+       for a lossy one). Admission sends these bits to the queue manager.
+     - ``mark_lossless_flood_{small,large}`` requires the paused class's
+       copies to be marked. ``test-voq`` drives the limit bits alone.
+   * - M3
+     - A plain LFSR stepped once per slot gives R(s+1) = 2R(s) + b, and the
+       windows of the outputs overlap. At a mark rate of 1/16 a mark is
+       followed by a mark with probability 0.5, and the copies of one
+       multicast cell are marked together.
+     - medium
+     - A 521-bit leap-forward generator (x^521 + x^32 + 1) advanced by 521
+       positions every slot, each output taking its own 16 bits, stated
+       bit for bit in the interface specification.
+     - ``test-voq`` measures the mark-after-mark rate of one output and
+       the pairwise rate of two outputs in one slot against independence.
+   * - M4
+     - The egress decides the mark in the presentation cycle from an
+       occupancy that includes a same-cycle crossbar arrival, which puts a
+       compare and the check XOR between live state and the transmit pins.
+     - medium
+     - The mark uses the registered occupancy of the cycle before the
+       presentation, and the XOR is applied as the beat enters the output
+       register.
+     - ``make synth-egress`` with the port delays unchanged. The layout of
+       the egress unit with marking has not been run.
