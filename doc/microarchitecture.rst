@@ -307,6 +307,17 @@ its first two pointers, its tail and its length in flops. A dequeue takes the
 head from the cache and refills the second entry with one bank read. Lists
 of up to two cells never read the bank.
 
+Each copy of a dequeue is judged for the input-side congestion mark in
+``PhDequeue``, from the length of its class queue before the removal, the
+random number of its output and the admission limit bit of its class, and
+the result is registered as ``read.mark``. The limit bits come from
+admission through ``mv_limit_if`` one cycle late (``xoff`` for a lossless
+class, the failed shared-pool test for a lossy one). ``mv_mark_rng`` holds
+the tile's 521-bit generator and gives each output its 16 bits of the slot
+through ``mv_mark_rand_if``. The compare is one subtraction and one
+comparison per output behind the class multiplexer, all from registers,
+and it is off the bind and commit paths. The walk never marks.
+
 In ``PhBind`` the queue manager of a matched input picks the class among the
 exactly non-empty classes of the matched VOQ by the class keys, takes its
 head pointer P and raises ``ext_cand[i][j]`` for every other output whose
@@ -514,6 +525,18 @@ FIFO of cell slots per class and transmits by strict priority between tiers
 and deficit round robin within a tier. It pulses ``credit_return`` when the
 last beat of a cell is accepted on the transmit port.
 
+The cell read sends the input-side marks of a cell on ``xbar.in_mark`` with
+its first beat, and each crossbar slice delivers bit j of its source's marks
+as ``cells.mark[j]`` with ``first``. The egress keeps that mark with the
+cell's buffer slot. A register per class counts the cells held as the
+specification defines them, and the per-tier sums go by fixed tiers so that
+the tier fields stay off the picker's path. Each first beat waiting in the
+output stage has CE and its check bytes rewritten every cycle by that
+cycle's decision, so a copy leaves with the decision of the cycle before it
+is presented and nothing lies between the output register and the pins.
+``stats.marked`` pulses with ``stats.served`` for a copy whose CE the egress
+set.
+
 The picker in ``u_drr`` offers a choice every cycle without changing its
 state, so the choice follows every cell that reaches a class list. The
 reader takes the offered cell when it is idle, when it reads the last beat
@@ -658,7 +681,7 @@ it is reported.
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
 
-``mv_stats`` holds the eight counter sets of the specification in banks of
+``mv_stats`` holds the nine counter sets of the specification in banks of
 ``mv_stats_bank``. A bank is a 1R1W memory (``mv_ram_1r1w``) of up to 32
 counters of 48 bits and one accumulator per counter in flops. Every event
 input is registered once, decoded to an increment per counter, and added to
@@ -672,7 +695,7 @@ every cycle without a stall.
      - counter index
      - bank and entry
      - increment per cycle
-   * - 0, 1, 4, 5 (accepted, dropped, served, discarded)
+   * - 0, 1, 4, 5, 8 (accepted, dropped, served, discarded, marked)
      - port x 8 + class
      - index / 32, index mod 32
      - 0 or 1
