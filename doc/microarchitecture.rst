@@ -739,14 +739,14 @@ its width.
      - 32 cycles (8 slots)
      - 32 cycles (4 slots)
    * - banks (class sets, malformed, memory sets)
-     - 40 + 1 + 6 = 47
-     - 10 + 1 + 6 = 17
+     - 48 + 1 + 6 = 55
+     - 12 + 1 + 6 = 19
    * - counters
-     - 1,504
-     - 376
+     - 1,760
+     - 440
    * - counter memory
-     - 72,192 bits, 1,536 bits per bank
-     - 18,048 bits
+     - 84,480 bits, 1,536 bits per bank
+     - 21,120 bits
    * - one-bit sources: largest content, width
      - 32, 6 bits (limit 63)
      - 32, 6 bits (limit 63)
@@ -757,8 +757,8 @@ its width.
      - 32 x 63 = 2,016, 11 bits (limit 2,047)
      - 32 x 15 = 480, 9 bits (limit 511)
    * - accumulator flops
-     - 12,320
-     - 2,968
+     - 13,856
+     - 3,352
 
 The largest contents assume an event of the largest size in every cycle,
 which is more than any source can produce (arrival-side events come at most
