@@ -108,6 +108,15 @@ synthesis and layout runs in `doc/synthesis.rst`, the design review in
   cells with strict priority and byte-deficit round robin, and AXI4-Stream
   transmit with backpressure, back to back while every waiting cell of the
   highest waiting tier fits its class's `DRR_QUANTUM`.
+- Congestion marking in the cell header (ECT and CE in byte 0). A copy of an
+  ECT cell is marked at its input when it leaves a class queue whose length
+  is in or above the class's ramp (`MARK_CFG`), with a probability drawn from
+  a 521-bit leap-forward generator per input, or while its class is at its
+  admission limit, and at its output when the egress buffer held
+  `EGRESS_MARK` cells of its tier or above. The egress sets CE and updates
+  the header check by a constant XOR, copies are marked on their own per
+  destination, and marked copies are counted per output and class. With the
+  marking registers at reset every byte leaves unchanged.
 - APB register block with shadow configuration applied at a slot boundary,
   group-table access, error records, five interrupt sources, and 48-bit
   statistics counters fed through per-source accumulators so that no event
