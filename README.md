@@ -263,11 +263,12 @@ fail on the fault each is meant to catch.
   its tier may join it, a lower tier whose turn may pass on while a higher
   tier is served, and the turns after a change of `CLASS_TIER`. In
   `drr_traffic_small` that left 8,888 of 13,208 presentations unchecked.
-- The gate-level case of the tile units (`on_off_mixed_pnr`) runs at a
-  mean load of 0.25 and uses at most 3 of the 64 buffer cells, so no
-  admission threshold, `xoff`, full buffer, flush or memory-error path runs
-  on a netlist. The ingress netlist serves input 0 only, with the other
-  inputs on RTL using its group table.
+- The gate-level cases of the tile units (`on_off_mixed_pnr` and
+  `load_paths_pnr`) run on the synthesized netlists of the layout build, not
+  on the routed ones, and the ingress netlist serves input 0 only, with the
+  other inputs on RTL using its group table. `load_paths_pnr` checks one
+  double-bit error, in the free list, and bounds the flushed count of its
+  flush stage rather than predicting it exactly.
 - The weight lane's event lag bound of 37 slots in the large build is
   proved by k-induction (`make formal`, `mv_weight.sby` task
   `prove_large`), but no stimulus of the weight bench reaches it: the
