@@ -719,7 +719,8 @@ headers, and the tile and crossbar cost of marking, and found no fault.
        positions every slot, each output taking its own 16 bits, stated
        bit for bit in the interface specification.
      - ``test-voq`` measures the mark-after-mark rate of one output and
-       the pairwise rate of two outputs in one slot against independence.
+       the pairwise rates of neighbouring outputs and of outputs two apart
+       in one slot against independence, at a mark chance of 1/16.
    * - M4
      - The egress decides the mark in the presentation cycle from an
        occupancy that includes a same-cycle crossbar arrival, which puts a

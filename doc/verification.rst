@@ -573,7 +573,9 @@ target              builds, runs and checks
                     ranked without its age bit, enqueue and dequeue of one list in one slot, the flush walk of
                     unicast and multicast lists, also in the slot in which the same cell is served, corrected and
                     uncorrectable next-pointer words with the fence, and random traffic in epochs of filling and
-                    draining.
+                    draining. Every input-side mark against the Input-side mark rule, and the marks drawn at a
+                    chance of 1/16 against independence, for one output in consecutive slots and for two outputs
+                    in one slot.
 ``test-ingress``    Small, large and formal builds, seeds 1 and 2, 2,000 cells. Header decode and the reference
                     CRC, every malformation kind (a body error sometimes stacked on a header error), the enqueue
                     slot and its output mask, the elastic buffer and the cell beats at the crossbar, ``rx_tready``

@@ -206,6 +206,7 @@ module mv_voq_tb;
 
   localparam int MarkOutA = 1 % NumPorts;
   localparam int MarkOutB = 2 % NumPorts;
+  localparam int MarkOutC = 3 % NumPorts;
   logic mark_window;
   logic sample_pending;
   mark_sample_t sample_next;
@@ -462,6 +463,107 @@ module mv_voq_tb;
     stat_mark_checks++;
   endfunction
 
+  // Draws at a mark chance of p = 1/16 (r mod 16 == 0), read from the generator's outputs in the
+  // dequeue cycle of every slot. The generator restarts at each reset, so a slot counts only when
+  // its distance from reset is one past the furthest counted, and idle slots after the script
+  // make up the rest of the count. Under independence each pair count is binomial with
+  // q = p^2 = 1/256 per pair, plus the covariance of overlapping pairs along one output, and
+  // passes within five standard deviations, which a normal count leaves with a chance of 6e-7.
+  // Over 8,192 slots the mean is 32 and the limit 28 away, while a conditional rate of 1/2
+  // instead of p puts 256 in the count, 40 standard deviations off.
+  localparam int DrawClass = 6;
+  localparam int DrawCounts = 5;
+  localparam int DrawMinimum = 8192;
+
+  int draw_position;
+  int draw_reach;
+  int draw_idle;
+  logic draw_last_a;
+  logic draw_last_c;
+  int draw_seen[DrawCounts];
+
+  function automatic mark_cfg_t draw_marking();
+    return ramp_marking(DrawClass, 5, 2, 2);
+  endfunction
+
+  // r_A(s + 1) = r_A(s) ^ r_C(s) makes any two of the three A and C pair events imply the third,
+  // so their counts agree and each catches a different fault
+  function automatic void mark_draw();
+    mark_cfg_t saved;
+    int length;
+    logic mark_a;
+    logic mark_b;
+    logic mark_c;
+    if (draw_position != draw_reach + 1) return;
+    draw_reach = draw_position;
+
+    saved = mark_cfg;
+    mark_cfg = draw_marking();
+    length = mark_cfg.low[DrawClass] + 1;
+    mark_a = mark_rule(length, DrawClass, int'(mark_rand.value[MarkOutA]), 1'b0);
+    mark_b = mark_rule(length, DrawClass, int'(mark_rand.value[MarkOutB]), 1'b0);
+    mark_c = mark_rule(length, DrawClass, int'(mark_rand.value[MarkOutC]), 1'b0);
+    mark_cfg = saved;
+
+    draw_seen[0] += int'(mark_a);
+    draw_seen[1] += int'(draw_last_a && mark_a);
+    draw_seen[2] += int'(mark_a && mark_b);
+    draw_seen[3] += int'(mark_a && mark_c);
+    draw_seen[4] += int'(draw_last_c && mark_a);
+    draw_last_a = mark_a;
+    draw_last_c = mark_c;
+  endfunction
+
+  task automatic mark_check_draws(int slots);
+    mark_cfg_t saved;
+    real p;
+    real q;
+    real mean[DrawCounts];
+    real variance[DrawCounts];
+    int total;
+    string names[DrawCounts];
+    names = '{"output A", "mark after mark on A", "A and B in one slot", "A and C in one slot",
+              "A after C"};
+
+    // idle slots up to the count
+    while (slot.phase != phase_t'(PhDequeue)) @(negedge clk);
+    draw_position++;
+    mark_draw();
+    while (draw_reach + 1 < slots) begin
+      repeat (SlotCycles) @(negedge clk);
+      draw_position++;
+      draw_idle++;
+      mark_draw();
+    end
+
+    saved = mark_cfg;
+    mark_cfg = draw_marking();
+    p = mark_chance(mark_cfg.low[DrawClass] + 1, DrawClass);
+    mark_cfg = saved;
+    q = p * p;
+    total = draw_reach + 1;
+    mean = '{total * p, (total - 1) * q, total * q, total * q, (total - 1) * q};
+    variance = '{total * p * (1.0 - p),
+                 (total - 1) * q * (1.0 - q) + 2.0 * (total - 2) * (q * p - q * q),
+                 total * q * (1.0 - q), total * q * (1.0 - q), (total - 1) * q * (1.0 - q)};
+
+    $display("mark rate at 1/16 over %0d slots, %0d idle slots added", total, draw_idle);
+    for (int k = 0; k < DrawCounts; k++) begin
+      real tolerance;
+      tolerance = 5.0 * $sqrt(variance[k]);
+      $display("mark rate at 1/16 %s: %0d, expected %0.1f +- %0.1f", names[k], draw_seen[k],
+               mean[k], tolerance);
+      if ((real'(draw_seen[k]) - mean[k]) > tolerance ||
+          (mean[k] - real'(draw_seen[k])) > tolerance)
+        fail($sformatf("mark rate at 1/16 %s outside the tolerance", names[k]));
+    end
+    if (draw_seen[0] != 0)
+      $display("mark rate at 1/16 after a mark on A: %0.3f",
+               real'(draw_seen[1]) / real'(draw_seen[0]));
+    if (total < DrawMinimum) fail($sformatf("mark draws over %0d slots only", total));
+    stat_mark_checks++;
+  endtask
+
   function automatic plan_t idle_plan();
     plan_t plan;
     plan = '0;
@@ -511,6 +613,7 @@ module mv_voq_tb;
     sbe_banks_max = 0;
     frozen_checked = 1'b0;
     gen_reset();
+    draw_position = -1;
     mark_pending   = 1'b0;
     sample_pending = 1'b0;
     // a reset breaks the run of consecutive slots of the mark window
@@ -870,6 +973,7 @@ module mv_voq_tb;
         if (gen_started) gen_advance();
         gen_started = 1'b1;
         slot_index++;
+        draw_position++;
         if (mark_cfg_due) drive_marking(mark_cfg_next);
         mark_cfg_due = 1'b0;
       end
@@ -1020,6 +1124,7 @@ module mv_voq_tb;
           if (int'(mark_rand.value[j]) != number)
             fail($sformatf("output %0d draws %04x, model %04x", j, mark_rand.value[j], number));
         end
+        mark_draw();
         if (matched) mark_judge(bind_cls, commit);
         else mark_due = '0;
         if (matched) begin
@@ -1565,10 +1670,12 @@ module mv_voq_tb;
     int seed;
     int slots;
     int mark_slots;
+    int draw_slots;
     plan_t plan;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("slots=%d", slots)) slots = 4000;
     if (!$value$plusargs("mark_slots=%d", mark_slots)) mark_slots = 2000;
+    if (!$value$plusargs("draw_slots=%d", draw_slots)) draw_slots = DrawMinimum;
     rng_state = longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'd1;
     errors = 0;
     random_left = 0;
@@ -1580,6 +1687,11 @@ module mv_voq_tb;
     clear_keys();
     weight.class_key = next_key;
     slot_index = 0;
+    draw_reach = -1;
+    draw_idle = 0;
+    draw_last_a = 1'b0;
+    draw_last_c = 1'b0;
+    draw_seen = '{default: 0};
     mark_window = 1'b0;
     mark_cfg_due = 1'b0;
     limit.at_limit = '0;
@@ -1609,6 +1721,7 @@ module mv_voq_tb;
     check_lengths("after reset", '0, -1);
     while (next_plan(plan)) do_slot(plan);
     check_lengths("end", '0, -1);
+    mark_check_draws(draw_slots);
 
     $display("binds %0d, extension candidates %0d taken %0d, multicast cells %0d", stat_binds,
              stat_ext, stat_ext_taken, stat_multicast);
@@ -1647,7 +1760,7 @@ module mv_voq_tb;
     if (stat_mark_off == 0 || stat_mark_wide_span == 0 || stat_mark_wide_draw == 0 ||
         stat_mark_limit == 0 || stat_mark_split == 0 || stat_mark_multicast_ramp == 0)
       fail("a marking case did not run");
-    if (stat_mark_checks == 0) fail("the mark rates were not measured");
+    if (stat_mark_checks < 2) fail("the mark rates were not measured");
 
     if (errors != 0) $fatal(1, "FAIL seed %0d with %0d errors", seed, errors);
     $display("PASS seed %0d", seed);
