@@ -245,6 +245,34 @@ presented, classes 2 and 6 must leave as 62. A round whose cells arrive in
 the expected order fails, and against a reversed expectation
 ``registers_shadow_small`` failed in both phases.
 
+Congestion marking
+~~~~~~~~~~~~~~~~~~
+
+The model cannot see the dequeue cycle of a copy, the class-queue length at
+that cycle or the random number drawn, so it bounds each of them from the
+ports. The enqueue slot follows from the last-beat cycle (Destinations), the
+earliest dequeue from the rules of Queues and service, and the latest from
+the presentation cycle less S + 4 cycles. Copies of one input, output and
+class leave in order, so the length at each slot of the window follows from
+the arrivals and departures of that queue. For every departing ECT copy with
+CE clear the model then requires a mark (the lower length bound at or above
+``MARK_MIN + 2^SPAN``, ``xoff`` of a lossless class high through the whole
+window, or the egress rule certain from the copies held), forbids it
+(marking off for the class with ``EGRESS_MARK`` zero, or the upper bound at
+or below ``MARK_MIN`` with neither limit nor egress rule possible), or allows
+it. Where the window is one slot the model draws the random number from its
+own generator and the input-side mark is exact.
+
+Inside the ramp the copies whose length is known to within two cells form a
+sample, and its marked count must lie within four standard deviations of
+the summed mark probabilities, plus one copy. Every departing header is
+compared byte for byte: a marked copy must equal its arrived header with CE
+set and the check bytes recomputed by the model's own CRC, any other copy
+must leave unchanged, and CE is never cleared. Counter set 8 must equal the
+copies that the model saw leave with CE set by the core, under the 16-slot
+rule of ``STAT_LOW``. With the marking registers at reset every byte must
+leave unchanged, which every case checks.
+
 Tests
 -----
 
@@ -417,6 +445,27 @@ case                                  stimulus and checks
 ``reset_flush_xoff`` S L              Reset while a flush runs and ``xoff`` is high. Reset values, ``xoff`` low, counters
                                       zero, cells flow after the sweep.
 ``unicast_short`` L                   300 slots of unicast at load 0.6. The scoreboard.
+``mark_ramp`` S L                     90% load, 80% of cells ECT and 5% with CE already set, class 0 marked with
+                                      ``MARK_MIN`` 1, span 2. Required, forbidden and ramp-fraction checks.
+``mark_fan_in`` L                     31 inputs into one output at load 0.97 with marking on. Each input's marked
+                                      fraction beside its share.
+``mark_egress_stall`` S L             An output stalled for 150 slots with ``EGRESS_MARK`` 12, then drained, then a ramp
+                                      at load 0.3. A copy required and one forbidden by the egress rule, the ramp fraction.
+``mark_lossless_flood`` S L           The lossless flood of ``flow_flood`` with ECT set and ``MARK_MIN`` 4,095. Every copy
+                                      of the paused class that leaves while ``xoff`` is high is marked.
+``mark_multicast`` S L                Multicast at 0.25 beside unicast at 0.85, copies of one cell meeting different queue
+                                      lengths. Each copy judged on its own queue.
+``mark_apply`` S L                    Six applies of ``MARK_ENABLE`` and ``EGRESS_MARK`` under traffic at 0.85. Old or new
+                                      values around each copy, counter set 8.
+``mark_flush_fence`` S L              A flush and a double-bit fence while marking runs. Discarded and flushed copies
+                                      never counted as marked.
+``mark_registers`` S                  Reset values and read-back of the marking registers, clipping in the active set,
+                                      counter set 8 selection.
+``mark_timing`` S L                   Load 0.3, the earliest presentation of each copy against the timing rules.
+``mark_random`` S L                   Isolated copies with a one-slot window, each mark against the model's generator.
+``mark_closed_loop`` S                20,000 slots in which each input halves its offered rate on every marked copy seen at
+                                      its output and raises it by 0.0003 per slot otherwise, ``MARK_MIN`` 8, span 3,
+                                      PEXP 2. No drop, the longest VOQ reported (``make test-top-long``).
 ====================================  ======================================================================================
 
 Fair sharing
