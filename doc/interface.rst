@@ -537,7 +537,9 @@ A lossless class is at its admission limit while ``xoff[i][c]`` is high. A
 lossy class is at its admission limit while ``use[c] - head[c] >=
 RESERVED_MIN[c]`` and ``64 x shared[c] >= F x 2^ALPHA[c]`` (Admission), so
 that its next cell would be dropped, judged on counts that hold every earlier
-admission but may leave out the frees of the last three cycles.
+admission but may leave out the frees of the last three cycles. In the slot
+of an apply the limit, and whether the class is lossless, may be judged on
+the previous configuration, as for ``xoff`` (Flow control).
 
 Every input has one random generator with a 521-bit state ``X``. Bit k of the
 state after reset is bit (k mod 31) of 0x2B5C39E7. The state is the running
