@@ -154,6 +154,26 @@ Not run on the release RTL:
   register, error and flush cases named in `doc/verification.rst` with the
   stronger model checks.
 
+## Since release 1.0
+
+Congestion marking has been added to the RTL, the register map and
+`sw/mv_regs.h`. It is not a release yet: the layouts of the changed blocks
+and the two-core CI time have not been measured on it. These checks ran on
+the current RTL:
+
+| check | result on the current RTL |
+|---|---|
+| `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR` in 55.2 minutes on the eight-core machine while a layout, two syntheses and other builds ran beside it (not under `taskset -c 0,1`): lint, every bench, the small cases, `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of lines and branches, 51 cover points) and `mutants` (70 rows: 52 killed, 16 proved equivalent, 2 waived) |
+| `make test-voq`, `make test-egress` | every input-side mark predicted exactly from the specification's generator and rule, the mark-after-mark rate and the rates of two outputs in one slot at a chance of 1/16 over 8,192 slots within 5 standard deviations of independence, every output-side mark predicted exactly, rewritten check bytes recomputed |
+| small-build marking cases | `mark_ramp`, `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_flush_fence`, `mark_registers` and `mark_random` pass in `make test-top`. `mark_apply_small` and `mark_timing_small` fail as listed |
+| `make mutants` | eight new rows drawn from the changed lines (M68 to M75): five killed, three proved equivalent |
+| `make synth`, `make synth-group` | scheduler +323.0 ps, 507,615 cells, 58,640 um2, group table +889.9 ps, 20,413 cells, both as in release 1.0 |
+| `make synth-egress` | +17.1 ps worst (a tier field of the active configuration to the read address), 43,485 cells, 9,439.3 um2 |
+| `make synth-xbar` | one crossbar slice +1,440.6 ps, 39,628 cells, 4,311.2 um2 |
+| `make synth-tile`, `make synth-crossing` | met: tile +3.4 ps worst (a weight lane's oldest-wait pick, as in release 1.0), 534,354 cells, 375,100 um2, and every crossing step met with the scheduler side at +275.2 ps. The synthesis top of the tile has no `xbar_mark` output, so this run left the input-side mark logic out of the netlist (see Known issues) |
+| `make pnr-gate-tile` | `load_paths_pnr`, a new case that fills a buffer past its admission limits, raises `xoff`, flushes an output and injects memory errors, passes on the five tile unit netlists beside `on_off_mixed_pnr`, on the RTL before the marking logic was merged |
+| `make test-top-large` | stopped after 7 of 58 cases, on the release RTL with the stronger model checks: `target_share31_large`, `share31_periodic_large`, `target_share124_k12_large`, `share124_k12_age_max_large` and `target_lossless_large` passed, `target_share124_large` and `target_lossless_reset_large` failed as listed. The large marking cases ran outside it, on the testbench's own build |
+
 ## Measured results
 
 Every row is at the reset register settings (`RATE_CFG` k = 12, ceiling
@@ -210,6 +230,26 @@ lists further faults planted in scratch copies to show that the newer checks
 fail on the fault each is meant to catch.
 
 ## Known issues
+
+- The two-core CI time has not been measured with congestion marking. The
+  new small cases, bench checks and mutant rows add CPU time to a run that
+  took 58.2 minutes on two cores at release 1.0, so it may exceed 60
+  minutes.
+- The layouts of the queue manager and the egress unit have not been redone
+  with marking. The queue manager's run was ended by the kernel in detailed
+  routing when the machine ran out of memory, so it is no attempt.
+- `syn/tile/mv_tile_synth_top.sv` does not bring out `xbar_mark`, so
+  `make synth-tile` drops the input-side mark logic. A run with the output
+  added gave +143.5 ps worst, 535,096 cells and 375,203 um2, with the mark
+  register at +616.8 ps, but that top is not in the repository.
+- The top-level mark model takes the earliest dequeue of a copy as L slots
+  after it was queued, while a copy whose queue held a cell of another class
+  can leave in the next slot (Queues and service). Its windows are then too
+  narrow, and `mark_apply_small`, `mark_timing_small`, `mark_timing_large`
+  and `mark_flush_fence_large` fail as listed in `dv/known_issues.txt`.
+- The gate-level reset benches of the weight generator and the ingress pass
+  the width of the configuration of release 1.0, which grew with the
+  marking fields, and were not run again.
 
 - The requirement's aim of half an hour for CI is not met. The two-core
   `.ci/run` of the release (`taskset -c 0,1`, clean clone, empty `HOME`
