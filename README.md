@@ -108,6 +108,15 @@ synthesis and layout runs in `doc/synthesis.rst`, the design review in
   cells with strict priority and byte-deficit round robin, and AXI4-Stream
   transmit with backpressure, back to back while every waiting cell of the
   highest waiting tier fits its class's `DRR_QUANTUM`.
+- Congestion marking in the cell header (ECT and CE in byte 0). A copy of an
+  ECT cell is marked at its input when it leaves a class queue whose length
+  is in or above the class's ramp (`MARK_CFG`), with a probability drawn from
+  a 521-bit leap-forward generator per input, or while its class is at its
+  admission limit, and at its output when the egress buffer held
+  `EGRESS_MARK` cells of its tier or above. The egress sets CE and updates
+  the header check by a constant XOR, copies are marked on their own per
+  destination, and marked copies are counted per output and class. With the
+  marking registers at reset every byte leaves unchanged.
 - APB register block with shadow configuration applied at a slot boundary,
   group-table access, error records, five interrupt sources, and 48-bit
   statistics counters fed through per-source accumulators so that no event
@@ -254,11 +263,12 @@ fail on the fault each is meant to catch.
   its tier may join it, a lower tier whose turn may pass on while a higher
   tier is served, and the turns after a change of `CLASS_TIER`. In
   `drr_traffic_small` that left 8,888 of 13,208 presentations unchecked.
-- The gate-level case of the tile units (`on_off_mixed_pnr`) runs at a
-  mean load of 0.25 and uses at most 3 of the 64 buffer cells, so no
-  admission threshold, `xoff`, full buffer, flush or memory-error path runs
-  on a netlist. The ingress netlist serves input 0 only, with the other
-  inputs on RTL using its group table.
+- The gate-level cases of the tile units (`on_off_mixed_pnr` and
+  `load_paths_pnr`) run on the synthesized netlists of the layout build, not
+  on the routed ones, and the ingress netlist serves input 0 only, with the
+  other inputs on RTL using its group table. `load_paths_pnr` checks one
+  double-bit error, in the free list, and bounds the flushed count of its
+  flush stage rather than predicting it exactly.
 - The weight lane's event lag bound of 37 slots in the large build is
   proved by k-induction (`make formal`, `mv_weight.sby` task
   `prove_large`), but no stimulus of the weight bench reaches it: the
