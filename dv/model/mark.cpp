@@ -209,7 +209,37 @@ void Model::mark_egress_count(int output, uint64_t tag, int cls, int64_t present
   departure.egress_high = std::min(high, kEgressCells);
 }
 
+std::vector<uint8_t> Model::mark_early_cells() const {
+  std::vector<uint8_t> early(records_.size(), 0);
+  // the latest cycle in which a copy queued so far may leave its queue, per input and output
+  std::map<std::pair<int, int>, int64_t> latest;
+  for (const CellRecord& cell : records_) {
+    if (cell.kind != CellKind::Good || cell.lost || cell.closed || cell.last_cycle < 0) continue;
+    if (cell.first_cycle < slot_origin_ || (cell.must_drop && cell.departed == 0)) continue;
+    int64_t from = 0;
+    int64_t to = 0;
+    enqueue_window(cell, from, to);
+    uint64_t reach = cell.departed;
+    for (const Expectation& expectation : expectations(cell)) reach |= expectation.may;
+    for (int output = 0; output < kPorts; ++output) {
+      if (!(reach & bit(output))) continue;
+      auto found = latest.find({cell.input, output});
+      if (found != latest.end() && found->second >= from) early[cell.tag] = 1;
+    }
+    for (int output = 0; output < kPorts; ++output) {
+      if (!(reach & bit(output))) continue;
+      int64_t leave = kNever;
+      for (const Departure& departure : cell.departures)
+        if (departure.output == output) leave = departure.present - kSlot - 4;
+      int64_t& slot_latest = latest[{cell.input, output}];
+      slot_latest = std::max(slot_latest, leave);
+    }
+  }
+  return early;
+}
+
 void Model::mark_judge() {
+  std::vector<uint8_t> early = mark_early_cells();
   struct Entry {
     uint64_t tag;
     int64_t slot;
@@ -262,11 +292,12 @@ void Model::mark_judge() {
       for (Departure& candidate : cell.departures)
         if (candidate.output == output) departure = &candidate;
       if (!departure) continue;
-      // The copies of one queue leave in order, in distinct slots, no earlier than L slots after the slot in which
-      // they were queued, and each is presented no earlier than S + 4 cycles after it left. Some copies are presented
-      // sooner than both rules allow, and those are not judged.
+      // The copies of one queue leave in order, in distinct slots, no earlier than the slot after the one in which
+      // they were queued, or L slots after it where every queue of the cell's outputs was empty, and each is
+      // presented no earlier than S + 4 cycles after it left. A copy presented sooner than that is not judged.
       int64_t dequeue_late = departure->present - kSlot - 4;
-      int64_t first = std::max(entries[index].slot + kEngines, chain + 1);
+      int64_t earliest = early[cell.tag] ? 1 : kEngines;
+      int64_t first = std::max(entries[index].slot + earliest, chain + 1);
       int64_t last = floor_div(dequeue_late - slot_origin_, kSlot);
       chain = last < first ? entries[index].slot : first;
       if (departure->judged) continue;

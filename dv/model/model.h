@@ -313,6 +313,9 @@ class Model {
 
   // congestion marks: every copy not yet judged, and the figures of every copy judged since the start of the case
   void mark_judge();
+  // per cell, whether a queue on some output of its set may have held a cell when it was queued, so that it may leave
+  // in the slot after it was queued rather than L slots after (Queues and service)
+  std::vector<uint8_t> mark_early_cells() const;
   const MarkTally& mark_tally() const { return mark_tally_; }
   void print_mark_tally(const std::string& name) const;
   void check_mark_ramp(const std::string& name);

@@ -563,8 +563,9 @@ int scenario_mark_random(Env& env, Options& options) {
   return env.finish(true);
 }
 
-// A copy leaves its queue no earlier than L slots after the slot in which it was queued and is presented no earlier
-// than S + 4 cycles after that, so no first beat comes sooner than L x S + S + 4 cycles after the enqueue slot starts.
+// A copy leaves its queue no earlier than L slots after the slot in which it was queued, or one slot where a queue of
+// its outputs held a cell then, and is presented no earlier than S + 4 cycles after that, so no first beat comes
+// sooner than L x S + S + 4 cycles, or S + S + 4, after the enqueue slot starts.
 
 int scenario_mark_timing(Env& env, Options& options) {
   TrafficSpec spec;
@@ -582,6 +583,9 @@ int scenario_mark_timing(Env& env, Options& options) {
   env.drain(drain_limit());
 
   const int64_t bound = static_cast<int64_t>(kEngines) * kSlot + kSlot + 4;
+  const int64_t early_bound = 2 * kSlot + 4;
+  std::vector<uint8_t> early_cells = env.model().mark_early_cells();
+  uint64_t early_copies = 0;
   int64_t fastest = INT64_MAX;
   // by the phase of the last beat: first beat on the crossbar and presented, from the last beat
   std::vector<int64_t> crossing_after(kSlot, INT64_MAX);
@@ -594,27 +598,32 @@ int scenario_mark_timing(Env& env, Options& options) {
     int64_t due = cell.last_cycle + kEnqueueDelay - env.slot_origin();
     int64_t queued_at = env.slot_origin() + (due + kSlot - 1) / kSlot * kSlot;
     int phase = static_cast<int>((cell.last_cycle - env.slot_origin()) % kSlot);
+    bool queue_held = early_cells[tag] != 0;
+    int64_t least = queue_held ? early_bound : bound;
     for (const Departure& departure : cell.departures) {
       ++copies;
+      early_copies += queue_held;
       fastest = std::min(fastest, departure.present - queued_at);
       present_after[phase] = std::min(present_after[phase], departure.present - cell.last_cycle);
       if (departure.crossed >= 0)
         crossing_after[phase] = std::min(crossing_after[phase], departure.crossed - (kSlot - 1) - cell.last_cycle);
-      if (departure.present - queued_at >= bound) continue;
+      if (departure.present - queued_at >= least) continue;
       if (++early <= 5)
         env.model().error("output %d: cell %llu from input %d presented at cycle %lld, %lld cycles after the start of "
-                          "its enqueue slot, sooner than L x S + S + 4 = %lld",
+                          "its enqueue slot, sooner than %lld (%s)",
                           departure.output, static_cast<unsigned long long>(tag), cell.input,
                           static_cast<long long>(departure.present), static_cast<long long>(departure.present - queued_at),
-                          static_cast<long long>(bound));
+                          static_cast<long long>(least), queue_held ? "a queue held a cell" : "every queue was empty");
       else
         env.model().silent_error();
     }
   }
-  std::printf("RESULT %s copies %llu, presented sooner than %lld cycles after the enqueue slot start %llu, fastest "
-              "%lld\n",
-              env.test_name.c_str(), static_cast<unsigned long long>(copies), static_cast<long long>(bound),
-              static_cast<unsigned long long>(early), static_cast<long long>(fastest));
+  std::printf("RESULT %s copies %llu, of them behind a held queue %llu, presented sooner than the bound (%lld cycles "
+              "after the enqueue slot start, %lld behind a held queue) %llu, fastest %lld\n",
+              env.test_name.c_str(), static_cast<unsigned long long>(copies),
+              static_cast<unsigned long long>(early_copies), static_cast<long long>(bound),
+              static_cast<long long>(early_bound), static_cast<unsigned long long>(early),
+              static_cast<long long>(fastest));
   std::string phases;
   for (int phase = 0; phase < kSlot; ++phase)
     phases += " " + std::to_string(phase) + ":" + std::to_string(crossing_after[phase]) + "/" +
