@@ -351,7 +351,9 @@ void Model::mark_judge() {
         bool queue_may = enabled && (high >= now.top() || (high >= now.min && high - now.min > random));
         int64_t watch_from = std::max(start, dequeue_early) - 1;
         int64_t watch_to = std::min(start + kSlot - 1, dequeue_late) - 1;
-        bool lossless = config.is_lossless(cls);
+        // in the slot of an apply the limit and the lossless mark may still be those before it
+        const ActiveConfig& before = config_at(start - 1);
+        bool lossless = config.is_lossless(cls) && before.is_lossless(cls);
         bool fenced = possibly_fenced(input);
         bool pause_yes = enabled && lossless && !fenced && spans_cover(xoff_high_[input][cls], watch_from, watch_to);
         bool pause_may = enabled && (fenced || spans_touch(xoff_high_[input][cls], watch_from, watch_to) ||
