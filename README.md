@@ -165,7 +165,8 @@ the current RTL:
 |---|---|
 | `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR` in 55.2 minutes on the eight-core machine while a layout, two syntheses and other builds ran beside it (not under `taskset -c 0,1`): lint, every bench, the small cases, `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of lines and branches, 51 cover points) and `mutants` (70 rows: 52 killed, 16 proved equivalent, 2 waived) |
 | `make test-voq`, `make test-egress` | every input-side mark predicted exactly from the specification's generator and rule, the mark-after-mark rate and the rates of two outputs in one slot at a chance of 1/16 over 8,192 slots within 5 standard deviations of independence, every output-side mark predicted exactly, rewritten check bytes recomputed |
-| small-build marking cases | `mark_ramp`, `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_flush_fence`, `mark_registers` and `mark_random` pass in `make test-top`. `mark_apply_small` and `mark_timing_small` fail as listed |
+| small-build marking cases | `mark_ramp`, `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_flush_fence`, `mark_registers`, `mark_timing`, `mark_apply` and `mark_random` pass in `make test-top` (about 97 CPU seconds together). `mark_closed_loop_small` (`make test-top-long`, 20,000 slots, `MARK_MIN` 8, span 3, PEXP 2, each input halving its rate on a marked copy) loses nothing, with the longest VOQ 19 cells and the mean 5.95 at output load 0.98 |
+| large-build marking cases | `mark_ramp`, `mark_fan_in` (31 inputs into one output, marked fractions 0.04 to 0.23 beside the shares), `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_apply`, `mark_flush_fence` and `mark_timing` pass. `mark_random_large` fails as listed |
 | `make mutants` | eight new rows drawn from the changed lines (M68 to M75): five killed, three proved equivalent |
 | `make synth`, `make synth-group` | scheduler +323.0 ps, 507,615 cells, 58,640 um2, group table +889.9 ps, 20,413 cells, both as in release 1.0 |
 | `make synth-egress` | +17.1 ps worst (a tier field of the active configuration to the read address), 43,485 cells, 9,439.3 um2 |
@@ -242,11 +243,12 @@ fail on the fault each is meant to catch.
   `make synth-tile` drops the input-side mark logic. A run with the output
   added gave +143.5 ps worst, 535,096 cells and 375,203 um2, with the mark
   register at +616.8 ps, but that top is not in the repository.
-- The top-level mark model takes the earliest dequeue of a copy as L slots
-  after it was queued, while a copy whose queue held a cell of another class
-  can leave in the next slot (Queues and service). Its windows are then too
-  narrow, and `mark_apply_small`, `mark_timing_small`, `mark_timing_large`
-  and `mark_flush_fence_large` fail as listed in `dv/known_issues.txt`.
+- `mark_random_large` fails its own check: it needs a one-slot dequeue
+  window for an isolated copy, and in the large build every such copy has
+  two. All 1,280 of its copies were judged with no wrong mark. The small
+  twin passes. The final mark model (the pause rule in the slot of an
+  apply) ran on four small marking cases only, and the large marking cases
+  ran on an earlier form of the model.
 - The gate-level reset benches of the weight generator and the ingress pass
   the width of the configuration of release 1.0, which grew with the
   marking fields, and were not run again.
