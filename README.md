@@ -163,7 +163,7 @@ the current RTL:
 
 | check | result on the current RTL |
 |---|---|
-| `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR` in 55.2 minutes on the eight-core machine while a layout, two syntheses and other builds ran beside it (not under `taskset -c 0,1`): lint, every bench, the small cases, `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of lines and branches, 51 cover points) and `mutants` (70 rows: 52 killed, 16 proved equivalent, 2 waived) |
+| `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR`, before the last two changes of the mark model (the dequeue bound and the pause rule in an apply slot, whose small marking cases and `malformed_small` and `on_off_mixed_small` were run again), in 55.2 minutes on the eight-core machine while a layout, two syntheses and other builds ran beside it (not under `taskset -c 0,1`): lint, every bench, the small cases, `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of lines and branches, 51 cover points) and `mutants` (70 rows: 52 killed, 16 proved equivalent, 2 waived) |
 | `make test-voq`, `make test-egress` | every input-side mark predicted exactly from the specification's generator and rule, the mark-after-mark rate and the rates of two outputs in one slot at a chance of 1/16 over 8,192 slots within 5 standard deviations of independence, every output-side mark predicted exactly, rewritten check bytes recomputed |
 | small-build marking cases | `mark_ramp`, `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_flush_fence`, `mark_registers`, `mark_timing`, `mark_apply` and `mark_random` pass in `make test-top` (about 97 CPU seconds together). `mark_closed_loop_small` (`make test-top-long`, 20,000 slots, `MARK_MIN` 8, span 3, PEXP 2, each input halving its rate on a marked copy) loses nothing, with the longest VOQ 19 cells and the mean 5.95 at output load 0.98 |
 | large-build marking cases | `mark_ramp`, `mark_fan_in` (31 inputs into one output, marked fractions 0.04 to 0.23 beside the shares), `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_apply`, `mark_flush_fence` and `mark_timing` pass. `mark_random_large` fails as listed |
