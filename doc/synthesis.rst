@@ -94,9 +94,10 @@ unless ``NUM_CORES`` is set) into ``build/pnr/``, and ``make pnr-check``
 (``syn/pnr/check_pnr.py``) reads ``6_signoff.rpt`` of
 ``syn/pnr/signoff.tcl`` with the last violation count of the detailed
 router, the design area, and the run time and peak memory of the step logs.
-A block passes with every net routed, no router violation, no negative setup
-slack at ``WC`` and no negative hold slack at ``BC``, and the check fails on
-a missing report or figure or a line it cannot parse. Every laid-out block
+A block passes with every net routed, no router violation, and no negative
+setup or hold slack and no failing endpoint at either corner (``WC`` and
+``BC``). The check fails on a missing report or figure or a line it cannot
+parse. Every laid-out block
 passes.
 
 The scheduler (8 ports, 3 engines) and the crossbar (8 slices of 256 bits)

@@ -11,6 +11,8 @@ NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
 CELLS = re.compile(r"cells (\d+) macros (\d+)$")
 AREA = re.compile(r"Design area (-?[0-9.]+) um\^2 ([0-9.]+)% utilization\.$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.?$")
+# setup and hold at the slow and the fast corner
+CHECKS = (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))
 RESOURCES = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 
 
@@ -42,7 +44,7 @@ def signoff_figures(path):
     for key in ("nets", "cells"):
         if key not in figures:
             raise ReportError(f"{path}: no '{key}' line")
-    for corner, check in (("WC", "setup"), ("BC", "hold")):
+    for corner, check in CHECKS:
         if (corner, check) not in figures["timing"]:
             raise ReportError(f"{path}: no {check} figure at {corner}")
     return figures
@@ -90,7 +92,8 @@ def main():
 
     failed = False
     print(f"{'block':9} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} {'nets':>7} {'unrouted':>8} "
-          f"{'drc':>4} {'setup WC':>9} {'fail':>5} {'hold BC':>8} {'fail':>5} {'hours':>5} {'GB':>5}  result")
+          f"{'drc':>4} {'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'fail':>5} {'hours':>5} "
+          f"{'GB':>5}  result")
     for run in arguments.runs:
         name, _, work = run.partition("=")
         try:
@@ -99,14 +102,15 @@ def main():
             print(f"{name:9} ERROR {error}")
             failed = True
             continue
-        setup = figures["timing"][("WC", "setup")]
-        hold = figures["timing"][("BC", "hold")]
-        passed = (figures["unrouted"] == 0 and figures["drc"] == 0 and setup[0] >= 0 and setup[1] == 0
-                  and hold[0] >= 0 and hold[1] == 0)
+        timing = [figures["timing"][key] for key in CHECKS]
+        failing = sum(endpoints for _, endpoints in timing)
+        passed = (figures["unrouted"] == 0 and figures["drc"] == 0 and failing == 0
+                  and all(slack >= 0 for slack, _ in timing))
         failed |= not passed
+        slacks = " ".join(f"{slack:{width}.1f}" for (slack, _), width in zip(timing, (9, 8, 9, 8)))
         print(f"{name:9} {figures['cells']:7d} {figures['macros']:6d} {figures['area']:9.0f} "
               f"{figures['utilization']:4.0f}% {figures['nets']:7d} {figures['unrouted']:8d} {figures['drc']:4d} "
-              f"{setup[0]:9.1f} {setup[1]:5d} {hold[0]:8.1f} {hold[1]:5d} {figures['seconds'] / 3600:5.2f} "
+              f"{slacks} {failing:5d} {figures['seconds'] / 3600:5.2f} "
               f"{figures['peak'] / 1024 ** 2:5.1f}  {'PASS' if passed else 'FAIL'}")
     return 1 if failed else 0
 
