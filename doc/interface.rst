@@ -161,7 +161,8 @@ Slots
 -----
 
 A slot is S cycles, the time one cell takes on a W-bit datapath. A slot
-counter starts at the first cycle after reset. In each slot each output takes
+counter starts at the first cycle after reset, which follows the last rising
+edge of ``clk`` at which ``rst_n`` is low. In each slot each output takes
 at most one cell from the crossbar, and each input sends at most one
 distinct cell, which may go to several outputs at once.
 
@@ -359,10 +360,11 @@ been served.
 
 A group rewritten while cells for it are queued changes no queued cell. The
 group table is shared by several inputs in turn, so the bitmap is read up to
-S + 3 cycles after the first beat. A cell whose first beat is accepted fewer
-than S + 4 cycles before the cycle in which a write to its group completes
-may therefore see the old or the new bitmap. Earlier cells see the old one
-and later cells the new one.
+S + 3 cycles after the first beat. A cell whose first beat is accepted 1 to
+S + 3 cycles before the cycle in which a write to its group completes may
+therefore see the old or the new bitmap. Earlier cells see the old one
+and later cells the new one. A cell whose first beat is accepted in the cycle
+in which the write completes sees the new bitmap.
 
 Queues and service
 ------------------
@@ -601,15 +603,18 @@ refused write (a zero ``DRR_QUANTUM``, or an apply or a ``LOSSLESS`` or
 ``RESERVED_MIN`` write refused under Flow control). Every access completes
 with ``pready`` in the cycle after ``penable`` rises, except the group-table
 accesses and ``STAT_LOW`` reads noted below. Bits outside the listed fields
-read as zero and are ignored on writes. A read returns the value that the
-register holds in the cycle in which ``penable`` rises, and a read of a
-write-only register returns zero without ``pslverr``.
+read as zero and are ignored on writes. Except for ``STAT_LOW``
+(Statistics), a read returns the value that the register holds in the cycle
+in which ``penable`` rises. A read of a write-only register returns zero
+without ``pslverr``.
 
 Configuration registers marked *shadow* are written to a shadow copy and read
 back from it. A field whose value takes effect clipped reads back as
 written, and only the active set holds the clipped value. Writing 1 to ``CTRL.APPLY`` copies every shadow register to the
 active set in the first cycle after the write completes in which a slot
-starts. ``CTRL.APPLY`` and ``STATUS[1]`` read 1 until the copy is made, and
+starts. A write of 1 while an apply is pending makes no second copy, also
+when its ``pready`` falls in the slot-start cycle of that copy.
+``CTRL.APPLY`` and ``STATUS[1]`` read 1 until the copy is made, and
 0 in a read whose ``penable`` rises in the slot-start cycle of the copy or
 later. The active set is what
 the datapath uses. Reset sets both copies to the reset values.
@@ -876,7 +881,9 @@ Every corrected word counts once, also when several are read in one cycle,
 and a word is never read twice without being written in between, so each
 corrupted word counts once. A double-bit error sets
 ``INT_STATUS[0]``, records the first such error in ``ECC_FIRST`` and fences
-its input until reset. A fenced input accepts and drops every cell, its
+its input until reset. The cell whose allocation reads a free-list word with
+a double-bit error is dropped and counts as dropped, and a lossless one sets
+``INT_STATUS[3]``. A fenced input accepts and drops every cell, its
 queues are no longer scheduled, and no buffer of it is freed again. It holds
 ``xoff`` high for its lossless classes (Flow control). Every
 other input and every output go on as before. Cells of the fenced input that
@@ -954,7 +961,9 @@ On an input that is not fenced, an apply that clears ``LOSSLESS[c]`` lowers
 ``xoff[i][c]`` in the fourth cycle (phase 3) of the slot that starts with the
 copy. An apply that sets ``LOSSLESS[c]`` while class c is at its limit under
 the new configuration raises ``xoff[i][c]`` in the same cycle, without
-waiting for an admission.
+waiting for an admission. Any other apply re-judges the limit and the XON
+rule of every lossless class with the new configuration from phase 3 of the
+slot that starts with the copy, without waiting for an admission or a free.
 
 A line card must stop starting cells of a paused class within the reaction
 time that its headroom covers. Let R be the number of cycles from the first
@@ -1017,9 +1026,11 @@ that still has copies queued for other outputs stays in the buffer.
 
 The egress buffer of the output discards every cell it holds and every cell
 that reaches it during the flush, counting each as discarded for its output
-and class. A cell whose first beat has been presented on ``tx_tvalid`` is
-sent whole and counted as served, and the flush does not wait for it, so a
-port that holds ``tx_tready`` low does not hold up the flush.
+and class. A cell first presented on ``tx_tvalid`` in the slot-start cycle
+of the copy or earlier is sent whole and counted as served, and no cell is
+first presented after that cycle until the output returns to service. The
+flush does not wait for the cell being sent, so a port that holds
+``tx_tready`` low does not hold up the flush.
 
 The flush is done at the first slot start, at least 4 slots after it began, at
 which every input that is not fenced holds no copy for the output and the
@@ -1046,7 +1057,8 @@ Counters are 48 bits, wrap at 2^48, and are reached through ``STAT_SELECT``,
 ``STAT_LOW`` and ``STAT_HIGH``. A read of ``STAT_LOW`` returns bits 31:0 of
 the selected counter and latches bits 47:32 into ``STAT_HIGH``, so the two
 reads form one value. A read of ``STAT_LOW`` holds ``pready`` low for at most
-64 cycles and returns every event that happened at least 16 slots before it.
+64 cycles. It returns every event that happened at least 16 slots before it,
+and may include later events up to its ``pready``.
 Writing 1 to ``CTRL.STAT_CLEAR`` sets every counter to zero. It reads 1 until
 the clear is done, at most 72 cycles after the write, and events during the
 clear may or may not be counted. The clear covers every set, 6 to 8 included,
@@ -1144,7 +1156,8 @@ Where requests meet
      - outcome
    * - two writes to one shadow register before an apply
      - the later write is copied
-   * - ``CTRL.APPLY`` written while an apply is pending
+   * - ``CTRL.APPLY`` written while an apply is pending, also with ``pready``
+       in the slot-start cycle of its copy
      - one copy is made
    * - a shadow write while an apply is pending
      - copied by that apply if ``pready`` comes before the slot start of the
@@ -1154,8 +1167,7 @@ Where requests meet
    * - a shadow write whose ``pready`` is in the slot-start cycle of the copy
      - left for the next apply, and refused as above, because the apply is
        still pending while ``penable`` is high
-   * - a group write completing fewer than S + 4 cycles after a cell's first
-       beat
+   * - a group write completing 1 to S + 3 cycles after a cell's first beat
      - either bitmap may be used for that cell
    * - an output disabled while a cell for it is being received
      - the output is masked when the cell is queued
@@ -1194,7 +1206,8 @@ Where requests meet
      - ``xoff`` of the input takes the new marks by the last cycle of the
        slot of the copy
    * - a ``STAT_LOW`` read while counters are being updated
-     - every event at least 16 slots old is included
+     - every event at least 16 slots old is included, and later events up
+       to ``pready`` may be
    * - events during a ``STAT_CLEAR``
      - they may or may not be counted
    * - ``STAT_CLEAR`` written while a clear runs
