@@ -284,10 +284,18 @@ The first four checks look at the header alone, and a cell that fails one of
 them is never offered to admission. A cell that passes them is offered to
 admission at its first beat and may take a buffer cell there. When such a cell
 is then found malformed (byte qualifier, line error, early end or late end),
-it is discarded, its buffer cell is released at its last beat, and it counts
-only as one malformed cell of its input. It counts neither as accepted nor as
-dropped, whatever admission decided at its first beat. This holds when the
-fault is on the first beat too.
+it is discarded, and it counts only as one malformed cell of its input. It
+counts neither as accepted nor as dropped, whatever admission decided at its
+first beat. This holds when the fault is on the first beat too.
+
+The buffer cell of an admitted cell that is found malformed is released at
+its last beat. Let t be the cycle in which its last beat is accepted and a
+the cycle in which its first beat was accepted. The admission counts of its
+input, and ``BUF_USED``, leave the cell out from cycle max(t + 3, a + 6)
+on, unless the input is fenced before then (Memory errors). The second term is
+the later one only when the last beat is accepted fewer than three cycles
+after the first, which takes a cell that ends early. Which decisions see the
+release is given under Admission.
 
 Admission
 ~~~~~~~~~
@@ -336,6 +344,12 @@ lossless cell that is dropped also sets ``INT_STATUS[3]``.
 
 The decision for a cell uses the counts left by every earlier cell of the
 same input, because the first beats of two cells are at least S cycles apart.
+An admitted cell that is found malformed (Header checks and malformed cells)
+is left out of the counts from its release. The decision for a cell whose
+first beat is accepted 4 or more cycles after the last beat of the malformed
+cell, and 7 or more cycles after its first beat, uses counts without the
+malformed cell. The decision for any other cell that follows the malformed
+cell uses counts that still hold it.
 A decision in the slot of an apply uses either the old or the new
 configuration, each whole, and every decision from the next slot start uses
 the new one. Changing ``HEADROOM``, ``ALPHA`` or ``LOSSLESS`` moves no cell
@@ -799,7 +813,9 @@ the datapath uses. Reset sets both copies to the reset values.
      - 0
      - [15:0] buffer cells in use at input i in the cycle in which
        ``penable`` rises, counting an admitted cell from the third cycle
-       after its first beat
+       after its first beat. An admitted cell found malformed is no longer
+       counted from the third cycle after its last beat, or from the sixth
+       cycle after its first beat when that is later
 
 A write to ``GROUP_DATA`` stores the bitmap in every copy of the group table
 in one cycle. A read of ``GROUP_DATA`` returns the stored bitmap. Both hold
