@@ -14,6 +14,8 @@ module mv_admission_formal
     input refcount_t dec_count_any,
     input logic flush_any,
     input ptr_t flush_ptr_any,
+    input logic discard_any,
+    input ptr_t discard_ptr_any,
     input logic [NumClasses-1:0][LenWidth-1:0] reserved_any,
     input logic [NumClasses-1:0][LenWidth-1:0] headroom_any,
     input logic [NumClasses-1:0][AlphaWidth-1:0] alpha_any,
@@ -24,7 +26,8 @@ module mv_admission_formal
   localparam int UseWindow = SlotCycles;
   localparam int ReturnWindow = 2 * SlotCycles;
   localparam int CountWidth = 3;
-  localparam int FreesWidth = 2;
+  localparam int FreesWidth = 3;
+  localparam int DiscardGap = 4;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [FreesWidth-1:0] frees_t;
@@ -131,6 +134,8 @@ module mv_admission_formal
   // reset, because the class thresholds are registered from the reset state
   logic [$clog2(SlotCycles)-1:0] gap_q;
   logic [AllocLatency-1:0] request_q;
+  class_t request_class_q[AllocLatency];
+  class_t class_q[CellsPerInput];
 
   assign alloc.req = rst_n && request_any && gap_q == '0;
   assign alloc.req_class = class_any;
@@ -144,6 +149,14 @@ module mv_admission_formal
       else if (gap_q != '0) gap_q <= gap_q - 1'b1;
       request_q <= {request_q[AllocLatency-2:0], alloc.req};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    request_class_q[0] <= alloc.req_class;
+    for (int stage = 1; stage < AllocLatency; stage++) begin
+      request_class_q[stage] <= request_class_q[stage-1];
+    end
+    if (alloc.rsp_valid && alloc.rsp_ok) class_q[alloc.rsp_ptr] <= request_class_q[AllocLatency-1];
   end
 
   // init or release in the enqueue phase, decrement in the dequeue phase, and
@@ -175,13 +188,31 @@ module mv_admission_formal
     refcnt.flush_ptr = flush_ptr_any;
   end
 
+  // discards of allocated cells in any phase, at least DiscardGap cycles apart
+  logic [$clog2(DiscardGap)-1:0] discard_gap_q;
+
+  always_comb begin
+    alloc.discard_valid = rst_n && discard_any && discard_gap_q == '0
+        && allocated_q[discard_ptr_any]
+        && !(refcnt.init_valid && refcnt.init_ptr == discard_ptr_any)
+        && !(refcnt.release_valid && refcnt.release_ptr == discard_ptr_any);
+    alloc.discard_ptr = discard_ptr_any;
+    alloc.discard_class = class_q[discard_ptr_any];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) discard_gap_q <= '0;
+    else if (alloc.discard_valid) discard_gap_q <= ($clog2(DiscardGap))'(DiscardGap - 1);
+    else if (discard_gap_q != '0) discard_gap_q <= discard_gap_q - 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || phase_q == phase_t'(SlotCycles - 1)) flushed_in_slot_q <= 1'b0;
     else if (refcnt.flush_valid) flushed_in_slot_q <= 1'b1;
   end
 
-  // cells freed in this cycle, by a release, by the last service decrement
-  // or by the last flushed copy
+  // cells freed in this cycle, by a release, a discard, the last service
+  // decrement or the last flushed copy
   logic dec_frees;
   logic flush_frees;
   frees_t freed;
@@ -190,7 +221,8 @@ module mv_admission_formal
       && dec_count_any == refcount_t'(count_q[dec_ptr_any])
       && !(refcnt.flush_valid && flush_ptr_any == dec_ptr_any);
   assign flush_frees = refcnt.flush_valid && flush_room == refcount_t'(1);
-  assign freed = frees_t'(refcnt.release_valid) + frees_t'(dec_frees) + frees_t'(flush_frees);
+  assign freed = frees_t'(refcnt.release_valid) + frees_t'(alloc.discard_valid) + frees_t'(dec_frees)
+      + frees_t'(flush_frees);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -203,6 +235,7 @@ module mv_admission_formal
         count_q[refcnt.init_ptr] <= count_t'(refcnt.init_count);
       end
       if (refcnt.release_valid) allocated_q[refcnt.release_ptr] <= 1'b0;
+      if (alloc.discard_valid) allocated_q[alloc.discard_ptr] <= 1'b0;
       if (refcnt.dec_valid)
         count_q[refcnt.dec_ptr] <= count_q[refcnt.dec_ptr] - count_t'(refcnt.dec_count);
       if (refcnt.flush_valid) count_q[refcnt.flush_ptr] <= count_t'(flush_room) - count_t'(1);
@@ -240,6 +273,7 @@ module mv_admission_formal
       returning_q <= '0;
     end else begin
       if (refcnt.release_valid) returning_q[refcnt.release_ptr] <= 1'b1;
+      if (alloc.discard_valid) returning_q[alloc.discard_ptr] <= 1'b1;
       if (dec_frees) returning_q[refcnt.dec_ptr] <= 1'b1;
       if (flush_frees) returning_q[refcnt.flush_ptr] <= 1'b1;
       if (dut.push_valid) returning_q[dut.push_ptr] <= 1'b0;
@@ -287,6 +321,9 @@ module mv_admission_formal
       cover (flush_frees && held_count != '0);
       cover (xoff != '0);
       cover (stats.lossless_drop[0]);
+      cover (alloc.discard_valid && refcnt.release_valid);
+      cover (alloc.discard_valid && dut.rc_free_valid && refcnt.release_valid);
+      cover (alloc.discard_valid && held_count == len_t'(CellsPerInput));
     end
   end
 

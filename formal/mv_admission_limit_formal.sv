@@ -10,6 +10,9 @@ module mv_admission_limit_formal
     input port_mask_t out_active_any,
     input logic req_any,
     input class_t req_class_any,
+    input logic discard_valid_any,
+    input ptr_t discard_ptr_any,
+    input class_t discard_class_any,
     input logic init_valid_any,
     input ptr_t init_ptr_any,
     input refcount_t init_count_any,
@@ -53,6 +56,9 @@ module mv_admission_limit_formal
   assign cfg.out_active = out_active_any;
   assign alloc.req = req_any;
   assign alloc.req_class = req_class_any;
+  assign alloc.discard_valid = discard_valid_any;
+  assign alloc.discard_ptr = discard_ptr_any;
+  assign alloc.discard_class = discard_class_any;
   assign refcnt.init_valid = init_valid_any;
   assign refcnt.init_ptr = init_ptr_any;
   assign refcnt.init_count = init_count_any;

@@ -70,6 +70,7 @@ module mv_admission
 
   logic uncount_valid;
   class_t uncount_class;
+  logic discard;
   logic queue_overflow;
   logic class_collision;
 
@@ -275,6 +276,8 @@ module mv_admission
       .release_ptr      (refcnt.release_ptr),
       .zero_valid       (rc_free_valid),
       .zero_ptr         (rc_free_ptr),
+      .discard_valid    (alloc.discard_valid),
+      .discard_ptr      (alloc.discard_ptr),
       .uncount_valid    (uncount_valid),
       .uncount_class    (uncount_class),
       .push_valid       (push_valid),
@@ -282,6 +285,10 @@ module mv_admission
       .queue_overflow   (queue_overflow),
       .class_collision  (class_collision)
   );
+
+  // A discarded cell comes with its class, so its count falls in the cycle
+  // after the discard without the class lookup of the free queue.
+  assign discard = alloc.discard_valid && !fence_q;
 
   // class counts, raised at the decision and lowered at the free
   always_ff @(posedge clk) begin
@@ -300,7 +307,8 @@ module mv_admission
         drop_count_t net_falls;
         raise = admit && (alloc.req_class == class_t'(c));
         falls = drop_count_t'(uncount_valid && (uncount_class == class_t'(c)))
-            + drop_count_t'(undo && (answer_class_q == class_t'(c)));
+            + drop_count_t'(undo && (answer_class_q == class_t'(c)))
+            + drop_count_t'(discard && (alloc.discard_class == class_t'(c)));
         // a freed cell is taken off the headroom charge first
         if (head_q[c] >= len_t'(falls)) head_falls = falls;
         else head_falls = drop_count_t'(head_q[c]);
@@ -308,8 +316,8 @@ module mv_admission
         head_q[c] <= head_q[c] + len_t'(raise && charge_headroom) - len_t'(head_falls);
         net_q[c]  <= net_q[c] + len_t'(raise && !charge_headroom) - len_t'(net_falls);
       end
-      used_q <= used_q + len_t'(admit) - len_t'(uncount_valid) - len_t'(undo);
-      returning_q <= returning_q + len_t'(uncount_valid) - len_t'(push_valid);
+      used_q <= used_q + len_t'(admit) - len_t'(uncount_valid) - len_t'(undo) - len_t'(discard);
+      returning_q <= returning_q + len_t'(uncount_valid) + len_t'(discard) - len_t'(push_valid);
     end
   end
 

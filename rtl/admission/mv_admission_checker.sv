@@ -17,6 +17,8 @@ module mv_admission_checker
     input ptr_t release_ptr,
     input logic flush_valid,
     input ptr_t flush_ptr,
+    input logic discard_valid,
+    input ptr_t discard_ptr,
 
     input logic answer_valid,
     input ptr_t pop_ptr,
@@ -68,10 +70,42 @@ module mv_admission_checker
       if (answer_valid) free_q[pop_ptr] <= 1'b0;
       if (zero_valid) freeing_q[zero_ptr] <= 1'b1;
       if (release_valid) freeing_q[release_ptr] <= 1'b1;
+      if (discard_valid) freeing_q[discard_ptr] <= 1'b1;
       if (push_valid) begin
         free_q[push_ptr] <= 1'b1;
         freeing_q[push_ptr] <= 1'b0;
       end
+    end
+  end
+
+  // Discarded pointers of the last DiscardHold cycles. A discard can come
+  // while the ingress still has beats of the cell to write, so its pointer
+  // must reach the free list no sooner than SlotCycles + 2 cycles later.
+  localparam int DiscardHold = SlotCycles + 1;
+
+  logic [DiscardHold-1:0] discard_recent_q;
+  ptr_t discard_recent_ptr_q[DiscardHold];
+  logic push_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_recent_q <= '0;
+    end else begin
+      discard_recent_q <= {discard_recent_q[DiscardHold-2:0], discard_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    discard_recent_ptr_q[0] <= discard_ptr;
+    for (int age = 1; age < DiscardHold; age++) begin
+      discard_recent_ptr_q[age] <= discard_recent_ptr_q[age-1];
+    end
+  end
+
+  always_comb begin
+    push_held = 1'b0;
+    for (int age = 0; age < DiscardHold; age++) begin
+      if (discard_recent_q[age] && discard_recent_ptr_q[age] == push_ptr) push_held = 1'b1;
     end
   end
 
@@ -122,7 +156,14 @@ module mv_admission_checker
       a_no_double_free_now : assert (!push_valid || !free_q[push_ptr]);
       a_free_once_now :
       assert (!zero_valid || (!free_q[zero_ptr] && !freeing_q[zero_ptr]
-          && !(release_valid && release_ptr == zero_ptr)));
+          && !(release_valid && release_ptr == zero_ptr)
+          && !(discard_valid && discard_ptr == zero_ptr)));
+      a_discard_once_now :
+      assert (!discard_valid || (!free_q[discard_ptr] && !freeing_q[discard_ptr]
+          && !(release_valid && release_ptr == discard_ptr)));
+      a_discard_push_margin : assert (!push_valid || !push_held);
+      a_init_not_freed :
+      assert (!init_valid || (!freeing_q[init_ptr] && !(discard_valid && discard_ptr == init_ptr)));
     end
   end
 
@@ -168,6 +209,9 @@ module mv_admission_checker
 
   a_release_owned :
   assert property (disable iff (!rst_n) release_valid |-> owned_q[release_ptr]);
+
+  a_discard_owned :
+  assert property (disable iff (!rst_n) discard_valid |-> owned_q[discard_ptr]);
 
   a_flush_owned :
   assert property (disable iff (!rst_n) flush_valid |-> owned_q[flush_ptr]);
@@ -337,6 +381,8 @@ bind mv_admission mv_admission_checker u_admission_checker (
     .release_ptr    (refcnt.release_ptr),
     .flush_valid    (refcnt.flush_valid),
     .flush_ptr      (refcnt.flush_ptr),
+    .discard_valid  (alloc.discard_valid),
+    .discard_ptr    (alloc.discard_ptr),
     .answer_valid   (answer_admit_q && !pop_double_error),
     .pop_ptr        (pop_ptr),
     .zero_valid     (rc_free_valid),

@@ -316,8 +316,7 @@ module mv_ingress
       && rec_wait_q[retire_tag_q] == '0;
   assign retire = retire_due && retire_ready;
   assign retire_malformed = !rec_header_ok_q[retire_tag_q] || rec_bad_q[retire_tag_q];
-  assign retire_enqueue = rec_header_ok_q[retire_tag_q]
-      && (rec_admitted_q[retire_tag_q] || !rec_bad_q[retire_tag_q]);
+  assign retire_enqueue = rec_header_ok_q[retire_tag_q] && !rec_bad_q[retire_tag_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -385,6 +384,55 @@ module mv_ingress
     end
   end
 
+  // Discard of an admitted cell found malformed. Its buffer cell goes back to
+  // admission as soon as the cell has ended and its answer is known, so that
+  // the next cell of the input is decided on counts without it. The end and
+  // the answer each come once per record, and the later of the two sends it.
+  // A record opened by the beat in the register still holds its previous
+  // cell's flags, so an end on the first beat looks at the beat alone.
+  logic answer_ok;
+  tag_t answer_tag;
+  logic end_now;
+  logic end_bad;
+  logic end_answered;
+  logic end_admitted;
+  logic answer_bad;
+  logic discard_at_end;
+  logic discard_at_answer;
+
+  assign answer_ok = alloc_answer && alloc.rsp_valid && alloc.rsp_ok;
+  assign answer_tag = alloc_tag_q[AllocLatency-1];
+  assign end_now = beat_valid_q && beat_end_q;
+  assign end_bad = (rec_bad_q[beat_tag_q] && !beat_first_q) || beat_bad_q;
+  assign end_answered = answer_ok && answer_tag == beat_tag_q;
+  assign end_admitted = (rec_admitted_q[beat_tag_q] && !beat_first_q) || end_answered;
+  assign answer_bad = rec_bad_q[answer_tag];
+  assign discard_at_end = end_now && end_bad && end_admitted;
+  assign discard_at_answer = answer_ok && rec_ended_q[answer_tag] && answer_bad;
+
+  logic   discard_valid_q;
+  ptr_t   discard_ptr_q;
+  class_t discard_class_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) discard_valid_q <= 1'b0;
+    else discard_valid_q <= discard_at_end || discard_at_answer;
+  end
+
+  always_ff @(posedge clk) begin
+    if (discard_at_end) begin
+      discard_ptr_q   <= end_answered ? alloc.rsp_ptr : rec_ptr_q[beat_tag_q];
+      discard_class_q <= rec_class_q[beat_tag_q];
+    end else if (discard_at_answer) begin
+      discard_ptr_q   <= alloc.rsp_ptr;
+      discard_class_q <= rec_class_q[answer_tag];
+    end
+  end
+
+  assign alloc.discard_valid = discard_valid_q;
+  assign alloc.discard_ptr   = discard_ptr_q;
+  assign alloc.discard_class = discard_class_q;
+
   // enqueue request and malformed count
   logic enq_valid_q;
   enq_kind_e enq_kind_q;
@@ -409,16 +457,8 @@ module mv_ingress
         retire_tag_q <= retire_tag_q + tag_t'(1);
         enq_ptr_q <= rec_ptr_q[retire_tag_q];
         enq_class_q <= rec_class_q[retire_tag_q];
-        if (!rec_admitted_q[retire_tag_q]) begin
-          enq_kind_q   <= EnqDrop;
-          enq_bitmap_q <= rec_bitmap_q[retire_tag_q];
-        end else if (rec_bad_q[retire_tag_q]) begin
-          enq_kind_q   <= EnqRelease;
-          enq_bitmap_q <= '0;
-        end else begin
-          enq_kind_q   <= EnqAdmit;
-          enq_bitmap_q <= rec_bitmap_q[retire_tag_q];
-        end
+        enq_kind_q <= rec_admitted_q[retire_tag_q] ? EnqAdmit : EnqDrop;
+        enq_bitmap_q <= rec_bitmap_q[retire_tag_q];
       end
     end
   end

@@ -21,6 +21,13 @@ module mv_ingress_checker
     input logic accept_first,
     input logic alloc_req,
     input logic alloc_rsp_valid,
+    input logic alloc_rsp_ok,
+    input ptr_t alloc_rsp_ptr,
+    input logic discard_valid,
+    input logic discard_at_end,
+    input logic discard_at_answer,
+    input logic [$clog2(Records)-1:0] answer_tag,
+    input ptr_t rec_ptr[Records],
     input logic lookup_req,
     input logic lookup_wait,
     input logic lookup_rsp_valid,
@@ -28,6 +35,7 @@ module mv_ingress_checker
     input logic elastic_full,
     input logic write_en,
     input beat_t write_beat,
+    input ptr_t write_ptr,
     input logic record_open,
     input logic record_busy,
     input logic retire_due,
@@ -73,6 +81,7 @@ module mv_ingress_checker
       a_elastic_room : assert (!(elastic_push && elastic_full));
       a_bank_free : assert (!write_en || phase != read_phase(int'(write_beat)));
       a_record_free : assert (!(record_open && record_busy));
+      a_one_discard : assert (!(discard_at_end && discard_at_answer && beat_tag != answer_tag));
     end
   end
 
@@ -513,6 +522,51 @@ module mv_ingress_checker
   a_malformed_spacing :
   assert property (disable iff (!rst_n) malformed |=> !malformed [* SlotCycles - 1]);
 
+  // discards come at least four cycles apart, also when the slot is four cycles
+  a_discard_spacing :
+  assert property (disable iff (!rst_n) discard_valid |=> !discard_valid [* 3]);
+
+  // A pointer handed out again must find every beat of its previous cell
+  // written. Admission holds a discarded pointer for SlotCycles + 2 cycles,
+  // so the last write comes at least SlotCycles cycles before the answer.
+  localparam int ReuseMargin = SlotCycles;
+
+  longint cycle_q;
+  longint last_write_q[CellsPerInput];
+  logic answer_ok;
+  logic [Records-1:0] holder_writing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      foreach (last_write_q[p]) last_write_q[p] <= -longint'(ReuseMargin);
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (write_en) last_write_q[write_ptr] <= cycle_q;
+    end
+  end
+
+  assign answer_ok = alloc_rsp_valid && alloc_rsp_ok;
+
+  always_comb begin
+    for (int record = 0; record < Records; record++) begin
+      holder_writing[record] = record != int'(answer_tag) && rec_busy[record]
+          && rec_admitted[record] && !rec_drained[record] && rec_ptr[record] == alloc_rsp_ptr;
+    end
+  end
+
+  a_reuse_after_writes :
+  assert property (disable iff (!rst_n) answer_ok |-> holder_writing == '0
+      && !(write_en && write_ptr == alloc_rsp_ptr)
+      && cycle_q - last_write_q[alloc_rsp_ptr] >= longint'(ReuseMargin));
+
+  c_discard_at_end :
+  cover property (disable iff (!rst_n) discard_at_end && !discard_at_answer);
+  c_discard_at_answer :
+  cover property (disable iff (!rst_n) discard_at_answer);
+  c_discard_same_cycle :
+  cover property (disable iff (!rst_n) discard_at_end && discard_at_answer);
+
 `endif
 
 endmodule
@@ -524,59 +578,67 @@ bind mv_ingress mv_ingress_checker #(
     .ElasticDepth(ElasticDepth),
     .ElasticWidth($bits(elastic_t))
 ) u_ingress_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .phase           (slot.phase),
-    .sweep_done      (sweep_done),
-    .rx_tvalid       (rx_tvalid),
-    .rx_tready       (rx_tready),
-    .rx_tdata        (rx_tdata),
-    .rx_tkeep        (rx_tkeep),
-    .rx_tlast        (rx_tlast),
-    .rx_tuser        (rx_tuser),
-    .in_cell         (in_cell_q),
-    .accept_first    (accept_first),
-    .alloc_req       (alloc.req),
-    .alloc_rsp_valid (alloc.rsp_valid),
-    .lookup_req      (lookup.req[Index]),
-    .lookup_wait     (lookup_wait_q),
-    .lookup_rsp_valid(lookup.rsp_valid[Index]),
-    .elastic_push    (elastic_push),
-    .elastic_full    (elastic_full),
-    .write_en        (cbuf.wr_en),
-    .write_beat      (cbuf.wr_beat),
-    .record_open     (beat_valid_q && beat_first_q),
-    .record_busy     (rec_busy_q[beat_tag_q]),
-    .retire_due      (retire_due),
-    .retire_ready    (retire_ready),
-    .enq_valid       (enq.valid),
-    .malformed       (stats.malformed[Index]),
-    .start_hold      (start_hold_q),
-    .overrun         (overrun_q),
-    .beat_index      (beat_index_q),
-    .rx_tag          (rx_tag_q),
-    .beat_valid      (beat_valid_q),
-    .beat_first      (beat_first_q),
-    .beat_push       (beat_push_q),
-    .beat_final      (beat_final_q),
-    .beat_end        (beat_end_q),
-    .beat            (beat_q),
-    .beat_tag        (beat_tag_q),
-    .head_valid      (head_valid_q),
-    .head_tag        (head_tag_q),
-    .alloc_wait      (alloc_wait_q),
-    .alloc_tag       (alloc_tag_q),
-    .lookup_tag      (lookup_tag_q),
-    .rec_busy        (rec_busy_q),
-    .rec_decided     (rec_decided_q),
-    .rec_admitted    (rec_admitted_q),
-    .rec_mapped      (rec_mapped_q),
-    .rec_ended       (rec_ended_q),
-    .rec_drained     (rec_drained_q),
-    .rec_wait        (rec_wait_q),
-    .retire_tag      (retire_tag_q),
-    .elastic_head    (u_elastic.head_q),
-    .elastic_tail    (u_elastic.tail_q),
-    .elastic_level   (u_elastic.level_q),
-    .elastic_slots   (u_elastic.slots)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .phase            (slot.phase),
+    .sweep_done       (sweep_done),
+    .rx_tvalid        (rx_tvalid),
+    .rx_tready        (rx_tready),
+    .rx_tdata         (rx_tdata),
+    .rx_tkeep         (rx_tkeep),
+    .rx_tlast         (rx_tlast),
+    .rx_tuser         (rx_tuser),
+    .in_cell          (in_cell_q),
+    .accept_first     (accept_first),
+    .alloc_req        (alloc.req),
+    .alloc_rsp_valid  (alloc.rsp_valid),
+    .alloc_rsp_ok     (alloc.rsp_ok),
+    .alloc_rsp_ptr    (alloc.rsp_ptr),
+    .discard_valid    (alloc.discard_valid),
+    .discard_at_end   (discard_at_end),
+    .discard_at_answer(discard_at_answer),
+    .answer_tag       (answer_tag),
+    .rec_ptr          (rec_ptr_q),
+    .lookup_req       (lookup.req[Index]),
+    .lookup_wait      (lookup_wait_q),
+    .lookup_rsp_valid (lookup.rsp_valid[Index]),
+    .elastic_push     (elastic_push),
+    .elastic_full     (elastic_full),
+    .write_en         (cbuf.wr_en),
+    .write_beat       (cbuf.wr_beat),
+    .write_ptr        (cbuf.wr_ptr),
+    .record_open      (beat_valid_q && beat_first_q),
+    .record_busy      (rec_busy_q[beat_tag_q]),
+    .retire_due       (retire_due),
+    .retire_ready     (retire_ready),
+    .enq_valid        (enq.valid),
+    .malformed        (stats.malformed[Index]),
+    .start_hold       (start_hold_q),
+    .overrun          (overrun_q),
+    .beat_index       (beat_index_q),
+    .rx_tag           (rx_tag_q),
+    .beat_valid       (beat_valid_q),
+    .beat_first       (beat_first_q),
+    .beat_push        (beat_push_q),
+    .beat_final       (beat_final_q),
+    .beat_end         (beat_end_q),
+    .beat             (beat_q),
+    .beat_tag         (beat_tag_q),
+    .head_valid       (head_valid_q),
+    .head_tag         (head_tag_q),
+    .alloc_wait       (alloc_wait_q),
+    .alloc_tag        (alloc_tag_q),
+    .lookup_tag       (lookup_tag_q),
+    .rec_busy         (rec_busy_q),
+    .rec_decided      (rec_decided_q),
+    .rec_admitted     (rec_admitted_q),
+    .rec_mapped       (rec_mapped_q),
+    .rec_ended        (rec_ended_q),
+    .rec_drained      (rec_drained_q),
+    .rec_wait         (rec_wait_q),
+    .retire_tag       (retire_tag_q),
+    .elastic_head     (u_elastic.head_q),
+    .elastic_tail     (u_elastic.tail_q),
+    .elastic_level    (u_elastic.level_q),
+    .elastic_slots    (u_elastic.slots)
 );

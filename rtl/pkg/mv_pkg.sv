@@ -174,10 +174,9 @@ package mv_pkg;
   // check change of setting byte 0 bit 5 over the fixed fourteen bytes
   localparam logic [CrcWidth-1:0] CrcCeDelta = 16'h9DCF;
 
-  typedef enum logic [1:0] {
-    EnqAdmit = 2'd0,
-    EnqDrop = 2'd1,
-    EnqRelease = 2'd2
+  typedef enum logic {
+    EnqAdmit = 1'b0,
+    EnqDrop  = 1'b1
   } enq_kind_e;
 
   // active configuration, copied from the shadow set at a slot boundary

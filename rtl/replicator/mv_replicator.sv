@@ -49,7 +49,6 @@ module mv_replicator
   logic admit;
   logic admit_empty;
   logic drop;
-  logic release_cell;
 
   assign masked = pending_q.bitmap & cfg.out_active;
 
@@ -63,7 +62,6 @@ module mv_replicator
   assign admit = issue && (pending_q.kind == EnqAdmit) && (masked != '0);
   assign admit_empty = issue && (pending_q.kind == EnqAdmit) && (masked == '0);
   assign drop = issue && (pending_q.kind == EnqDrop);
-  assign release_cell = admit_empty || (issue && (pending_q.kind == EnqRelease));
 
   // queue append
   assign voq_enq.valid = admit;
@@ -75,7 +73,7 @@ module mv_replicator
   assign refcnt.init_valid = admit;
   assign refcnt.init_ptr = pending_q.ptr;
   assign refcnt.init_count = refcount_t'(fanout);
-  assign refcnt.release_valid = release_cell;
+  assign refcnt.release_valid = admit_empty;
   assign refcnt.release_ptr = pending_q.ptr;
 
   // offered arrival for the rate estimates

@@ -22,6 +22,9 @@ module mv_ingress_reset_tb #(
   logic rx_tready;
   logic alloc_req;
   logic [2:0] alloc_class;
+  logic discard_valid;
+  logic [PtrWidth-1:0] discard_ptr;
+  logic [2:0] discard_class;
   logic cbuf_wr_en;
   logic [PhaseWidth-1:0] cbuf_wr_beat;
   logic [PtrWidth-1:0] cbuf_wr_ptr;
@@ -51,9 +54,9 @@ module mv_ingress_reset_tb #(
 
   mv_gate_reset_check #(
       .SlotCycles(SlotCycles),
-      .ControlWidth(13 + Peers),
+      .ControlWidth(14 + Peers),
       .Unit("ingress"),
-      .Outputs     ("rx_tready alloc_req cbuf_wr_en enq_valid init_valid release_valid arrival_valid arrival_dropped peer_rsp_valid group_rd_valid sweep_done stats_malformed stats_accepted stats_dropped")
+      .Outputs     ("rx_tready alloc_req discard_valid cbuf_wr_en enq_valid init_valid release_valid arrival_valid arrival_dropped peer_rsp_valid group_rd_valid sweep_done stats_malformed stats_accepted stats_dropped")
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
@@ -63,6 +66,7 @@ module mv_ingress_reset_tb #(
       .control({
         rx_tready,
         alloc_req,
+        discard_valid,
         cbuf_wr_en,
         enq_valid,
         init_valid,
@@ -97,6 +101,9 @@ module mv_ingress_reset_tb #(
       .alloc_rsp_valid  (1'b0),
       .alloc_rsp_ok     (1'b0),
       .alloc_rsp_ptr    ({PtrWidth{1'b0}}),
+      .discard_valid    (discard_valid),
+      .discard_ptr      (discard_ptr),
+      .discard_class    (discard_class),
       .cbuf_wr_en       (cbuf_wr_en),
       .cbuf_wr_beat     (cbuf_wr_beat),
       .cbuf_wr_ptr      (cbuf_wr_ptr),

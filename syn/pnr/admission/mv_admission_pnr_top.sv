@@ -13,6 +13,9 @@ module mv_admission_pnr_top
     output logic                                    alloc_rsp_valid,
     output logic                                    alloc_rsp_ok,
     output ptr_t                                    alloc_rsp_ptr,
+    input  logic                                    discard_valid,
+    input  ptr_t                                    discard_ptr,
+    input  class_t                                  discard_class,
     input  logic                                    init_valid,
     input  ptr_t                                    init_ptr,
     input  refcount_t                               init_count,
@@ -67,6 +70,9 @@ module mv_admission_pnr_top
   assign alloc_rsp_valid = alloc.rsp_valid;
   assign alloc_rsp_ok = alloc.rsp_ok;
   assign alloc_rsp_ptr = alloc.rsp_ptr;
+  assign alloc.discard_valid = discard_valid;
+  assign alloc.discard_ptr = discard_ptr;
+  assign alloc.discard_class = discard_class;
 
   assign refcnt.init_valid = init_valid;
   assign refcnt.init_ptr = init_ptr;

@@ -19,6 +19,9 @@ module mv_ingress_pnr_top
     input  logic                                      alloc_rsp_valid,
     input  logic                                      alloc_rsp_ok,
     input  ptr_t                                      alloc_rsp_ptr,
+    output logic                                      discard_valid,
+    output ptr_t                                      discard_ptr,
+    output class_t                                    discard_class,
     output logic                                      cbuf_wr_en,
     output beat_t                                     cbuf_wr_beat,
     output ptr_t                                      cbuf_wr_ptr,
@@ -103,6 +106,9 @@ module mv_ingress_pnr_top
   assign alloc.rsp_valid = alloc_rsp_valid;
   assign alloc.rsp_ok = alloc_rsp_ok;
   assign alloc.rsp_ptr = alloc_rsp_ptr;
+  assign discard_valid = alloc.discard_valid;
+  assign discard_ptr = alloc.discard_ptr;
+  assign discard_class = alloc.discard_class;
 
   assign cbuf_wr_en = cbuf.wr_en;
   assign cbuf_wr_beat = cbuf.wr_beat;
