@@ -47,7 +47,7 @@ test-admission: admission-models | coverage-data
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
 	    grep -q '^PASS' $(ADMISSION_DIR)/$$build.$$seed.log \
 	      || { tail -40 $(ADMISSION_DIR)/$$build.$$seed.log; exit 1; }; \
-	    grep -E 'answers|headroom admits|limit bits' $(ADMISSION_DIR)/$$build.$$seed.log; \
+	    grep -E 'answers|headroom admits|limit bits|discards' $(ADMISSION_DIR)/$$build.$$seed.log; \
 	  done; \
 	done
 

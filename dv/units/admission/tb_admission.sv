@@ -12,12 +12,23 @@ module tb_admission;
 
   // a class count reaches the admission rule within RuleLag cycles, and xoff
   // follows the counts within one slot, an admission that reaches a limit
-  // within one cycle
+  // within one cycle. An admission of the class just after a free holds its
+  // xon point three more cycles, which a slot of four cycles does not cover.
   localparam int RuleLag = SlotCycles;
-  localparam int XoffLag = SlotCycles;
+  localparam int XoffLag = SlotCycles + 3;
   localparam int XoffFreeLag = 3;
   localparam int XoffConfigLag = 2;
   localparam int Settle = 3 * SlotCycles;
+
+  // The ingress discards an admitted malformed cell two cycles after its last
+  // beat at the earliest, and requests two cycles after a first beat. A cell
+  // whose first beat comes 4 or more cycles after the last beat of a discarded
+  // one is decided without it, so a request DiscardSeen or more cycles after a
+  // discard sees it, and an earlier one does not. The discarded pointer goes
+  // back to the free list no sooner than DiscardReuse cycles after the discard.
+  localparam int DiscardSeen = 4;
+  localparam int DiscardReuse = SlotCycles + 3;
+  localparam int DiscardGap = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -71,6 +82,7 @@ module tb_admission;
     int cycle;
     bit from_count;
     bit seen;
+    bit discarded;
   } free_t;
 
   typedef struct {
@@ -100,6 +112,7 @@ module tb_admission;
     int cls;
     int cycle;
     bit from_head;
+    bit discarded;
   } uncount_t;
 
   typedef struct {
@@ -144,6 +157,11 @@ module tb_admission;
   bit [NumClasses-1:0] xoff_last;
   free_t recent[$];
   int last_free[int];
+  int last_discard[int];
+  int last_discard_cycle;
+  int discards;
+  int discard_meetings;
+  int discard_zero_meetings;
   int waiting[$];
   int queued[$];
   request_t pending[$];
@@ -229,14 +247,17 @@ module tb_admission;
     return (point > l.reserved[cls] / 2) ? point : l.reserved[cls] / 2;
   endfunction
 
-  // counts with the frees of the last RuleLag cycles taken back
-  function automatic void late_view(output int nets[NumClasses], output int heads[NumClasses]);
+  // counts with the frees of the last RuleLag cycles taken back, or with
+  // the discards of the last DiscardSeen cycles alone
+  function automatic void late_view(output int nets[NumClasses], output int heads[NumClasses],
+                                    input bit discards_only);
     for (int c = 0; c < NumClasses; c++) begin
       nets[c]  = net_count[c];
       heads[c] = head_count[c];
     end
     foreach (applied[index]) begin
-      if (applied[index].cycle >= cycle - RuleLag) begin
+      if (applied[index].discarded ? applied[index].cycle > cycle - DiscardSeen :
+          !discards_only && applied[index].cycle >= cycle - RuleLag) begin
         if (applied[index].from_head) heads[applied[index].cls]++;
         else nets[applied[index].cls]++;
       end
@@ -247,6 +268,8 @@ module tb_admission;
     cells.delete();
     recent.delete();
     last_free.delete();
+    last_discard.delete();
+    last_discard_cycle = -100;
     waiting.delete();
     queued.delete();
     pending.delete();
@@ -279,6 +302,9 @@ module tb_admission;
     refcnt.init_count = '0;
     refcnt.release_valid = 1'b0;
     refcnt.release_ptr = '0;
+    alloc.discard_valid = 1'b0;
+    alloc.discard_ptr = '0;
+    alloc.discard_class = '0;
     refcnt.dec_valid = 1'b0;
     refcnt.flush_valid = 1'b0;
     refcnt.flush_ptr = '0;
@@ -314,15 +340,17 @@ module tb_admission;
     drive_limits(next);
   endfunction
 
-  function automatic void record_free(int ptr, bit from_count);
+  function automatic void record_free(int ptr, bit from_count, bit discarded = 1'b0);
     free_t entry;
     entry.ptr = ptr;
     entry.cls = cells[ptr].cls;
     entry.cycle = cycle;
     entry.from_count = from_count;
     entry.seen = 1'b0;
+    entry.discarded = discarded;
     recent.push_back(entry);
-    unseen.push_back('{cls: entry.cls, cycle: cycle});
+    if (discarded) last_discard[ptr] = cycle;
+    else unseen.push_back('{cls: entry.cls, cycle: cycle});
     use_count[entry.cls]--;
     used_total--;
     last_free[ptr] = cycle;
@@ -374,11 +402,8 @@ module tb_admission;
     int cls;
 
     cls = pending[index].cls;
-    late_view(nets_late, heads_late);
-    for (int c = 0; c < NumClasses; c++) begin
-      nets_now[c]  = net_count[c];
-      heads_now[c] = head_count[c];
-    end
+    late_view(nets_late, heads_late, 1'b0);
+    late_view(nets_now, heads_now, 1'b1);
     fresh = (cycle - limits_cycle) < RuleLag;
     rules[0] = rule(limits, cls, nets_late, heads_late);
     rules[1] = rule(limits, cls, nets_now, heads_now);
@@ -434,10 +459,11 @@ module tb_admission;
   endfunction
 
   // a free of one class as the unit counts it
-  function automatic void uncount(int cls);
+  function automatic void uncount(int cls, bit discarded = 1'b0);
     uncount_t entry;
     entry.cls = cls;
     entry.cycle = cycle;
+    entry.discarded = discarded;
     entry.from_head = head_count[cls] > 0;
     if (entry.from_head) head_count[cls]--;
     else net_count[cls]--;
@@ -500,6 +526,18 @@ module tb_admission;
     record_free(ptr, 1'b0);
   endfunction
 
+  // the buffer cell of an admitted cell that the ingress found malformed
+  function automatic void discard_cell(int ptr);
+    if (cycle - last_discard_cycle < DiscardGap) fail("testbench discards too close");
+    last_discard_cycle  = cycle;
+    alloc.discard_valid = 1'b1;
+    alloc.discard_ptr   = ptr_t'(ptr);
+    alloc.discard_class = class_t'(cells[ptr].cls);
+    discards++;
+    if (refcnt.release_valid) discard_meetings++;
+    record_free(ptr, 1'b0, 1'b1);
+  endfunction
+
   function automatic void decrement(int ptr, int amount);
     refcnt.dec_valid = 1'b1;
     refcnt.dec_ptr   = ptr_t'(ptr);
@@ -552,6 +590,10 @@ module tb_admission;
     end
     while (applied.size() != 0 && applied[0].cycle < cycle - RuleLag) void'(applied.pop_front());
 
+    // a discard lowers its class count in this cycle, unless the input is fenced
+    if (alloc.discard_valid && !sched.fenced[Index]) uncount(int'(alloc.discard_class), 1'b1);
+    if (alloc.discard_valid && dut.rc_free_valid) discard_zero_meetings++;
+
     // the decision of this cycle's request
     if (alloc.req && pending.size() != 0 && pending[pending.size()-1].cycle == cycle)
       judge(pending.size() - 1);
@@ -582,6 +624,12 @@ module tb_admission;
                  "pointer %0d reused %0d cycles after its free",
                  last_ptr,
                  entry.cycle - last_free[last_ptr]
+                 ));
+          if (last_discard.exists(last_ptr) && entry.cycle - last_discard[last_ptr] < DiscardReuse)
+            fail($sformatf(
+                 "pointer %0d reused %0d cycles after its discard",
+                 last_ptr,
+                 entry.cycle - last_discard[last_ptr]
                  ));
           cells[last_ptr] = '{cls: entry.cls, remaining: 0, queued: 1'b0};
           use_count[entry.cls]++;
@@ -697,7 +745,12 @@ module tb_admission;
     // buffer use lags the model by the requests and frees in flight
     lower = used_total;
     upper = used_total + pending.size();
-    foreach (recent[index]) if (recent[index].cycle >= cycle - FreeWindow) upper++;
+    foreach (recent[index]) begin
+      if (recent[index].discarded ? recent[index].cycle == cycle :
+          recent[index].cycle >= cycle - FreeWindow) begin
+        upper++;
+      end
+    end
     if (!fence_seen && (int'(stats.buf_used[Index]) < lower || int'(stats.buf_used[Index]) > upper))
       fail($sformatf("BUF_USED %0d outside %0d..%0d", stats.buf_used[Index], lower, upper));
 
@@ -818,6 +871,13 @@ module tb_admission;
       // a release may meet a count free in one cycle
       if (dense != 0 && !refcnt.release_valid && waiting.size() > 2 && rand_below(8) == 0) begin
         release_cell(waiting.pop_front());
+      end
+
+      // a discard in any cycle, which may meet a release and a count free
+      if (cycle - last_discard_cycle >= DiscardGap && waiting.size() != 0 && rand_below(
+              refcnt.release_valid ? 2 : dense != 0 ? 3 : 6
+          ) == 0) begin
+        discard_cell(waiting.pop_back());
       end
 
       // At most one flush copy per slot. In dense mode it keeps to cycles
@@ -1655,6 +1715,145 @@ module tb_admission;
     check_fenced();
   endtask
 
+  // pointers pushed back to the free list over a number of cycles
+  task automatic collect_pushes(int cycles, ref int pushed[$]);
+    repeat (cycles) begin
+      tick();
+      if (dut.push_valid) pushed.push_back(int'(dut.push_ptr));
+    end
+  endtask
+
+  task automatic expect_pushed(string label, int pushed[$], int expected[$]);
+    if (pushed.size() != expected.size())
+      fail($sformatf("%s: %0d pointers pushed, expected %0d", label, pushed.size(), expected.size()
+           ));
+    foreach (expected[index]) begin
+      int found[$];
+      found = pushed.find_index() with (item == expected[index]);
+      if (found.size() != 1)
+        fail($sformatf("%s: pointer %0d pushed %0d times", label, expected[index], found.size()));
+    end
+  endtask
+
+  // A discard leaves BUF_USED in the next cycle and the decision of a request
+  // DiscardSeen or more cycles later. The shared pool is empty, so the cell
+  // after it is admitted only when the reserved minimum sees the discard.
+  task automatic discard_cases();
+    int values[NumClasses];
+    int cells_held[$];
+    int pushed[$];
+    int expected[$];
+    bit ok;
+    int ptr;
+    int used_before;
+    int latency;
+    int start;
+
+    for (int lag = DiscardSeen - 1; lag <= DiscardSeen + 1; lag++) begin
+      start_case($sformatf("discard %0d cycles before the next request", lag), 1'b0);
+      values = '{default: 0};
+      values[0] = 1;
+      values[1] = Cells;
+      set_reserved(values);
+      quiet(Settle);
+      allocate(0, ok, ptr);
+      if (!ok) fail("discard: first cell refused");
+      void'(waiting.pop_back());
+      quiet(Settle);
+      tick();
+      discard_cell(ptr);
+      if (stats.buf_used[Index] != len_t'(1))
+        fail("discard: BUF_USED dropped in the discard cycle");
+      tick();
+      if (stats.buf_used[Index] != '0)
+        fail("discard: BUF_USED still counts the cell after the discard");
+      wait_cycles(lag - 1);
+      request(0);
+      wait_cycles(AllocLatency + 1);
+      if (last_ok != (lag >= DiscardSeen))
+        fail($sformatf("discard %0d cycles before the request: answer %0b", lag, last_ok));
+      quiet(Settle);
+    end
+
+    // a discard in the cycle of a release and of a count free, and one beside a release alone
+    start_case("discard beside a release and a count free", 1'b1);
+    for (int index = 0; index < 5; index++) begin
+      allocate(index + 2, ok, ptr);
+      if (!ok) fail("discard meeting: allocation refused");
+      cells_held.push_back(ptr);
+    end
+    waiting.delete();
+    while (slot.phase != phase_t'(PhEnqueue)) tick();
+    init_count(cells_held[0], 1);
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(cells_held[0], 1);
+    start   = cycle;
+    latency = 0;
+    while (latency == 0 && cycle - start < 4 * SlotCycles) begin
+      tick();
+      if (dut.rc_free_valid) latency = cycle - start;
+    end
+    if (latency == 0) fail("discard meeting: no count free after the last decrement");
+    quiet(Settle);
+
+    while (slot.phase != phase_t'(PhEnqueue)) tick();
+    init_count(cells_held[1], 1);
+    while (slot.phase != phase_t'(PhDequeue)) tick();
+    decrement(cells_held[1], 1);
+    wait_cycles(latency);
+    if (!dut.rc_free_valid) fail("discard meeting: count free not in the expected cycle");
+    used_before = int'(stats.buf_used[Index]);
+    release_cell(cells_held[2]);
+    discard_cell(cells_held[3]);
+    pushed.delete();
+    tick();
+    if (int'(stats.buf_used[Index]) != used_before - 1)
+      fail($sformatf(
+           "discard meeting: BUF_USED %0d after the discard, expected %0d",
+           stats.buf_used[Index],
+           used_before - 1
+           ));
+    collect_pushes(2 * SlotCycles + FreeWindow, pushed);
+    if (int'(stats.buf_used[Index]) != used_before - 3)
+      fail($sformatf(
+           "discard meeting: BUF_USED %0d after the frees, expected %0d",
+           stats.buf_used[Index],
+           used_before - 3
+           ));
+    expected = '{cells_held[1], cells_held[2], cells_held[3]};
+    expect_pushed("discard meeting", pushed, expected);
+
+    while (slot.phase != phase_t'(PhEnqueue)) tick();
+    pushed.delete();
+    allocate(6, ok, ptr);
+    void'(waiting.pop_back());
+    while (slot.phase != phase_t'(PhEnqueue)) tick();
+    release_cell(cells_held[4]);
+    discard_cell(ptr);
+    collect_pushes(2 * SlotCycles + FreeWindow, pushed);
+    expected = '{cells_held[4], ptr};
+    expect_pushed("discard beside a release", pushed, expected);
+    if (stats.buf_used[Index] != '0) fail("discard meeting: BUF_USED not zero at the end");
+
+    // a fenced input keeps the count and the pointer of a discarded cell
+    start_case("discard on a fenced input", 1'b1);
+    allocate(2, ok, ptr);
+    void'(waiting.pop_back());
+    quiet(Settle);
+    tick();
+    ecc_link.dbe = 1'b1;
+    ecc_link.dbe_addr = ptr_t'(Cells - 1);
+    wait_cycles(3);
+    if (!sched.fenced[Index]) fail("discard on a fenced input: no fence");
+    pushed.delete();
+    tick();
+    discard_cell(ptr);
+    collect_pushes(2 * SlotCycles + FreeWindow, pushed);
+    if (stats.buf_used[Index] != len_t'(1)) fail("discard on a fenced input: BUF_USED changed");
+    if (pushed.size() != 0) fail("discard on a fenced input: pointer pushed");
+    apply_reset(4);
+  endtask
+
   function automatic bit [NumClasses-1:0] lossless_marks();
     bit [NumClasses-1:0] marks;
     for (int c = 0; c < NumClasses; c++) marks[c] = limits.lossless[c];
@@ -1806,6 +2005,9 @@ module tb_admission;
     forced_admits = 0;
     forced_refusals = 0;
     free_limited = 0;
+    discards = 0;
+    discard_meetings = 0;
+    discard_zero_meetings = 0;
     cfg.active = '0;
     drive_idle();
     reset_model();
@@ -1814,6 +2016,7 @@ module tb_admission;
     // directed cases of every rule, then rounds of random traffic, the error
     // tests before the last one
     limit_cases();
+    discard_cases();
     apply_reset(5);
     sbe_seen = 0;
     for (int round = 0; round < 5; round++) begin
@@ -1844,6 +2047,10 @@ module tb_admission;
         same_cell_flushes);
     $display("limit bits checked in %0d cycles, a lossy class at its limit in %0d", limit_checks,
              lossy_limit_cycles);
+    $display("discards %0d, %0d beside a release, %0d beside a count free", discards,
+             discard_meetings, discard_zero_meetings);
+    if (discards < 100 || discard_meetings < 2 || discard_zero_meetings < 5)
+      fail("too few discards, or too few beside another free");
     if (lossy_limit_cycles == 0) fail("no lossy class reached its limit");
     if (forced_refusals < 10 || grants < 1000) fail("traffic did not reach the admission limits");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

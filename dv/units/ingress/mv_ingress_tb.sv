@@ -7,6 +7,14 @@ module mv_ingress_tb;
   // a cell is queued in the first slot that starts at least QueueDelay cycles after its last beat
   localparam int QueueDelay = 8;
 
+  // An admitted cell found malformed is discarded DiscardEnd cycles after its
+  // last beat, or DiscardFirst cycles after its first beat when that is later.
+  // Admission lowers its count one cycle later, and hands the pointer out
+  // again no sooner than DiscardReuse cycles after the discard.
+  localparam int DiscardEnd = 2;
+  localparam int DiscardFirst = 5;
+  localparam int DiscardReuse = SlotCycles + 5;
+
   logic  clk = 1'b0;
   logic  rst_n = 1'b0;
   logic  sweep_done = 1'b0;
@@ -162,6 +170,7 @@ module mv_ingress_tb;
     int first_cycle;
     int last_cycle;
     int last_phase;
+    bit ended;
   endclass
 
   // scoreboard state
@@ -172,6 +181,10 @@ module mv_ingress_tb;
   int count_admit = 0;
   int count_drop = 0;
   int count_release = 0;
+  int count_discard_kind[KindCount];
+  int count_discard_end = 0;
+  int count_discard_first = 0;
+  int count_discard_both = 0;
   int count_malformed = 0;
   int count_readback = 0;
   int count_multicast = 0;
@@ -195,6 +208,8 @@ module mv_ingress_tb;
   cell_c alloc_wait_q[$];
   cell_c lookup_wait_q[$];
   int free_q[$];
+  cell_c discard_due[int];
+  int returning[int];
   port_mask_t group_table[NumGroups];
 
   // pending admission and lookup answers, keyed by cycle
@@ -300,8 +315,57 @@ module mv_ingress_tb;
   endfunction
 
   function automatic bit expect_enqueue(input cell_c item);
-    return !item.header_fail && (item.admitted || !item.body_bad);
+    return !item.header_fail && !item.body_bad;
   endfunction
+
+  // the discard of an admitted malformed cell, once both its end and its answer are known
+  task automatic schedule_discard(input cell_c item);
+    int due;
+    if (!(item.ended && item.alloc_known && item.admitted && item.body_bad)) return;
+    due = item.last_cycle + DiscardEnd;
+    if (item.first_cycle + DiscardFirst > due) due = item.first_cycle + DiscardFirst;
+    if (discard_due.exists(due))
+      fail($sformatf("cells %0d and %0d discarded in cycle %0d", discard_due[due].id, item.id, due
+           ));
+    discard_due[due] = item;
+  endtask
+
+  task automatic observe_discard();
+    cell_c item;
+    if (discard_due.exists(cycle)) begin
+      item = discard_due[cycle];
+      discard_due.delete(cycle);
+      if (alloc.discard_valid !== 1'b1 || int'(alloc.discard_ptr) != item.ptr
+          || int'(alloc.discard_class) != item.cls) begin
+        fail($sformatf(
+             "cell %0d kind %s, first beat %0d, last beat %0d: discard of %0d class %0d expected, got %0b %0d %0d",
+             item.id,
+             item.kind.name(),
+             item.first_cycle,
+             item.last_cycle,
+             item.ptr,
+             item.cls,
+             alloc.discard_valid,
+             alloc.discard_ptr,
+             alloc.discard_class
+             ));
+        return;
+      end
+      count_release++;
+      count_discard_kind[int'(item.kind)]++;
+      if (item.last_cycle + DiscardEnd > item.first_cycle + DiscardFirst) count_discard_end++;
+      else if (item.last_cycle + DiscardEnd < item.first_cycle + DiscardFirst)
+        count_discard_first++;
+      else count_discard_both++;
+      returning[cycle+DiscardReuse] = item.ptr;
+    end else if (alloc.discard_valid !== 1'b0) begin
+      fail($sformatf("unexpected discard of %0d", alloc.discard_ptr));
+    end
+    if (returning.exists(cycle)) begin
+      free_q.push_front(returning[cycle]);
+      returning.delete(cycle);
+    end
+  endtask
 
   // crossbar reference
   localparam int Ring = 64;
@@ -386,6 +450,7 @@ module mv_ingress_tb;
   task automatic step();
     observe_queue();
     observe_enqueue();
+    observe_discard();
     observe_requests();
     observe_readback();
     observe_crossbar();
@@ -439,21 +504,6 @@ module mv_ingress_tb;
     if (!enq.valid) return;
     queue_wait_q.push_back(item);
 
-    if (item.admitted && item.body_bad) begin
-      count_release++;
-      if (enq.kind != EnqRelease || int'(enq.ptr) != item.ptr) begin
-        fail($sformatf(
-             "cell %0d: expected release of %0d, got kind %s ptr %0d",
-             item.id,
-             item.ptr,
-             enq.kind.name(),
-             enq.ptr
-             ));
-      end
-      free_q.push_front(item.ptr);
-      return;
-    end
-
     if (!item.mapped) fail($sformatf("cell %0d enqueued before its group lookup", item.id));
     if (int'(enq.cls) != item.cls || enq.bitmap != item.bitmap) begin
       fail($sformatf(
@@ -501,7 +551,6 @@ module mv_ingress_tb;
     cell_c item;
     port_mask_t expect_mask;
     int expect_cycle;
-    bit release_kind;
     bit any;
 
     any = voq_enq.valid || refcnt.init_valid || refcnt.release_valid || arrival.valid
@@ -529,21 +578,18 @@ module mv_ingress_tb;
            ));
       return;
     end
-    if (!item.body_bad) begin
-      count_by_phase[item.last_phase]++;
-      slots_by_phase[item.last_phase] =
-          (expect_cycle - PhEnqueue - (item.last_cycle - item.last_phase)) / S;
-    end
+    count_by_phase[item.last_phase]++;
+    slots_by_phase[item.last_phase] =
+        (expect_cycle - PhEnqueue - (item.last_cycle - item.last_phase)) / S;
 
-    release_kind = item.admitted && item.body_bad;
-    expect_mask  = release_kind ? '0 : item.bitmap & active_at[cycle-PhEnqueue];
-    if (!release_kind && expect_mask != item.bitmap) count_masked++;
+    expect_mask = item.bitmap & active_at[cycle-PhEnqueue];
+    if (expect_mask != item.bitmap) count_masked++;
 
-    if (release_kind || (item.admitted && expect_mask == '0)) begin
-      if (!release_kind) count_emptied++;
+    if (item.admitted && expect_mask == '0) begin
+      count_emptied++;
       if (!refcnt.release_valid || int'(refcnt.release_ptr) != item.ptr || voq_enq.valid
           || refcnt.init_valid || arrival.valid || stats.accepted[Lane]
-          || stats.dropped[Lane] == release_kind) begin
+          || !stats.dropped[Lane]) begin
         fail($sformatf("cell %0d: expected release of %0d", item.id, item.ptr));
       end
     end else if (item.admitted) begin
@@ -707,6 +753,8 @@ module mv_ingress_tb;
       lookup_wait_q.delete();
       alloc_answer_cell.delete();
       lookup_answer_cell.delete();
+      discard_due.delete();
+      returning.delete();
       readback_q.delete();
       queue_wait_q.delete();
       reading_q.delete();
@@ -741,6 +789,7 @@ module mv_ingress_tb;
         item.ptr = free_q.pop_front();
         alloc.rsp_ptr = ptr_t'(item.ptr);
       end
+      schedule_discard(item);
     end
 
     lookup.rsp_valid = '0;
@@ -818,6 +867,8 @@ module mv_ingress_tb;
     if (tx_beat == tx_cell.beats.size()) begin
       tx_cell.last_cycle = cycle;
       tx_cell.last_phase = int'(slot.phase);
+      tx_cell.ended = 1'b1;
+      schedule_discard(tx_cell);
       tx_cell = null;
       tx_beat = 0;
     end
@@ -888,6 +939,20 @@ module mv_ingress_tb;
         fail($sformatf("too few cells read back with flags %0d", flags));
     end
     if (count_marks < minimum) fail("too few crossbar marks");
+    $display("discards: %0d set by the last beat, %0d by the answer, %0d by both",
+             count_discard_end, count_discard_first, count_discard_both);
+    if (count_discard_end < minimum || count_discard_first < minimum || count_discard_both < 1) begin
+      fail("too few discards of each timing");
+    end
+    foreach (count_discard_kind[kind]) begin
+      kind_e name;
+      name = kind_e'(kind);
+      if (name inside {KindKeep, KindUser, KindEarly, KindLate}) begin
+        $display("  discards of %s: %0d", name.name(), count_discard_kind[kind]);
+        if (count_discard_kind[kind] < minimum)
+          fail($sformatf("too few discards of %s", name.name()));
+      end
+    end
     for (int kind = 0; kind < KindCount; kind++) begin
       kind_e name;
       name = kind_e'(kind);

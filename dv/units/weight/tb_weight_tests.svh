@@ -93,7 +93,7 @@ task automatic test_group_table();
   $display("group table: sweep %0d cycles, %0d lookups", sweep_cycles, lookups);
 endtask
 
-// replicator: masking by the enables of the enqueue slot, admit, drop and release
+// replicator: masking by the enables of the enqueue slot, admit, drop and the release of an empty set
 task automatic test_replicator();
   logic pending;
   enq_kind_e kind;
@@ -122,8 +122,7 @@ task automatic test_replicator();
     case ($urandom_range(
         9, 0
     ))
-      0, 1: new_kind = EnqDrop;
-      2: new_kind = EnqRelease;
+      0, 1, 2: new_kind = EnqDrop;
       default: new_kind = EnqAdmit;
     endcase
     new_ptr = ptr_t'($urandom());
@@ -141,8 +140,7 @@ task automatic test_replicator();
       logic expect_dropped;
 
       expect_enq = pending && (phase == PhEnqueue) && (kind == EnqAdmit) && (masked != '0);
-      expect_release = pending && (phase == PhEnqueue)
-          && ((kind == EnqRelease) || ((kind == EnqAdmit) && (masked == '0)));
+      expect_release = pending && (phase == PhEnqueue) && (kind == EnqAdmit) && (masked == '0);
       expect_arrival = pending && (phase == PhEnqueue) && (expect_enq || (kind == EnqDrop));
       expect_init = expect_enq;
       expect_accepted = expect_enq;
