@@ -114,7 +114,9 @@ ports ``rx_tready`` is low during the group-table sweep). ``refcnt.init``
 (1 to N) and ``refcnt.release`` come in ``PhEnqueue`` for a granted pointer
 without a count, ``refcnt.dec`` in ``PhDequeue`` by 1 up to the outstanding
 count, and ``refcnt.flush`` at most once per slot for a pointer with a count
-left, so it may meet a ``dec`` or an ``init``. ``RESERVED_MIN``,
+left, so it may meet a ``dec`` or an ``init``. ``alloc.discard`` comes in
+any cycle, at least four cycles apart, for a granted pointer without a count
+with the class of its request, so it may meet a release and a count free. ``RESERVED_MIN``,
 ``HEADROOM``, ``ALPHA``, ``LOSSLESS`` and ``XON_HYST`` take any value in
 reset and hold it. The properties are a bounded check to depth 48 in ``make
 formal-deep``, and the free list and count properties are proved on the
@@ -132,8 +134,9 @@ units alone.
   comes only with a refused answer.
 * The unit checker's cell conservation, free-list range, return-queue and
   flush-hold room, class RAM port, count underflow, one count operation per
-  cycle, no push when fenced or of a free pointer, and no pointer freed twice
-  before its push.
+  cycle, no push when fenced or of a free pointer, no pointer freed twice
+  before its push, and no discarded pointer pushed within S + 1 cycles of
+  its discard.
 
 Scheduler
 ---------

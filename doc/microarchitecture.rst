@@ -61,7 +61,19 @@ Tile links
 ``mv_alloc_if`` (ingress to admission). The ingress raises ``req`` for one
 cycle with the class after it has checked a header. ``rsp_valid`` follows
 exactly ``AllocLatency`` (2) cycles later with ``rsp_ok`` and the pointer.
-At most one request is made per S cycles.
+At most one request is made per S cycles. For a cell whose first beat is
+accepted in cycle a, ``req`` is high in cycle a + 2 and ``rsp_valid`` in
+cycle a + 4.
+
+The same link carries the discard of an admitted cell found malformed after
+its header (byte qualifier, line error, early end or late end).
+``discard_valid`` is high for one cycle with the cell's pointer and class in
+cycle max(t + 2, a + 5), where t is the cycle in which the last beat is
+accepted. The ingress judges the discard in the cycle after the later of the
+last beat and the answer, from its beat register and the cell's record, and
+registers it. Discards are at least four cycles apart, also in the large
+build, because the next cell's first beat follows the last beat and comes S
+cycles or more after the first beat.
 
 ``mv_group_lookup_if`` (ingress to group table, one lane per input). A
 multicast header raises ``req[i]`` for one cycle with the group. The bitmap
@@ -72,15 +84,11 @@ single-port banks, bank b holding beat b of every cell, C words deep. A read
 of bank b happens only in phase ``read_phase(b)``, so the ingress never
 writes bank b in that phase. Read data returns one cycle after the read.
 
-``mv_enq_req_if`` (ingress to replicator). One pulse per finished cell that
-passed the header checks, 8 cycles after its last beat or, for a cell that
-ended early, 8 cycles after the cycle in which its beat S-1 would have been
-accepted. Pulses are therefore at least S cycles apart. The pulse carries
-``EnqAdmit`` with the pointer, class and destination bitmap of a well-formed
-admitted cell, ``EnqDrop`` with class and bitmap of a well-formed cell that
-admission refused, or ``EnqRelease`` with the pointer of an admitted cell
-found malformed after its header. A malformed cell without a pointer sends
-nothing.
+``mv_enq_req_if`` (ingress to replicator). One pulse per finished
+well-formed cell, 8 cycles after its last beat. Pulses are therefore at
+least S cycles apart. The pulse carries ``EnqAdmit`` with the pointer, class
+and destination bitmap of an admitted cell, or ``EnqDrop`` with class and
+bitmap of a cell that admission refused. A malformed cell sends nothing.
 
 ``mv_voq_enq_if``, ``mv_refcnt_if``, ``mv_arrival_if`` (replicator out). A
 request is handled in the first ``PhEnqueue`` cycle after its pulse, so a
@@ -88,9 +96,9 @@ cell is queued in the first slot that starts at least 8 cycles after its
 last beat. The bitmap is masked by ``out_active`` in that same cycle. An
 admitted cell with a non-empty masked bitmap is appended to every output's
 list (``voq_enq``), its reference count is initialised to the popcount
-(``refcnt.init``), and an arrival is reported to the weight generator. An admitted cell with an empty
-bitmap and every ``EnqRelease`` go to ``refcnt.release``. An ``EnqDrop`` is
-reported as a dropped arrival with its masked bitmap.
+(``refcnt.init``), and an arrival is reported to the weight generator. An
+admitted cell with an empty masked bitmap goes to ``refcnt.release``. An
+``EnqDrop`` is reported as a dropped arrival with its masked bitmap.
 
 ``mv_refcnt_if`` (to admission). ``dec`` comes from the queue manager in
 ``PhDequeue`` with the popcount of the commit bitmap. ``flush`` comes from
@@ -136,10 +144,14 @@ Class counts
 Each class has two counters, ``net_q[c]`` for the cells charged to the
 reserved minimum and the shared pool and ``head_q[c]`` for the cells charged
 to the headroom, so ``use[c]`` of the specification is their sum. An
-admitted cell raises one of them, as the decision chose. A freed cell, and
-an admitted cell whose answer is withdrawn by the fence, lowers ``head_q[c]``
-while it is above zero and ``net_q[c]`` otherwise. Two falls of one class in
-one cycle are split the same way. No configuration change touches these
+admitted cell raises one of them, as the decision chose. A freed cell, a
+discarded cell and an admitted cell whose answer is withdrawn by the fence
+lower ``head_q[c]`` while it is above zero and ``net_q[c]`` otherwise. Up to
+three falls of one class in one cycle are split the same way. A discard
+lowers the count of the class that the ingress sends, and ``used_q``, at the
+end of the cycle in which ``discard_valid`` is high, so that the counts and
+``BUF_USED`` leave the cell out from cycle max(t + 3, a + 6). It lowers
+nothing on a fenced input. No configuration change touches these
 counters, so no count can drift. ``BUF_USED`` is the total of admitted
 cells not yet freed.
 
@@ -149,7 +161,10 @@ Limit pipeline
 The limits are computed from the counters in three registered stages, so a
 decision uses the counts and the configuration of one cycle for every rule.
 Requests are at least S cycles apart and S is at least 4, so every decision
-sees the counts left by the previous allocation.
+sees the counts left by the previous allocation. A decision in cycle q uses
+the counts of cycle q - 3, so it holds a discard made in cycle q - 4 or
+earlier. The request of the next cell comes two cycles after its first beat
+a', which gives the bound of the specification: a' >= t + 4 and a' >= a + 7.
 
 .. list-table::
    :header-rows: 1
@@ -245,11 +260,28 @@ that reaches zero frees the cell. Every decrement reads and decodes its
 word. A correction is reported unless the word was replaced by a write
 still in flight, so at most one correction per cycle comes from the counts.
 
-Frees from the count pipeline and releases enter a four-entry queue, which
-takes two pointers per cycle and sends one per cycle to the class RAM
-lookup. The lookup lowers the class count, and the pointer reaches the free
-list S cycles later, after the cell read of the freeing slot has finished.
-A slot brings at most three frees (one release, one service and one flush).
+Frees from the count pipeline, releases and discards enter an eight-entry
+queue (``mv_admission_release``), which takes up to three pointers per
+cycle, in the order count free, release, discard, and sends one per cycle
+to the class RAM lookup. The lookup lowers the class count of a free or a
+release. A discard entry is marked as counted, skips the lookup read and
+lowers nothing there. Every entry then waits S cycles before its push to
+the free list, after the cell read of the freeing slot has finished and
+after the ingress has written the last beat of a discarded cell. A slot
+brings at most one release, one service free and one flush free, and
+discards come at least four cycles apart, so in the large build the queue
+takes at most as many pointers per slot as it sends.
+
+A discarded pointer is pushed no sooner than S + 2 cycles after its
+discard, popped no sooner than the cycle after, and answered to the
+ingress two cycles after the pop. The ingress writes the last beat of a
+cell no later than seven cycles after it is accepted, so the last write of
+the discarded cell comes at least S cycles before the pointer is handed
+out again. ``mv_admission_checker`` asserts the push bound
+(``a_discard_push_margin``), and ``mv_ingress_checker`` asserts at every
+granted answer that no record with beats still to write holds the pointer
+and that the last write to it is S or more cycles old
+(``a_reuse_after_writes``).
 
 Errors and the fence
 ~~~~~~~~~~~~~~~~~~~~
@@ -295,7 +327,8 @@ both rules.
 The checker ``mv_admission_checker`` keeps the free set, every pointer after
 reset, clears a pointer when it is popped and sets it when it is pushed. It
 asserts that a popped pointer is free, that no pointer is pushed while it is
-free (a double free), and that no pointer is freed twice before its push.
+free (a double free), and that no pointer is freed, released or discarded
+twice before its push.
 
 Queue manager
 -------------

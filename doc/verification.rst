@@ -612,11 +612,14 @@ target              builds, runs and checks
 ``test-admission``  Large and formal builds, seeds 1 and 2. Every admission decision against the Admission rules
                     on the model counts, with and without the frees of the last ``RuleLag`` cycles and under both
                     configurations after a change, every rule at its edges, the admitted count, ``xoff`` rise and
-                    XON point of one class filling and draining against closed forms, ``xoff`` within one slot of
-                    the counts and in the cycle after an admission that reaches a limit, merged service and flush
-                    decrements of one cell freed once, every freed pointer handed out again, single and double
+                    XON point of one class filling and draining against closed forms, ``xoff`` within one slot and
+                    three cycles of the counts and in the cycle after an admission that reaches a limit, merged
+                    service and flush decrements of one cell freed once, every freed pointer handed out again, single and double
                     errors of each memory with the fence and its record, ``xoff`` on a fenced input against the
-                    lossless marks, reset in mid-operation.
+                    lossless marks, reset in mid-operation. Discards in random traffic, also beside a release and
+                    a count free, taken off ``BUF_USED`` in the next cycle and off the decision of a request
+                    ``DiscardSeen`` (4) or more cycles later but not of one sooner, their pointers pushed once and
+                    not handed out within S + 3 cycles, and a discard on a fenced input that changes nothing.
 ``test-voq``        Small and large builds, seeds 1 and 2, 3,000 slots. The queue order of every output and class
                     against a FIFO reference, the class bind among exactly non-empty classes with the served class
                     ranked without its age bit, enqueue and dequeue of one list in one slot, the flush walk of
@@ -628,7 +631,11 @@ target              builds, runs and checks
 ``test-ingress``    Small, large and formal builds, seeds 1 and 2, 2,000 cells. Header decode and the reference
                     CRC, every malformation kind (a body error sometimes stacked on a header error), the enqueue
                     slot and its output mask, the elastic buffer and the cell beats at the crossbar, ``rx_tready``
-                    after reset and the sweep, resets inside a cell.
+                    after reset and the sweep, resets inside a cell. Every admitted cell of the four kinds found
+                    after its header is discarded on the allocation link exactly in cycle max(t + 2, a + 5) with
+                    its pointer and class and sends no enqueue request, with at least five discards of each kind
+                    and of each bound. Its pointer returns to the bench's pool S + 5 cycles after the discard,
+                    the earliest answer of admission, so that ``a_reuse_after_writes`` meets its margin.
 ``test-egress``     Large and formal builds, the egress unit and the register block in one model. Egress order
                     against a strict-priority and deficit round robin reference in stalled and running rounds, the
                     flush of a stalled or running port, tier races at every offset around a presentation and an
@@ -659,7 +666,8 @@ tolerance), never from the design. A case can be run alone with
 case                                   checks
 =====================================  ====================================================================================
 ``group_table``                        Sweep, writes, lookups at full rate on every lane, register reads.
-``replicator``                         Masking by the enables of the enqueue slot, admit, drop and release.
+``replicator``                         Masking by the enables of the enqueue slot, admit, drop and the release of a cell
+                                       whose masked set is empty.
 ``lanes``, ``broadcast``               One lane per eight outputs, line-rate broadcast against the per-slot rate
                                        recurrence, the tier field of every class key.
 ``floor``, ``ceiling``                 Keys that follow the rate alone with the ceiling out of reach, a queue without
@@ -720,7 +728,7 @@ with ``c_``) or, where only the ports show it, a counter of the top-level
 harness (``Env::register_covers``) written into the same coverage data.
 Verilator adds the counts of a cover property over every instance of its
 module, so a point is hit when any input or output reaches it.
-``dv/coverage/cover_points.tsv`` lists the 51 points that ``make coverage``
+``dv/coverage/cover_points.tsv`` lists the 54 points that ``make coverage``
 requires. The first five are the corner cases of the requirements.
 
 ==========  ============================================  ======================================================================
@@ -768,6 +776,9 @@ admission   ``c_dbe_free_list``, ``c_dbe_refcount``,      An uncorrectable error
             ``c_dbe_next_ptr``, ``c_dbe_two_memories``    one input find one in the same cycle.
 registers   ``c_refused_quantum``, ``c_refused_apply``    A ``DRR_QUANTUM`` write or an apply is refused with ``pslverr``.
 harness     ``c_reset_flush_xoff``                        Reset while a flush runs and ``xoff`` is high.
+ingress     ``c_discard_at_end``,                         An admitted malformed cell is discarded at its last beat, at its
+            ``c_discard_at_answer``,                      allocation answer, or at both in one cycle.
+            ``c_discard_same_cycle``
 ==========  ============================================  ======================================================================
 
 Coverage
