@@ -188,7 +188,9 @@ Second set of cases
        need more free-list pushes than scheduled.
      - high
      - After a first beat the next first beat is not accepted for S cycles,
-       so headers, allocations and releases stay at one per slot.
+       so headers and allocations stay at one per slot. Discards of admitted
+       malformed cells come at least four cycles apart, and the free queue
+       takes them beside the other frees.
      - Back-to-back short malformed frames in ``test-top``.
    * - S3
      - With 1/32-octave steps in the logarithm, inputs offering 0.2, 0.4 and
