@@ -875,9 +875,9 @@ so the copy retires in the same cycles. Only a lookup answered later than
 ``GroupLookupMaxLatency``, which the interface does not allow, could tell
 the two apart.
 
-M72 and M74 run a loop one pass past the end of its array. The extra pass
-writes only ``out_q[3]`` or ``lossy_reached[8]``, which do not exist, and
-equiv proves both units unchanged. M73 resets ``net_1_q`` to 1. The flag is
+M72, M74 and M83 run a loop one pass past the end of its array. The extra
+pass writes only ``out_q[3]``, ``lossy_reached[8]`` or ``arrive_offset[3]``,
+which do not exist, and equiv proves the three units unchanged. M73 resets ``net_1_q`` to 1. The flag is
 read only by the lossy limit, which is held at zero until both limit stages
 are filled two cycles after reset, and by then the flag has been loaded from
 ``charge_net`` twice. Equiv cannot show this because it proves the register
