@@ -1,16 +1,17 @@
 #!/usr/bin/env python3
-"""Run the top-level test cases and apply the known-issues list."""
+"""Run the top-level test cases and judge the listed ones against dv/known_issues.txt."""
 
 import argparse
 import concurrent.futures
 import os
-import re
 import shlex
 import signal
 import subprocess
 import sys
 import threading
 import time
+
+from known import describe_exit, judge_top, read_known
 
 
 def read_cases(path):
@@ -29,20 +30,6 @@ def read_cases(path):
             cases.append({"name": name, "build": build, "scenario": scenario, "seed": seed, "options": options,
                           "tags": tags})
     return cases
-
-
-def read_known(path):
-    known = {}
-    if not os.path.exists(path):
-        return known
-    with open(path) as handle:
-        for line in handle:
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
-    return known
 
 
 def run_case(case, build_dir, log_dir, timeout, coverage_dir):
@@ -80,10 +67,7 @@ def run_case(case, build_dir, log_dir, timeout, coverage_dir):
         code = 1
     with open(log_path) as log:
         text = log.read()
-    passed = code == 0 and f"PASS {case['name']}\n" in text
-    results = [line for line in text.splitlines() if line.startswith("RESULT ")]
-    errors = [line for line in text.splitlines() if line.startswith("ERROR ") or line.startswith("%Error")][:3]
-    return case, passed, time.time() - start, cpu, results, errors, log_path
+    return case, code, text, time.time() - start, cpu, log_path
 
 
 def main():
@@ -133,20 +117,37 @@ def main():
         futures = [pool.submit(run_case, case, arguments.build_dir, log_dir, arguments.timeout,
                                arguments.coverage_dir) for case in order]
         for future in concurrent.futures.as_completed(futures):
-            case, ok, seconds, cpu, results, errors, log_path = future.result()
+            case, code, text, seconds, cpu, log_path = future.result()
             total_cpu += cpu
             name = case["name"]
-            if ok:
+            lines = text.splitlines()
+            results = [line for line in lines if line.startswith("RESULT ")]
+            entry = known.get(name)
+            problems = []
+            if code == 0 and f"PASS {name}" in lines:
+                verdict = "PASS"
+            elif entry:
+                problems = judge_top(text, code, name, entry["expected"])
+                verdict = "FAIL" if problems else "KNOWN"
+            else:
+                problems = [line for line in lines if line.startswith("ERROR ") or "%Error" in line][:3]
+                if code != 1 or not problems:
+                    problems.append(f"{describe_exit(code)}, no PASS line")
+                verdict = "FAIL"
+
+            if verdict == "PASS":
                 passed += 1
-                note = "  (listed in known issues, now passes)" if name in known else ""
+                note = "  (listed in known issues, now passes)" if entry else ""
                 print(f"PASS  {name}  {seconds:.1f} s, {cpu:.1f} s CPU{note}")
-            elif name in known:
+            elif verdict == "KNOWN":
                 known_failures += 1
-                print(f"KNOWN {name}  {seconds:.1f} s, {cpu:.1f} s CPU  {known[name]}")
+                print(f"KNOWN {name}  {seconds:.1f} s, {cpu:.1f} s CPU  {entry['reason']}")
             else:
                 failed += 1
                 print(f"FAIL  {name}  {seconds:.1f} s, {cpu:.1f} s CPU  log {log_path}")
-                for line in errors:
+                if entry:
+                    print("      listed in known issues, but not with this failure")
+                for line in problems[:6]:
                     print(f"      {line}")
             for line in results:
                 print(f"      {line}")
@@ -156,10 +157,8 @@ def main():
         target = {"small": "test-top", "pnr": "pnr-gate-rtl"}.get(case["build"], "test-top-" + case["build"])
         print(f"NOT RUN {case['name']}  ({case['build']} build, make {target})")
     names = {case["name"] for case in read_cases(arguments.cases)}
-    # mutant rows (M and a number) are listed here too and judged by dv/mutants/run.py
     for name in sorted(set(known) - names):
-        if not re.fullmatch(r"M[0-9]+", name):
-            print(f"NOTE  {name} is listed in known issues but is not a test case")
+        print(f"NOTE  {name} is listed in known issues and is not a case of {os.path.basename(arguments.cases)}")
     print(f"{len(order)} cases in {time.time() - started:.1f} s, {total_cpu:.1f} s CPU")
     print(f"{known_failures} known failures")
     print(f"{passed} passed, {failed} failed")

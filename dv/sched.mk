@@ -6,6 +6,7 @@ SCHED_TESTS := live held scarce queue one_cell len_pend credit extension fence d
   age_claim age_accept age_extend second_bind
 # equal shares with 64 busy queues in a lane, the longest key lag (doc/verification_scheduler.rst)
 SCHED_TESTS += share_lag
+# a listed test runs after the others and must pass or fail with exactly the errors its entry expects
 SCHED_KNOWN := $(filter $(SCHED_TESTS),$(shell sed 's/ .*//' dv/known_issues.txt))
 SCHED_TESTS := $(filter-out $(SCHED_KNOWN),$(SCHED_TESTS))
 SCHED_BUILDS ?= large small
@@ -53,8 +54,9 @@ test-sched: sched-venv sched-build | coverage-data
 	  return $$status; }; \
 	others() { status=0; for build in $(SCHED_BUILDS); do for test in $(SCHED_TESTS); do \
 	  run $$build $$test || status=1; done; done; return $$status; }; \
-	known() { for build in $(SCHED_BUILDS); do for test in $(SCHED_KNOWN); do \
-	  run $$build $$test | sed "s/^/known issue, /" || true; done; done; }; \
+	known() { local status=0; for build in $(SCHED_BUILDS); do for test in $(SCHED_KNOWN); do \
+	  run $$build $$test; python3 dv/known.py --label "$$build: " $$test $$? $(SCHED_BUILD)/$$build/$$test.log || status=1; \
+	  done; done; return $$status; }; \
 	target & target_pid=$$!; others & others_pid=$$!; status=0; \
-	wait $$target_pid || status=1; wait $$others_pid || status=1; known; \
+	wait $$target_pid || status=1; wait $$others_pid || status=1; known || status=1; \
 	if [ $$status -ne 0 ]; then echo "FAIL test-sched"; exit 1; fi; echo "PASS test-sched"

@@ -1182,7 +1182,9 @@ int Bench::run() {
   if (!options_.coverage_file.empty()) context_->coveragep()->write(options_.coverage_file.c_str());
 #endif
   std::cout << (ok ? "PASS " : "FAIL ") << test << " (N=" << n_ << " S=" << s_ << " L=" << l_ << " seed "
-            << options_.seed << ")\n";
+            << options_.seed << ")";
+  if (!ok) std::cout << " failures=" << failures_.size();
+  std::cout << "\n";
   return ok ? 0 : 1;
 }
 
