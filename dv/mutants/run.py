@@ -17,11 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
-KNOWN = ROOT / "dv" / "known_issues.txt"
 MAX_WAIVERS = 2
-
-sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known  # noqa: E402
 
 EQY_SCRIPT = """[gold]
 read_slang -D MV_BUILD_FORMAL --allow-toplevel-iface-ports -F {gold}/rtl/sources.f --top {top}{boxes}
@@ -428,24 +424,15 @@ def main():
     if len(waived) > MAX_WAIVERS:
         print(f"{len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
-    # a listed survivor is an open defect like a listed failing test: reported, and not failing the run
-    known = read_known(str(KNOWN))
     for row, outcome in zip(rows, outcomes):
         if outcome == "survived" and row["id"] in waived:
             print(f"{row['id']} survivor waived: {waived[row['id']]}")
-        elif outcome == "survived" and row["id"] in known:
-            print(f"{row['id']} survivor listed in known issues: {known[row['id']]}")
-        elif row["id"] in known:
-            print(f"{row['id']} listed in known issues, now {outcome}")
-    listed = sum(1 for row, outcome in zip(rows, outcomes)
-                 if outcome == "survived" and row["id"] not in waived and row["id"] in known)
-    survivors = sum(1 for row, outcome in zip(rows, outcomes)
-                    if outcome == "survived" and row["id"] not in waived and row["id"] not in known)
+    survivors = sum(1 for row, outcome in zip(rows, outcomes) if outcome == "survived" and row["id"] not in waived)
     failures = sum(1 for outcome in outcomes if outcome not in ("killed", "survived", "equivalent"))
     equivalent = sum(1 for outcome in outcomes if outcome == "equivalent")
     killed = sum(1 for outcome in outcomes if outcome == "killed")
-    print(f"{killed} killed, {equivalent} proved equivalent, {listed} survived and listed in known issues, "
-          f"{survivors} survived unwaived, {failures} not built, timed out, gone or failing on the design")
+    print(f"{killed} killed, {equivalent} proved equivalent, {survivors} survived unwaived, "
+          f"{failures} not built, timed out, gone or failing on the design")
     return 1 if survivors or failures else 0
 
 
