@@ -777,8 +777,8 @@ Coverage is collected from the run of ``make test`` itself. Every model that
 it builds, apart from the large top-level model, is verilated with
 ``--coverage-line`` and ``--coverage-user`` and writes its own data file
 into ``build/coverage/data``. The counted runs are the five unit
-testbenches, the scheduler testbench on both builds with its target run and
-its known-issue case, and every small-build case. ``make coverage`` runs
+testbenches, every scheduler test on both builds (listed tests included) and
+the target run, and every small-build case. ``make coverage`` runs
 ``make coverage-report`` after ``make test``, which merges the data with
 ``verilator_coverage`` and runs ``dv/coverage/report.py``. The report gives
 line and branch coverage per unit (folder of ``rtl/``) and in total, with
@@ -832,9 +832,8 @@ the design passes it. A row that does not build, times out (an hour,
 ``--timeout``), lost its line or whose stage fails on the design is a
 failure of the run. A survivor listed in ``dv/mutants/equivalent.tsv`` is
 proved first and counts as equivalent only when its proof passes. At most
-two survivors can be waived in ``dv/mutants/waivers.tsv`` with a reason, a
-survivor named in ``dv/known_issues.txt`` is an open defect, and any other
-survivor fails the target.
+two survivors can be waived in ``dv/mutants/waivers.tsv`` with a reason,
+and any other survivor fails the target.
 
 A row of ``dv/mutants/equivalent.tsv`` names its method and either the
 modules kept as black boxes or the tasks of a SymbiYosys file. With
@@ -1041,9 +1040,40 @@ same for the large build. ``make test-top-large-short`` runs the large cases
 tagged ``@test``, which is ``unicast_short_large``, and is part of ``make
 test``. A single case is run with ``dv/run_tests.py --builds small --only
 NAME`` and logs to ``build/topdv/logs``. The runner starts the longest cases
-first and reports the wall and CPU time of every case. A test listed in
-``dv/known_issues.txt`` with its reason is reported as a known failure and
-does not fail the target, and one that passes is reported for removal.
+first and reports the wall and CPU time of every case.
+
+Known issues
+~~~~~~~~~~~~
+
+``dv/known_issues.txt`` holds one entry per line: the name, the expected
+error texts in double quotes and the reason. The entry of a failing test
+gives every check that the test is expected to fail, by the exact message
+that the testbench prints for it (the text after ``ERROR`` for a top-level
+case, and after ``FAIL <test>:`` for a scheduler test). ``dv/known.py``
+reads the list for both runners and judges each run of a listed test as
+follows.
+
+=================================================  ===================  ==============
+run of a listed test                               reported as          target
+=================================================  ===================  ==============
+passes                                             ``PASS``, to be      passes
+                                                   taken off the list
+exit code 1, every listed message printed, no      ``KNOWN`` with the   passes
+other error, and the closing ``FAIL`` line counts  reason
+as many failed checks as were printed
+any other error or a listed message missing        ``FAIL``             fails
+crash, time-out or no closing ``FAIL`` line        ``FAIL``             fails
+=================================================  ===================  ==============
+
+The count on the closing line must equal the number of messages printed,
+because the top-level model prints at most 40 errors and counts some
+without a message, and the scheduler harness prints at most five. A
+Verilator ``%Error`` line is never a listed message. An entry for a test without an expected text fails the run. ``make
+test-sched`` runs the listed scheduler tests on both builds after the
+others. Entries that are not tests (``formal_voq_order``,
+``formal_admission_bounded`` and ``pnr_egress_large``) record a bounded
+proof and a layout miss, and the case runner notes each of them as not a
+case of ``top_tests.txt``.
 
 Verilator generates the code of a module reached through interface ports
 once per instance, so the input tile has flat ports, with local copies of

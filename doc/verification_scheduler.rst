@@ -270,7 +270,10 @@ Running
 ``make test-sched`` builds both builds into ``build/scheddv``, creates the
 Python environment in ``MV_VENV`` (default ``${TMPDIR:-/tmp}/mv-venv``) with
 SciPy and NumPy when it is missing, and runs every test of both builds and
-the target run on the large build. A missing SciPy fails the target.
+the target run on the large build. A missing SciPy fails the target. A
+test listed in ``dv/known_issues.txt`` runs after the others and must pass
+or fail with exactly its listed messages (top-level verification, section
+Known issues).
 ``SCHED_SEED`` selects the seed (1 by default). Each test writes its log to
 ``build/scheddv/<build>/<test>.log`` and appends its differences to
 ``build/scheddv/mismatches.log``. One test can be run alone, for example
