@@ -60,7 +60,11 @@ order, and with these expectations:
   upper bound on ``use[c]`` counts every cell from its first beat until its
   last copy has left or its flush has ended. The lower bound counts the
   cells certainly admitted and queued, less E + 1 copies per output that may
-  sit in an egress buffer. The upper bound on ``head[c]`` counts held
+  sit in an egress buffer. An admitted cell found malformed, with first beat
+  a and last beat t, stays in both bounds up to cycle max(t + 3, a + 6), and
+  a first beat in that cycle is still decided with it
+  (``malformed_free_shown`` and ``malformed_free_decided`` in
+  ``dv/model/model.h``). The upper bound on ``head[c]`` counts held
   lossless cells that the reserved and shared rules could not prove. A cell
   admitted at the upper bounds must be admitted, a lossy cell dropped at the
   lower bounds must be dropped, and a cell between may go either way.
@@ -297,6 +301,18 @@ case                                  stimulus and checks
                                       ``INT_ENABLE`` and ``INT_STATUS`` writes. ``irq`` in the cycle of ``INT_STATUS[2]``
                                       and after each write, malformed cells never leave, good neighbours kept, ``rx_tready``
                                       spacing, ``BUF_USED`` zero.
+``malformed_release`` S L             Every egress buffer filled by E cells from every input behind stalled ports, an
+                                      empty shared pool (``RESERVED_MIN[1]`` 0xFFF) and ``RESERVED_MIN[0]`` one above the
+                                      good cells held at the input. Then, at each input in turn, an admitted class 0 cell
+                                      with a ``tkeep`` or ``tuser`` fault on one beat, an early end or a late end,
+                                      followed by a good class 0 cell 5 cycles after the last beat (4 as well in L), and
+                                      in the cycle before and the cycle of max(t + 4, a + 7). The good cell dropped
+                                      before that cycle and admitted from it, ``BUF_USED`` at a + 3 and in the cycle
+                                      before or the cycle of max(t + 3, a + 6), the accepted, dropped and malformed
+                                      counters, no cell crossing while the ports stall, the good cells leaving once they
+                                      take beats. ``malformed_release_keep``, ``_user``, ``_early`` and ``_late`` (S) and
+                                      ``malformed_release_sweep`` (L) move the good cell over 5 to 21 cycles after the
+                                      last beat.
 ``registers`` S L                     Every register after reset from random state, an access in the first cycle after
                                       reset, shadow read-back, ``CTRL.APPLY``, ``GROUP_INDEX`` modulo G, bitmap bits above
                                       N, W1C, refused accesses, a second reset. Values from the register table.

@@ -92,7 +92,9 @@ void Model::free_list_writes(int input, std::vector<WordWrite>& writes) const {
     bool sure = surely_allocated(*cell);
     if (cell->last_cycle < 0) continue;
     if (cell->kind != CellKind::Good) {
-      frees.push_back({cell->last_cycle, cell->last_cycle + kSlot, sure});
+      // a cell that ends early leaves the counts no sooner than six cycles after its first beat
+      int64_t late = std::max(cell->last_cycle + kSlot, malformed_free_shown(cell->first_cycle, cell->last_cycle));
+      frees.push_back({cell->last_cycle, late, sure});
       continue;
     }
     int64_t from = 0;

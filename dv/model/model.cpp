@@ -158,6 +158,7 @@ void Model::reset_begin(int64_t cycle) {
   recent_admits_.clear();
   xoff_history_.clear();
   recent_frees_.clear();
+  late_releases_.clear();
   for (auto& row : recent_admitted_) row.fill(0);
   for (auto& row : recent_freed_) row.fill(0);
   for (auto& row : recent_freed_head_) row.fill(0);
@@ -427,10 +428,10 @@ void Model::fenced_buffer_bounds(int input, int64_t& low, int64_t& high) const {
     }
     if (kept) ++low;
 
-    // freed before the earliest fence: released at the last beat, or every copy gone by then
+    // freed before the earliest fence: out of the counts after the last beat, or every copy gone by then
     bool gone = false;
     if (cell.kind != CellKind::Good) {
-      gone = cell.last_cycle >= 0 && cell.last_cycle < fence;
+      gone = cell.last_cycle >= 0 && malformed_free_shown(cell.first_cycle, cell.last_cycle) < fence;
     } else if (cell.last_cycle >= 0 && !options.empty()) {
       gone = true;
       for (const Expectation& expectation : options) {
@@ -714,6 +715,16 @@ void Model::first_beat(uint64_t tag, int64_t cycle) {
   // every rule is monotone in use, so bounds on use that decide the rule decide the cell
   int cls = cell.header.cls;
   Bounds counts = bounds(cell.input);
+  while (!late_releases_.empty() && late_releases_.front().decided <= cycle) late_releases_.pop_front();
+  for (const LateRelease& late : late_releases_) {
+    if (late.input != cell.input) continue;
+    ++counts.use_up[late.cls];
+    ++counts.total_up;
+    if (late.head) ++counts.head_up[late.cls];
+    if (!late.sure) continue;
+    ++counts.use_low[late.cls];
+    ++counts.total_low;
+  }
   bool admit_all = fence_from_[cell.input] >= kNever;
   bool drop_all = true;
   bool any_lossless = false;
@@ -820,8 +831,7 @@ void Model::last_beat(uint64_t tag, int64_t cycle) {
   cell.last_cycle = cycle;
   if (!offered_to_admission(cell.kind)) return;
   if (cell.kind != CellKind::Good) {
-    drop_sure(cell);
-    releases_.push({cycle + 2 * kSlot, tag});
+    releases_.push({malformed_free_shown(cell.first_cycle, cycle), tag});
     return;
   }
   std::vector<Expectation> options = expectations(cell);
@@ -883,7 +893,11 @@ void Model::tick(int64_t cycle) {
     releases_.pop();
     if (cell.lost) continue;
     if (cell.kind != CellKind::Good) {
+      LateRelease late{malformed_free_decided(cell.first_cycle, cell.last_cycle), cell.input, cell.header.cls,
+                       cell.possibly_head, cell.sure};
+      bool counted = cell.counted;
       release(cell);
+      if (counted) late_releases_.push_back(late);
       continue;
     }
     if (freed(cell)) {

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -26,6 +27,21 @@ constexpr int64_t kNever = INT64_MAX / 4;
 // slots (Flow control)
 constexpr int64_t kXoffAdmitLatency = 3;
 constexpr int64_t kXoffFreeLatency = 2 * kSlot;
+
+// An admitted cell found malformed leaves the admission counts and BUF_USED from cycle max(t + 3, a + 6), with t its
+// last beat and a its first. A first beat from max(t + 4, a + 7) on is decided without it, an earlier one with it.
+constexpr int64_t kMalformedShownLast = 3;
+constexpr int64_t kMalformedShownFirst = 6;
+constexpr int64_t kMalformedDecidedLast = 4;
+constexpr int64_t kMalformedDecidedFirst = 7;
+
+inline int64_t malformed_free_shown(int64_t first, int64_t last) {
+  return std::max(last + kMalformedShownLast, first + kMalformedShownFirst);
+}
+
+inline int64_t malformed_free_decided(int64_t first, int64_t last) {
+  return std::max(last + kMalformedDecidedLast, first + kMalformedDecidedFirst);
+}
 
 // a complete cell held in the egress buffer this many cycles after its last beat came off the crossbar must be presented
 // in the cycle after a last beat on a ready port
@@ -430,6 +446,14 @@ class Model {
     int cls;
     bool head;
   };
+  // a malformed cell already out of the counts, which a first beat before its decided cycle still counts
+  struct LateRelease {
+    int64_t decided;
+    int input;
+    int cls;
+    bool head;
+    bool sure;
+  };
   struct MarkHeld {
     uint64_t tag = 0;
     int cls = 0;
@@ -500,6 +524,7 @@ class Model {
   std::vector<std::array<XoffState, kClasses>> xoff_state_;
   std::deque<RecentCell> recent_admits_;
   std::deque<RecentCell> recent_frees_;
+  std::deque<LateRelease> late_releases_;
   std::vector<std::array<int, kClasses>> recent_admitted_;
   std::vector<std::array<int, kClasses>> recent_freed_;
   std::vector<std::array<int, kClasses>> recent_freed_head_;

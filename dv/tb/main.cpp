@@ -81,6 +81,7 @@ int main(int argc, char** argv) {
       {"ecc_same_cycle", scenario_ecc_same_cycle},
       {"ecc_inject_twice", scenario_ecc_inject_twice},
       {"ecc_first_two", scenario_ecc_first_two},
+      {"malformed_release", scenario_malformed_release},
       {"share_weighted", scenario_share_weighted},
       {"starvation", scenario_starvation},
       {"latency", scenario_latency},

@@ -47,6 +47,7 @@ int scenario_reset_flush_xoff(Env& env, Options& options);
 int scenario_ecc_same_cycle(Env& env, Options& options);
 int scenario_ecc_inject_twice(Env& env, Options& options);
 int scenario_ecc_first_two(Env& env, Options& options);
+int scenario_malformed_release(Env& env, Options& options);
 
 int scenario_shadow_twice(Env& env, Options& options);
 int scenario_apply_pending(Env& env, Options& options);
