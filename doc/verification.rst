@@ -59,15 +59,19 @@ order, and with these expectations:
   the rule for every configuration that may be active at its first beat. The
   upper bound on ``use[c]`` counts every cell from its first beat until its
   last copy has left or its flush has ended. The lower bound counts the
-  cells certainly admitted and queued, less E + 1 copies per output that may
-  sit in an egress buffer. An admitted cell found malformed, with first beat
-  a and last beat t, stays in both bounds up to cycle max(t + 3, a + 6), and
-  a first beat in that cycle is still decided with it
-  (``malformed_free_shown`` and ``malformed_free_decided`` in
-  ``dv/model/model.h``). The upper bound on ``head[c]`` counts held
-  lossless cells that the reserved and shared rules could not prove. A cell
-  admitted at the upper bounds must be admitted, a lossy cell dropped at the
-  lower bounds must be dropped, and a cell between may go either way.
+  cells of class c certainly admitted and queued, less the copies of class c
+  that may sit in an egress buffer (at most E + 1 per output). An admitted
+  cell found malformed, with first beat a and last beat t, stays in both
+  bounds up to cycle max(t + 3, a + 6), and a first beat in that cycle is
+  still decided with it (``malformed_free_shown`` and
+  ``malformed_free_decided`` in ``dv/model/model.h``). For the full-buffer
+  rule its buffer cell stays held in the lower bound up to a first beat in
+  max(t + S + 3, a + S + 6), and in the upper bound for four slots more,
+  because other cells leaving the counts can hold its hand-out back. The
+  upper bound on ``head[c]`` counts held lossless cells that the reserved
+  and shared rules could not prove. A cell admitted at the upper bounds must
+  be admitted, a lossy cell dropped at the lower bounds must be dropped, and
+  a cell between may go either way.
 * Output service. A period out of service runs from the slot start of the
   copy that clears ``OUT_ENABLE[j]`` to the copy that sets it, or to the end
   of the flush seen in ``FLUSH_BUSY`` if that comes first. A copy is
@@ -305,14 +309,14 @@ case                                  stimulus and checks
                                       empty shared pool (``RESERVED_MIN[1]`` 0xFFF) and ``RESERVED_MIN[0]`` one above the
                                       good cells held at the input. Then, at each input in turn, an admitted class 0 cell
                                       with a ``tkeep`` or ``tuser`` fault on one beat, an early end or a late end,
-                                      followed by a good class 0 cell 5 cycles after the last beat (4 as well in L), and
-                                      in the cycle before and the cycle of max(t + 4, a + 7). The good cell dropped
+                                      followed by a good class 0 cell 2 (S) or 4 (L) and 5 cycles after the last beat,
+                                      and in the cycle before and the cycle of max(t + 4, a + 7). The good cell dropped
                                       before that cycle and admitted from it, ``BUF_USED`` at a + 3 and in the cycle
                                       before or the cycle of max(t + 3, a + 6), the accepted, dropped and malformed
                                       counters, no cell crossing while the ports stall, the good cells leaving once they
-                                      take beats. ``malformed_release_keep``, ``_user``, ``_early`` and ``_late`` (S) and
-                                      ``malformed_release_sweep`` (L) move the good cell over 5 to 21 cycles after the
-                                      last beat.
+                                      take beats. ``malformed_release_keep``, ``_user`` and ``_late`` (S) move the good
+                                      cell over 1 to 21 cycles after the last beat, ``malformed_release_early`` (S) over 2
+                                      to 21 and ``malformed_release_sweep`` (L) over 5 to 21.
 ``registers`` S L                     Every register after reset from random state, an access in the first cycle after
                                       reset, shadow read-back, ``CTRL.APPLY``, ``GROUP_INDEX`` modulo G, bitmap bits above
                                       N, W1C, refused accesses, a second reset. Values from the register table.

@@ -72,7 +72,7 @@ Model::Model()
       held_upper_(kPorts),
       head_upper_(kPorts),
       sure_(kPorts),
-      sure_copies_(kPorts, std::vector<int>(kPorts, 0)),
+      sure_copies_(kPorts, std::vector<std::array<int, kClasses>>(kPorts)),
       last_sequence_(kPorts, std::vector<std::array<int64_t, kClasses>>(kPorts)),
       voq_(kPorts, std::vector<int>(kPorts, 0)),
       served_(kPorts, std::vector<uint64_t>(kPorts, 0)),
@@ -142,7 +142,8 @@ void Model::reset_begin(int64_t cycle) {
   for (auto& held : held_upper_) held.fill(0);
   for (auto& held : head_upper_) held.fill(0);
   for (auto& held : sure_) held.fill(0);
-  for (auto& row : sure_copies_) std::fill(row.begin(), row.end(), 0);
+  for (auto& row : sure_copies_)
+    for (auto& copies : row) copies.fill(0);
   for (auto& row : voq_) std::fill(row.begin(), row.end(), 0);
   while (!releases_.empty()) releases_.pop();
   open_.clear();
@@ -394,10 +395,12 @@ int64_t Model::upper_bound_used(int input) const {
   return total;
 }
 
-// sure cells are admitted and still held, except those whose copies wait in an egress buffer after their commit
+// sure cells are admitted and still held, except those whose copies wait in an egress buffer after their commit, and
+// only copies of the class itself can stand for freed cells of the class
 int Model::lower_bound_used(int input, int cls) const {
   int slack = 0;
-  for (int output = 0; output < kPorts; ++output) slack += std::min(egress_now_[output], sure_copies_[input][output]);
+  for (int output = 0; output < kPorts; ++output)
+    slack += std::min(egress_now_[output], sure_copies_[input][output][cls]);
   return std::max(0, sure_[input][cls] - slack);
 }
 
@@ -715,15 +718,16 @@ void Model::first_beat(uint64_t tag, int64_t cycle) {
   // every rule is monotone in use, so bounds on use that decide the rule decide the cell
   int cls = cell.header.cls;
   Bounds counts = bounds(cell.input);
-  while (!late_releases_.empty() && late_releases_.front().decided <= cycle) late_releases_.pop_front();
+  while (!late_releases_.empty() && late_releases_.front().reusable + kMalformedReuseSlack <= cycle)
+    late_releases_.pop_front();
   for (const LateRelease& late : late_releases_) {
     if (late.input != cell.input) continue;
-    ++counts.use_up[late.cls];
     ++counts.total_up;
+    if (late.sure && cycle < late.reusable) ++counts.total_low;
+    if (cycle >= late.decided) continue;
+    ++counts.use_up[late.cls];
     if (late.head) ++counts.head_up[late.cls];
-    if (!late.sure) continue;
-    ++counts.use_low[late.cls];
-    ++counts.total_low;
+    if (late.sure) ++counts.use_low[late.cls];
   }
   bool admit_all = fence_from_[cell.input] >= kNever;
   bool drop_all = true;
@@ -765,7 +769,7 @@ void Model::drop_sure(CellRecord& cell) {
   if (!cell.sure) return;
   --sure_[cell.input][cell.header.cls];
   for (int output = 0; output < kPorts; ++output)
-    if (cell.sure_copies & bit(output)) --sure_copies_[cell.input][output];
+    if (cell.sure_copies & bit(output)) --sure_copies_[cell.input][output][cell.header.cls];
   cell.sure = false;
   cell.sure_copies = 0;
 }
@@ -839,7 +843,7 @@ void Model::last_beat(uint64_t tag, int64_t cycle) {
     if (options.size() == 1 && options[0].must == options[0].may && options[0].must != 0) {
       cell.sure_copies = options[0].must;
       for (int output = 0; output < kPorts; ++output)
-        if (cell.sure_copies & bit(output)) ++sure_copies_[cell.input][output];
+        if (cell.sure_copies & bit(output)) ++sure_copies_[cell.input][output][cell.header.cls];
     } else {
       drop_sure(cell);
     }
@@ -893,7 +897,8 @@ void Model::tick(int64_t cycle) {
     releases_.pop();
     if (cell.lost) continue;
     if (cell.kind != CellKind::Good) {
-      LateRelease late{malformed_free_decided(cell.first_cycle, cell.last_cycle), cell.input, cell.header.cls,
+      LateRelease late{malformed_free_decided(cell.first_cycle, cell.last_cycle),
+                       malformed_reusable(cell.first_cycle, cell.last_cycle), cell.input, cell.header.cls,
                        cell.possibly_head, cell.sure};
       bool counted = cell.counted;
       release(cell);
@@ -1001,7 +1006,7 @@ void Model::departure(int output, const uint8_t* bytes, int64_t start_cycle, int
   if (voq_[cell.input][output] > 0) --voq_[cell.input][output];
   if (cell.sure && (cell.sure_copies & bit(output))) {
     cell.sure_copies &= ~bit(output);
-    --sure_copies_[cell.input][output];
+    --sure_copies_[cell.input][output][cell.header.cls];
     if (cell.sure_copies == 0) drop_sure(cell);
   }
   if (satisfied(cell)) open_.erase(tag);

@@ -43,6 +43,14 @@ inline int64_t malformed_free_decided(int64_t first, int64_t last) {
   return std::max(last + kMalformedDecidedLast, first + kMalformedDecidedFirst);
 }
 
+// Its buffer cell is held for the full-buffer rule up to a first beat in max(t + S + 3, a + S + 6). Each other cell of
+// the input leaving the counts within eight cycles can hold the hand-out back by a cycle, taken here as four slots at
+// most.
+inline int64_t malformed_reusable(int64_t first, int64_t last) {
+  return malformed_free_decided(first, last) + kSlot - 1;
+}
+constexpr int64_t kMalformedReuseSlack = 4 * kSlot;
+
 // a complete cell held in the egress buffer this many cycles after its last beat came off the crossbar must be presented
 // in the cycle after a last beat on a ready port
 constexpr int64_t kBackToBackLead = 3;
@@ -446,9 +454,11 @@ class Model {
     int cls;
     bool head;
   };
-  // a malformed cell already out of the counts, which a first beat before its decided cycle still counts
+  // a malformed cell already out of the counts, which a first beat before its decided cycle still counts, and whose
+  // buffer cell is held until it can be handed out again
   struct LateRelease {
     int64_t decided;
+    int64_t reusable;
     int input;
     int cls;
     bool head;
@@ -506,7 +516,7 @@ class Model {
   std::vector<std::array<int, kClasses>> held_upper_;
   std::vector<std::array<int, kClasses>> head_upper_;
   std::vector<std::array<int, kClasses>> sure_;
-  std::vector<std::vector<int>> sure_copies_;
+  std::vector<std::vector<std::array<int, kClasses>>> sure_copies_;
   std::vector<std::vector<std::array<int64_t, kClasses>>> last_sequence_;
   std::vector<std::vector<int>> voq_;
   std::vector<std::vector<uint64_t>> served_;
