@@ -309,6 +309,15 @@ module mv_admission_formal
     end
   end
 
+  // the pointer granted in the cycle before, for a discard at the earliest
+  logic answered_q;
+  ptr_t answered_ptr_q;
+
+  always_ff @(posedge clk) begin
+    answered_q <= rst_n && alloc.rsp_valid && alloc.rsp_ok;
+    answered_ptr_q <= alloc.rsp_ptr;
+  end
+
   // reachability of the checked cases
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -323,7 +332,7 @@ module mv_admission_formal
       cover (stats.lossless_drop[0]);
       cover (alloc.discard_valid && refcnt.release_valid);
       cover (alloc.discard_valid && dut.rc_free_valid && refcnt.release_valid);
-      cover (alloc.discard_valid && held_count == len_t'(CellsPerInput));
+      cover (alloc.discard_valid && answered_q && alloc.discard_ptr == answered_ptr_q);
     end
   end
 
