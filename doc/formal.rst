@@ -198,7 +198,11 @@ request with any bitmap.
 * The requests in flight match the wait state, and a lookup's age plus its
   record's wait is at least ``OpenWait`` (12).
 * The unit checker's elastic buffer room, no bank write in its read phase,
-  no record opened while busy, and the ``g_records`` invariants.
+  no record opened while busy, no discard of two records in one cycle
+  (``a_one_discard``), and the ``g_records`` invariants.
+
+The cover task reaches a discard at the last beat, at the allocation answer
+and at both in one cycle.
 
 The ``g_records`` invariants of the checker hold for eight-cycle slots, so
 the unit testbench checks them in the small and formal builds only. The

@@ -201,6 +201,9 @@ module mv_ingress_formal
       c_lookup_last_cycle : cover (lookup_answer && !lookup_answer_any);
       c_retire_just_drained :
       cover (dut.retire && !retire_drained_q && dut.rec_admitted_q[dut.retire_tag_q]);
+      c_discard_at_end : cover (dut.discard_at_end && !dut.end_answered);
+      c_discard_at_answer : cover (dut.discard_at_answer);
+      c_discard_same_cycle : cover (dut.discard_at_end && dut.end_answered);
     end
   end
 

@@ -560,12 +560,17 @@ module mv_ingress_checker
       && !(write_en && write_ptr == alloc_rsp_ptr)
       && cycle_q - last_write_q[alloc_rsp_ptr] >= longint'(ReuseMargin));
 
+  // the last beat after the answer, the answer after the last beat, and both in one cycle
+  logic end_answered;
+
+  assign end_answered = answer_ok && answer_tag == beat_tag;
+
   c_discard_at_end :
-  cover property (disable iff (!rst_n) discard_at_end && !discard_at_answer);
+  cover property (disable iff (!rst_n) discard_at_end && !end_answered);
   c_discard_at_answer :
   cover property (disable iff (!rst_n) discard_at_answer);
   c_discard_same_cycle :
-  cover property (disable iff (!rst_n) discard_at_end && discard_at_answer);
+  cover property (disable iff (!rst_n) discard_at_end && end_answered);
 
 `endif
 
