@@ -350,6 +350,21 @@ first beat is accepted 4 or more cycles after the last beat of the malformed
 cell, and 7 or more cycles after its first beat, uses counts without the
 malformed cell. The decision for any other cell that follows the malformed
 cell uses counts that still hold it.
+
+The buffer has a free cell for a decision when fewer than C of its cells are
+held. A cell is held from its admission until its buffer cell can be handed
+out again, which comes after the cell has left the counts. The decision for
+a cell is made two cycles after its first beat. A buffer cell freed from its
+queues, or released because its destination set was empty, can be handed
+out by a decision S or more cycles after the first cycle in which
+``BUF_USED`` leaves it out. A discarded malformed cell can be handed out by
+a decision S + 2 or more cycles after that cycle, which is the decision for
+a cell whose first beat is accepted in cycle max(t + S + 3, a + S + 6) or
+later, with t and a as in Header checks and malformed cells. These bounds
+are exact when no other buffer cell of the input leaves the counts within
+eight cycles before or after it. Otherwise each such cell can hold it back
+by one more cycle. A decision made while C cells are held drops the cell.
+
 A decision in the slot of an apply uses either the old or the new
 configuration, each whole, and every decision from the next slot start uses
 the new one. Changing ``HEADROOM``, ``ALPHA`` or ``LOSSLESS`` moves no cell
