@@ -199,7 +199,10 @@ request with any bitmap.
   record's wait is at least ``OpenWait`` (12).
 * The unit checker's elastic buffer room, no bank write in its read phase,
   no record opened while busy, no discard of two records in one cycle
-  (``a_one_discard``), and the ``g_records`` invariants.
+  (``a_one_discard``), every record discarded on the allocation link once
+  it is admitted, malformed and ended and never otherwise
+  (``a_discard_state``, ``a_discard_once``), and the ``g_records``
+  invariants.
 
 The cover task reaches a discard at the last beat, at the allocation answer
 and at both in one cycle.

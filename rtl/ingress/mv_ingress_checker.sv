@@ -66,6 +66,7 @@ module mv_ingress_checker
     input logic [Records-1:0] rec_mapped,
     input logic [Records-1:0] rec_ended,
     input logic [Records-1:0] rec_drained,
+    input logic [Records-1:0] rec_bad,
     input logic [$clog2(OpenWait+1)-1:0] rec_wait[Records],
     input logic [$clog2(Records)-1:0] retire_tag,
     input logic [$clog2(ElasticDepth)-1:0] elastic_head,
@@ -75,9 +76,38 @@ module mv_ingress_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Records discarded so far. The register takes the record that the
+  // unit's discard output names, so a discard that never leaves the unit
+  // or leaves twice shows against the record flags.
+  logic [$clog2(Records)-1:0] discard_tag_q;
+  logic [Records-1:0] discarded_q;
+  logic [Records-1:0] discard_state;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_tag_q <= '0;
+      discarded_q   <= '0;
+    end else begin
+      discard_tag_q <= discard_at_end ? beat_tag : answer_tag;
+      if (record_open) discarded_q[beat_tag] <= 1'b0;
+      if (discard_valid) discarded_q[discard_tag_q] <= 1'b1;
+    end
+  end
+
+  // a record is discarded once it is admitted, malformed and ended, and only then
+  always_comb begin
+    for (int record = 0; record < Records; record++) begin
+      discard_state[record] = (discarded_q[record]
+          || (discard_valid && int'(discard_tag_q) == record))
+          == (rec_admitted[record] && rec_bad[record] && rec_ended[record]);
+    end
+  end
+
   // immediate forms, also taken by the formal flow
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      a_discard_once : assert (!discard_valid || !discarded_q[discard_tag_q]);
+      a_discard_state : assert (&discard_state);
       a_elastic_room : assert (!(elastic_push && elastic_full));
       a_bank_free : assert (!write_en || phase != read_phase(int'(write_beat)));
       a_record_free : assert (!(record_open && record_busy));
@@ -640,6 +670,7 @@ bind mv_ingress mv_ingress_checker #(
     .rec_mapped       (rec_mapped_q),
     .rec_ended        (rec_ended_q),
     .rec_drained      (rec_drained_q),
+    .rec_bad          (rec_bad_q),
     .rec_wait         (rec_wait_q),
     .retire_tag       (retire_tag_q),
     .elastic_head     (u_elastic.head_q),
