@@ -619,7 +619,9 @@ target              builds, runs and checks
                     lossless marks, reset in mid-operation. Discards in random traffic, also beside a release and
                     a count free, taken off ``BUF_USED`` in the next cycle and off the decision of a request
                     ``DiscardSeen`` (4) or more cycles later but not of one sooner, their pointers pushed once and
-                    not handed out within S + 3 cycles, and a discard on a fenced input that changes nothing.
+                    not handed out within S + 3 cycles, in a full buffer a request S + 3 cycles after a discard
+                    admitted and one S + 2 cycles after it refused, and a discard on a fenced input that changes
+                    nothing.
 ``test-voq``        Small and large builds, seeds 1 and 2, 3,000 slots. The queue order of every output and class
                     against a FIFO reference, the class bind among exactly non-empty classes with the served class
                     ranked without its age bit, enqueue and dequeue of one list in one slot, the flush walk of

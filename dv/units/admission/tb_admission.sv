@@ -1775,6 +1775,32 @@ module tb_admission;
       quiet(Settle);
     end
 
+    // In a full buffer the discarded cell is free again only once its
+    // pointer is back in the free list, DiscardReuse cycles after the discard.
+    for (int lag = DiscardReuse - 1; lag <= DiscardReuse; lag++) begin
+      start_case($sformatf("discard in a full buffer %0d cycles before the next request", lag),
+                 1'b0);
+      values = '{default: 0};
+      values[0] = Cells;
+      set_reserved(values);
+      quiet(Settle);
+      for (int index = 0; index < Cells; index++) begin
+        allocate(0, ok, ptr);
+        if (!ok) fail("discard in a full buffer: fill refused");
+      end
+      waiting.delete();
+      quiet(Settle);
+      tick();
+      discard_cell(ptr);
+      wait_cycles(lag);
+      request(0);
+      wait_cycles(AllocLatency + 1);
+      if (last_ok != (lag >= DiscardReuse))
+        fail($sformatf(
+             "discard in a full buffer %0d cycles before the request: answer %0b", lag, last_ok));
+      quiet(Settle);
+    end
+
     // a discard in the cycle of a release and of a count free, and one beside a release alone
     start_case("discard beside a release and a count free", 1'b1);
     for (int index = 0; index < 5; index++) begin
