@@ -733,3 +733,53 @@ headers, and the tile and crossbar cost of marking, and found no fault.
        register.
      - ``make synth-egress`` with the port delays unchanged. The layout of
        the egress unit with marking has not been run.
+
+
+Review of the malformed-cell discard
+------------------------------------
+
+The discard of an admitted cell found malformed, sent from the ingress to
+the admission unit at the cell's end, was reviewed after its RTL by one
+reviewer who had no part in it, with the interface specification and the
+RTL of the ingress and the admission unit. The cases below were found. The
+reviewer also worked, cycle by cycle and without finding a fault, the end
+and the answer arriving in either order or in one cycle, an end on the first
+beat, a late end, gaps inside a cell, record reuse, three count falls of one
+class in one cycle, back-to-back short frames at one per slot in the large
+build against the free queue's depth of eight, a discard beside a fence, an
+undone allocation and ECC injection, and the margin between the last write
+of a discarded cell and the next hand-out of its pointer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - ``RESERVED_MIN[0]`` is C and every buffer cell of the input holds a
+       class-0 cell. The last one is discarded in cycle D and a class-0
+       cell asks in D + 4. The counts already leave the discarded cell
+       out, so the reserved rule seems to hold, but its pointer reaches
+       the free list only in D + S + 2, and the cell is dropped for want of
+       a free cell up to D + S + 2.
+     - medium
+     - The specification states when a freed or discarded buffer cell can
+       be handed out again (Admission), so that "the buffer has a free
+       cell" is exact for a full buffer. The pointer keeps its slot of
+       delay, which covers the cell read of a freed cell.
+     - ``test-admission`` refuses a request S + 2 cycles after such a
+       discard and admits one S + 3 cycles after.
+   * - D2
+     - The ingress drops or repeats the discard of an admitted malformed
+       cell. The admission unit's conservation check still holds, so only
+       the ingress testbench's own model would see the leaked or doubled
+       buffer cell.
+     - low
+     - Immediate assertions in the ingress checker that every admitted
+       malformed record is discarded exactly once.
+     - ``make formal`` (``ingress:prove``) and every simulation with the
+       checker bound.
