@@ -74,7 +74,10 @@ synthesis and layout runs in `doc/synthesis.rst`, the design review in
 
 - AXI4-Stream receive with header decode, CRC-16 header check and discard of
   every malformed-cell kind, one header per slot even for short frames. A
-  cell counts exactly once, as accepted, dropped or malformed.
+  cell counts exactly once, as accepted, dropped or malformed. An admitted
+  cell found malformed leaves the admission counts from the third cycle
+  after its last beat, or the sixth after its first when that is later, so
+  the next cell of its input is decided without it.
 - Admission with per-class reserved minimums and a dynamic threshold of
   alpha times the free shared pool (alpha a power of two from 1/64 to 512).
   Lossless classes have their own headroom outside the pool and a per-class
