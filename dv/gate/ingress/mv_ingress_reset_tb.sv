@@ -7,7 +7,7 @@ module mv_ingress_reset_tb #(
     parameter int DataWidth  = 256,
     parameter int PtrWidth   = 6,
     parameter int GroupWidth = 4,
-    parameter int CfgWidth   = 324
+    parameter int CfgWidth   = 459
 );
 
   localparam int PhaseWidth = $clog2(SlotCycles);

@@ -252,9 +252,9 @@ fail on the fault each is meant to catch.
   twin passes. The final mark model (the pause rule in the slot of an
   apply) ran on four small marking cases only, and the large marking cases
   ran on an earlier form of the model.
-- The gate-level reset benches of the weight generator and the ingress pass
-  the width of the configuration of release 1.0, which grew with the
-  marking fields, and were not run again.
+- The gate-level reset bench of the weight generator passes the width of
+  the configuration of release 1.0, which grew with the marking fields,
+  and was not run again.
 
 - The requirement's aim of half an hour for CI is not met. The two-core
   `.ci/run` of the release (`taskset -c 0,1`, clean clone, empty `HOME`
