@@ -12,6 +12,8 @@ KNOWN = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known_issues.t
 def read_known(path=KNOWN):
     # name, then any number of expected error texts in double quotes, then the reason
     known = {}
+    if not os.path.exists(path):
+        sys.exit(f"{path}: no known-issues list")
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
