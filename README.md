@@ -274,7 +274,10 @@ fail on the fault each is meant to catch.
 - At the reset `ALPHA` of 6, the lossless target's own cases
   (`target_lossless_reset_large` and `target_lossless_reset_small`) never
   raise `xoff` in 10,000 slots, so they fail their check that the class
-  was paused, and both are listed in `dv/known_issues.txt`. Beside a flood
+  was paused. They also fail the model's check that `xoff` was compared
+  against the limit at least once, because the model's bounds never put
+  the class surely at its limit. Both are listed in `dv/known_issues.txt`
+  with these two messages. Beside a flood
   at its own limit, the lossless class reaches its limit only when its
   shared use is near a third of the pool (about 587 cells in the large
   build), and the cases' lossless cells for the flooded output (2% load in
