@@ -1068,7 +1068,7 @@ crash, time-out or no closing ``FAIL`` line        ``FAIL``             fails
 The count on the closing line must equal the number of messages printed,
 because the top-level model prints at most 40 errors and counts some
 without a message, and the scheduler harness prints at most five. A
-Verilator ``%Error`` line is never a listed message. An entry for a test without an expected text fails the run. ``make
+Verilator ``%Error`` line is never a listed message. A failing test whose entry has no expected text fails the run. ``make
 test-sched`` runs the listed scheduler tests on both builds after the
 others. Entries that are not tests (``formal_voq_order``,
 ``formal_admission_bounded`` and ``pnr_egress_large``) record a bounded
