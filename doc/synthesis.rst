@@ -111,38 +111,42 @@ exclude fill and tap cells. The netlist and gate rows are from ``make
 pnr-gate``, and the floorplan row from ``syn/pnr/run_pnr.sh <block> <work
 directory> floorplan`` (before placement, with wire load models).
 
-=====================  =========  =========  =========  =========  =========  ==========  =========  =========
-figure                 sched      xbar       egress     ingress    admission  voq         weight     cellread
-=====================  =========  =========  =========  =========  =========  ==========  =========  =========
-netlist cells          29,460     46,056     37,278     11,855     18,253     28,785      54,975     3,344
-netlist area um2       3,540      6,343      8,590      1,734      2,464      3,876       7,404      12,476
-netlist synthesis, s   85         26         77         54         148        311         267        34
-cells after layout     30,482     47,779     36,819     11,966     17,452     27,893      53,323     5,990
-area um2               3,697      6,726      8,793      1,831      2,511      3,964       7,541      13,167
-utilization            42%        42%        41%        42%        41%        41%         41%        58%
-nets, none unrouted    32,396     49,532     38,097     12,186     17,547     28,335      53,356     8,315
-router first pass      9,862      9,941      12,286     2,256      3,725      8,813       13,651     3,428
-router at the end      0          0          0          0          0          0           0          0
-setup at WC, ps        +380.3     +1,091.7   +33.6      +853.7     +643.5     +41.1       +39.2      +432.3
-hold at BC, ps         +48.3      +43.8      +17.1      +46.7      +30.7      +46.6       +23.2      +11.6
-hold at WC, ps         +104.1     +89.1      +98.7      +63.2      +50.0      +59.4       +48.4      +77.6
-setup at BC, ps        +901.7     +1,446.8   +810.9     +1,104.9   +1,158.4   +875.6      +1,017.5   +1,076.6
-floorplan setup, ps                                     +921.0     +774.9     not re-run  +120.1     +1,333.9
-threads                4          4          5          4          4          4           4          5
-steps, h               0.66       0.97       1.56       0.25       0.81       0.61        2.17       0.32
-wall, s                2,410      3,503      5,679      931        2,970      2,225       7,497      1,180
-detailed routing, s    1,694      2,294      3,790                 2,410      1,515       5,046      920
-peak memory, GB        10.0       15.1       13.7       4.9        6.4        9.7         16.6       6.8
-gate case, s           33.5/33.4  55.6/55.4  21.0/7.5   9.8/5.8    7.7/3.2    9.4/7.2     21.1/8.2   14.6/3.4
-gate test target, s    333/458    271/393    280/210    342/219    337/149    325/160
-gate reset target, s   11.6/11.4  19.8/19.4             4.7/2.0    7.5/2.6    10.4/4.4               2.6/0.9
-=====================  =========  =========  =========  =========  =========  ==========  =========  =========
+=====================  =========  =========  =========  ==========  ==========  ==========  =========  =========
+figure                 sched      xbar       egress     ingress     admission   voq         weight     cellread
+=====================  =========  =========  =========  ==========  ==========  ==========  =========  =========
+netlist cells          29,460     46,056     37,278     11,956      18,912      28,785      54,975     3,344
+netlist area um2       3,540      6,343      8,590      1,745       2,544       3,876       7,404      12,476
+netlist synthesis, s   85         26         77         30          97          311         267        34
+cells after layout     30,482     47,779     36,819     12,065      18,109      27,893      53,323     5,990
+area um2               3,697      6,726      8,793      1,842       2,596       3,964       7,541      13,167
+utilization            42%        42%        41%        42%         41%         41%         41%        58%
+nets, none unrouted    32,396     49,532     38,097     12,284      18,198      28,335      53,356     8,315
+router first pass      9,862      9,941      12,286     2,390       3,762       8,813       13,651     3,428
+router at the end      0          0          0          0           0           0           0          0
+setup at WC, ps        +380.3     +1,091.7   +33.6      +771.1      +614.2      +41.1       +39.2      +432.3
+hold at BC, ps         +48.3      +43.8      +17.1      +47.5       +27.5       +46.6       +23.2      +11.6
+hold at WC, ps         +104.1     +89.1      +98.7      +61.0       +50.0       +59.4       +48.4      +77.6
+setup at BC, ps        +901.7     +1,446.8   +810.9     +1,064.3    +1,172.9    +875.6      +1,017.5   +1,076.6
+floorplan setup, ps                                     not re-run  not re-run  not re-run  +120.1     +1,333.9
+threads                4          4          5          3           3           4           4          5
+steps, h               0.66       0.97       1.56       1.64        2.11        0.61        2.17       0.32
+wall, s                2,410      3,503      5,679      6,007       7,709       2,225       7,497      1,180
+detailed routing, s    1,694      2,294      3,790      4,029       4,886       1,515       5,046      920
+peak memory, GB        10.0       15.1       13.7       4.6         6.1         9.7         16.6       6.8
+gate case, s           33.5/33.4  55.6/55.4  21.0/7.5   28.7/8.8    17.3/5.7    9.4/7.2     21.1/8.2   14.6/3.4
+gate test target, s    333/458    271/393    280/210    untimed     untimed     325/160
+gate reset target, s   11.6/11.4  19.8/19.4             untimed     untimed     10.4/4.4               2.6/0.9
+=====================  =========  =========  =========  ==========  ==========  ==========  =========  =========
+
+The ingress and admission blocks were laid out side by side on 3 threads
+each while the machine carried about twice its cores in other work, so
+their run times are longer than an idle run would give.
 
 The worst setup paths at ``WC`` run from ``u_scheduler/step`` to a grant
 arbiter's first stage (sched), ``select_src_q`` to ``stage_data_q`` (xbar),
 ``cfg_active`` to a beat buffer read address (egress, +304.3 ps between
 registers from ``count_q``), a beat register of ``u_ingress`` to
-``head_ok_q`` (ingress), ``alloc_class`` to ``head_q`` (admission),
+``head_ok_q`` (ingress), ``alloc_class`` to ``lossy_q`` (admission),
 ``phase`` to a next-pointer flop of bank 2, which the layout build keeps in
 flops (voq, +349.3 ps between registers from ``walk_cls_q`` to the flush
 pointer), ``power_q`` to ``share`` in the rate decay (weight) and
@@ -436,10 +440,12 @@ Not run
 
 * ``make pnr`` was not run as one command. Each block was laid out by the
   command that ``make pnr-layout`` runs for it, one or two at a time, and
-  checked by ``make pnr-check`` on its own reports. The scheduler,
-  crossbar, egress, ingress, admission and queue manager layouts and their
-  gate-level checks were made on earlier commits whose RTL of those blocks
-  is the release's.
+  checked by ``make pnr-check`` on its own reports. The ingress and
+  admission layouts and their gate-level checks are of the current RTL.
+  The other blocks were laid out before congestion marking was added, on
+  commits whose RTL of those blocks is the release's, so the crossbar,
+  egress, queue manager and cell read columns do not include the marking
+  logic.
 * ``make synth``, ``make synth-egress``, ``make synth-xbar`` and ``make
   synth-group`` ran on earlier commits whose RTL of those blocks is the
   release's. ``make synth-crossing`` was not re-run on the current RTL, and
