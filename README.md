@@ -195,7 +195,7 @@ cases also set `LOSSLESS`, which defines the lossless class.
 | small build, 25% multicast with fanouts 2 to 8 at 80% output load: 99th-percentile top-class latency under 40 slots | met: 15.1 slots for class 7 (8,130 cells, mean 7.9) | `make test-top` (`target_mcast_latency_small`) |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | met: 100.0% of lines (2,086) and 100.0% of branches (751) after 263 lines and 251 decision arms excluded with their reasons in `dv/coverage/exclusions.tsv`, nearly all of them constant-table entries of the weight generator that Verilator cannot count. All 51 cover points hit | `make coverage` (inside `.ci/run`) |
 | 480 MHz (2,083 ps) at the ASAP7 slow corner, synthesized netlist before placement | scheduler met: +323.0 ps worst, no failing endpoint, 507,615 cells, 58,640 um2. Input tile met: +145.3 ps worst (between registers, the oldest-wait pick of a weight lane), +397.2 ps from the inputs, no failing endpoint, 524,524 cells, 373,936 um2 with its memories on ASAP7 macros. Scheduler to tile crossing met: +244.6 ps worst, from `out_enable` (default 417 ps input delay) to `match_out`, with the tile before the pairwise VOQ key selection. Egress unit met: +125.3 ps worst, 39,833 cells. Crossbar met: +1,447.6 ps worst, 1,396,992 cells. Group table met: +889.9 ps worst, 20,413 cells. See `doc/synthesis.rst` | `make synth`, `make synth-tile`, `make synth-crossing`, `make synth-egress`, `make synth-xbar`, `make synth-group` |
-| 480 MHz after layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met for the scheduler, the crossbar and the egress unit at the small build's size, each with every net routed, no router violation and no failing endpoint: egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). The five units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (11,966 cells, setup +853.7 ps, hold +46.7 ps), the admission unit with its free list and reference counts (17,452 cells, setup +643.5 ps, hold +30.7 ps), the queue manager (27,893 cells, setup +41.1 ps, hold +46.6 ps), the weight generator (53,323 cells, setup +39.2 ps, hold +23.2 ps, on its second run) and the cell buffer with the cell read (5,990 cells and 8 macros, setup +432.3 ps, hold +11.6 ps). The egress unit at the large build's 512-bit beat did not finish in two attempts (see Known issues). See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
+| 480 MHz after layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met for the scheduler, the crossbar and the egress unit at the small build's size, each with every net routed, no router violation and no failing endpoint at either corner (setup given at the slow corner and hold at the fast one, the tighter of each pair, and all four in `doc/synthesis.rst`): egress unit at 256-bit beats (36,819 cells and 16 macros, setup +33.6 ps, hold +17.1 ps), scheduler (30,482 cells, setup +380.3 ps, hold +48.3 ps) and crossbar (47,779 cells, setup +1,091.7 ps, hold +43.8 ps). The five units of the input tile at the layout build's size also pass: the ingress with the replicator and group table (12,065 cells, setup +771.1 ps, hold +47.5 ps), the admission unit with its free list and reference counts (18,109 cells, setup +614.2 ps, hold +27.5 ps), the queue manager (27,893 cells, setup +41.1 ps, hold +46.6 ps), the weight generator (53,323 cells, setup +39.2 ps, hold +23.2 ps, on its second run) and the cell buffer with the cell read (5,990 cells and 8 macros, setup +432.3 ps, hold +11.6 ps). The egress unit at the large build's 512-bit beat did not finish in two attempts (see Known issues). The ingress and admission layouts are of the current RTL and the others of RTL before congestion marking. See `doc/synthesis.rst`, Layout | `make pnr-layout`, `make pnr-check` |
 | formal: reference counts, free list and no double booking proved on a four-port build | met: full proofs by k-induction of the free list, the reference counts with merged service and flush decrements and scheduler booking, beside the proofs of ingress record readiness and of the weight lane's visit bound in all three builds. The queue order of the queue manager is bounded to depth 20 (see Known issues) | `make formal` |
 
 The share rows measure 10,000 slots after a warm-up that lets the rate
