@@ -160,13 +160,18 @@ Not run on the release RTL:
 ## Since release 1.0
 
 Congestion marking has been added to the RTL, the register map and
-`sw/mv_regs.h`. It is not a release yet: the layouts of the changed blocks
-and the two-core CI time have not been measured on it. These checks ran on
-the current RTL:
+`sw/mv_regs.h`. It is not a release yet: the layouts of the queue manager,
+the egress unit, the crossbar and the cell read with marking and the
+two-core CI time have not been measured on it. Since then an admitted cell
+found malformed gives its buffer cell back from its end (Features) instead
+of from its enqueue slot. These checks ran on the current RTL:
 
 | check | result on the current RTL |
 |---|---|
-| `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR`, before the last two changes of the mark model (the dequeue bound and the pause rule in an apply slot, whose small marking cases and `malformed_small` and `on_off_mixed_small` were run again), in 55.2 minutes on the eight-core machine while a layout, two syntheses and other builds ran beside it (not under `taskset -c 0,1`): lint, every bench, the small cases, `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of lines and branches, 51 cover points) and `mutants` (70 rows: 52 killed, 16 proved equivalent, 2 waived) |
+| `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR` (commit f6b5bd2, whose later commits change documents, the known-issues runner's handling of a missing list and the ingress gate reset bench), in 71.8 minutes on the eight-core machine while two layouts and large-build cases ran beside it (not under `taskset -c 0,1`): lint, every bench, 85 small cases (84 passed, `target_lossless_reset_small` failed with exactly its two listed messages), `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of 2,259 lines and 806 branches, 54 cover points) and `mutants` (78 rows: 59 killed, 17 proved equivalent, 2 waived) |
+| malformed-cell release | `malformed_release_small` and the sweeps `malformed_release_{keep,user,early,late}_small` (every kind, next first beat from one, or two after an early end, to 21 cycles after the last beat, `BUF_USED` read on both sides of the release cycle) pass in `make test-top` and fail on the RTL before the change. `malformed_release_large` and `malformed_release_sweep_large` pass. `test-ingress` and `test-admission` check the discard cycle of every kind and its meeting with a release |
+| `make mutants` (discard) | M76 to M83 drawn from the changed lines: seven killed, M83 proved equivalent |
+| `make pnr-layout`, `make pnr-check`, `make pnr-gate` (ingress, admission) | both blocks pass at both corners (table above and `doc/synthesis.rst`), and both netlists pass `on_off_mixed_pnr`, `load_paths_pnr` and the reset check |
 | `make test-voq`, `make test-egress` | every input-side mark predicted exactly from the specification's generator and rule, the mark-after-mark rate and the rates of two outputs in one slot at a chance of 1/16 over 8,192 slots within 5 standard deviations of independence, every output-side mark predicted exactly, rewritten check bytes recomputed |
 | small-build marking cases | `mark_ramp`, `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_flush_fence`, `mark_registers`, `mark_timing`, `mark_apply` and `mark_random` pass in `make test-top` (about 97 CPU seconds together). `mark_closed_loop_small` (`make test-top-long`, 20,000 slots, `MARK_MIN` 8, span 3, PEXP 2, each input halving its rate on a marked copy) loses nothing, with the longest VOQ 19 cells and the mean 5.95 at output load 0.98 |
 | large-build marking cases | `mark_ramp`, `mark_fan_in` (31 inputs into one output, marked fractions 0.04 to 0.23 beside the shares), `mark_egress_stall`, `mark_lossless_flood`, `mark_multicast`, `mark_apply`, `mark_flush_fence` and `mark_timing` pass. `mark_random_large` fails as listed |
@@ -288,6 +293,11 @@ fail on the fault each is meant to catch.
   case loses a cell. At 15% (large) and 30% (small) load to the flooded
   output the class is paused at the reset settings and still loses nothing
   (`target_lossless_paused_reset_large` and its small twin).
+- `make formal-deep` has not been run to its end on the current RTL. Its
+  admission check (depth 48) found no failure up to step 38 and was
+  stopped after an hour. That the admission unit's free queue, which now
+  takes three frees per cycle, never overflows is asserted in every
+  simulation and in that bounded run, but not proved.
 - `make formal` proves the free list, the reference counts, scheduler
   booking and ingress record readiness in full, but the queue order of the
   queue manager only to depth 20 (36 in `make formal-deep`). k-induction
