@@ -321,8 +321,9 @@ int scenario_registers(Env& env, Options& options) {
     env.expect_read(entry.address, before, entry.name);
   }
 
-  // unlisted addresses
-  const uint32_t unlisted[] = {0x00C, 0x03C, 0x080 + 0x8, 0x08C, 0x0C8, 0x0FC, reg::kBufUsed + 4 * kPorts, 0x800, 0xFFC};
+  // unlisted addresses, with the word after BUF_USED where it is not MARK_CFG[0]
+  std::vector<uint32_t> unlisted = {0x00C, 0x03C, 0x080 + 0x8, 0x08C, 0x0C8, 0x0FC, 0x1A0, 0x800, 0xFFC};
+  if (reg::kBufUsed + 4 * kPorts < reg::kMarkCfg) unlisted.push_back(reg::kBufUsed + 4 * kPorts);
   for (uint32_t address : unlisted) {
     env.expect_error(false, address, 0, "read of an unlisted address");
     env.expect_error(true, address, 0xFFFFFFFFu, "write of an unlisted address");
