@@ -1297,12 +1297,22 @@ testbench that has those checks on the RTL before the pairwise VOQ key
 selection of the weight generator. That selection is proved equal to the one
 it replaced in the formal build (``doc/formal.rst``, VOQ key selection).
 
+On the current RTL every large case ran once with the stronger model
+checks, through ``dv/run_tests.py --builds large --timeout 5400`` on the
+model of ``make topdv-large``, in three runner processes of three or four
+workers that shared the list. Of the 72 cases 67 passed,
+``target_share124_large``, ``target_lossless_reset_large`` and
+``mark_random_large`` failed with exactly their listed messages, and
+``flush_tx_stalled_large`` failed on two flushed counters and is listed.
+``registers_large`` failed because it took ``MARK_CFG[0]`` for an unlisted
+address, and passes with that corrected. The three 1:2:4 share cases ran
+on the model before its per-class egress slack.
+
 Not run
 ~~~~~~~
 
 * The large-build cases other than ``test-top-large-short`` are outside
-  ``.ci/run``. The rest of ``make test-top-large`` was not run with the
-  stronger model checks.
+  ``.ci/run``.
 * The large top-level model has no coverage counters (Coverage), and ``make
   elab`` does not read the large build (CI run).
 * The top-level model predicts nothing from ``RATE_CFG`` and ``AGE_LIMIT``,
