@@ -181,7 +181,7 @@ of from its enqueue slot. These checks ran on the current RTL:
 | `make synth-xbar` | one crossbar slice +1,440.6 ps, 39,628 cells, 4,311.2 um2 |
 | `make synth-tile`, `make synth-crossing` | met: tile +3.4 ps worst (a weight lane's oldest-wait pick, as in release 1.0), 534,354 cells, 375,100 um2, and every crossing step met with the scheduler side at +275.2 ps. The synthesis top of the tile has no `xbar_mark` output, so this run left the input-side mark logic out of the netlist (see Known issues) |
 | `make pnr-gate-tile` | `load_paths_pnr`, a new case that fills a buffer past its admission limits, raises `xoff`, flushes an output and injects memory errors, passes on the five tile unit netlists beside `on_off_mixed_pnr`, on the RTL before the marking logic was merged |
-| `make test-top-large` | all 72 cases on the current RTL (the runner's cases split over three runner processes to use the machine, each case on the model of `make topdv-large`): 67 passed, `target_share124_large`, `target_lossless_reset_large` and `mark_random_large` failed with exactly their listed messages, and `registers_large` and `flush_tx_stalled_large` failed. `registers_large` tested `MARK_CFG[0]` as an unlisted address, and passes with the testbench corrected. `flush_tx_stalled_large` is listed (Known issues). The three 1:2:4 share cases ran on the model before its per-class egress slack, and their figures equal the release's. Every large-build target figure of Measured results was taken again and is unchanged |
+| `make test-top-large` | all 72 cases on the current RTL (the runner's cases split over three runner processes to use the machine, each case on the model of `make topdv-large`; five cases whose runner was stopped to hand its list on were judged from their logs with `dv/known.py`): 67 passed, `target_share124_large`, `target_lossless_reset_large` and `mark_random_large` failed with exactly their listed messages, and `registers_large` and `flush_tx_stalled_large` failed. `registers_large` tested `MARK_CFG[0]` as an unlisted address, and passes with the testbench corrected. `flush_tx_stalled_large` is listed (Known issues). The three 1:2:4 share cases ran on the model before its per-class egress slack, and their figures equal the release's. Every large-build target figure of Measured results was taken again and is unchanged |
 
 ## Measured results
 
