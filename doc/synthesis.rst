@@ -194,7 +194,13 @@ the other outputs keeping ``mv_egress_rtl``. The tile netlists, mapped for
 row 0, run ``on_off_mixed_pnr`` (``on_off_mixed_small`` in the layout build)
 in all four tiles, except that input 0 alone runs the ingress netlist and
 the others keep the RTL and look up on its peer ports. Every unit passes
-with 4,000 slots, 4,063 cells and no drop, as on the RTL. ``make
+with 4,000 slots, 4,063 cells and no drop, as on the RTL. The tile netlists
+also run ``load_paths_pnr``, which drives one input past its admission
+limits (a lossy class dropped at its limit, a lossless class raising
+``xoff`` and filling its headroom, a full buffer refusing a class below its
+reserved minimum), flushes an output under load and injects single-bit
+errors into every protected memory and then a double-bit free-list error
+that fences the input. ``make
 pnr-gate-rtl`` runs the case on the RTL first (case 13.2 / 4.3 s, target
 290 / 116 s), and a replicator copy that dropped one copy of output 0 from
 multicast cells failed it there.
@@ -453,6 +459,6 @@ Not run
 * The whole switch, the register block and the large build's units were not
   laid out, so no path between units was placed and routed.
 * The gate-level checks run on the synthesized netlists, not on the routed
-  ones. The tile units' case runs at a mean offered load of 0.25 and uses at
-  most 3 of the 64 buffer cells of an input, so no admission threshold,
-  ``xoff``, full buffer, flush or memory-error path runs on a netlist.
+  ones. The scheduler, crossbar and egress netlists run only
+  ``on_off_mixed_small``, so no admission threshold, ``xoff``, full
+  buffer, flush or memory-error path runs with them.

@@ -300,6 +300,10 @@ case                                  stimulus and checks
                                       bytes. The egress order.
 ``on_off_mixed`` S                    ON-OFF sources (P 1, A 0.05, B 0.15) with 25% multicast. The admission bound.
 ``on_off_mixed_pnr``                  ``on_off_mixed_small`` in the layout build, run by ``make pnr-gate``.
+``load_paths_pnr``                    Layout build, run by ``make pnr-gate`` on the tile units. Admission decisions and
+                                      ``xoff`` of one input at its limits, a full buffer, a flush under load, single-bit
+                                      errors in every protected memory and a double-bit free-list error that fences the
+                                      input.
 ``malformed`` S L                     Every malformed kind between good cells, one-beat frames back to back, late ends,
                                       ``tkeep`` and ``tuser`` errors, a cell held 7 cycles before its last beat,
                                       ``INT_ENABLE`` and ``INT_STATUS`` writes. ``irq`` in the cycle of ``INT_STATUS[2]``

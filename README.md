@@ -77,7 +77,8 @@ synthesis and layout runs in `doc/synthesis.rst`, the design review in
   cell counts exactly once, as accepted, dropped or malformed. An admitted
   cell found malformed leaves the admission counts from the third cycle
   after its last beat, or the sixth after its first when that is later, so
-  the next cell of its input is decided without it.
+  a cell of its input whose first beat comes 4 or more cycles after that
+  last beat, and 7 or more after that first beat, is decided without it.
 - Admission with per-class reserved minimums and a dynamic threshold of
   alpha times the free shared pool (alpha a power of two from 1/64 to 512).
   Lossless classes have their own headroom outside the pool and a per-class
@@ -179,9 +180,21 @@ of from its enqueue slot. These checks ran on the current RTL:
 | `make synth`, `make synth-group` | scheduler +323.0 ps, 507,615 cells, 58,640 um2, group table +889.9 ps, 20,413 cells, both as in release 1.0 |
 | `make synth-egress` | +17.1 ps worst (a tier field of the active configuration to the read address), 43,485 cells, 9,439.3 um2 |
 | `make synth-xbar` | one crossbar slice +1,440.6 ps, 39,628 cells, 4,311.2 um2 |
-| `make synth-tile`, `make synth-crossing` | met: tile +3.4 ps worst (a weight lane's oldest-wait pick, as in release 1.0), 534,354 cells, 375,100 um2, and every crossing step met with the scheduler side at +275.2 ps. The synthesis top of the tile has no `xbar_mark` output, so this run left the input-side mark logic out of the netlist (see Known issues) |
-| `make pnr-gate-tile` | `load_paths_pnr`, a new case that fills a buffer past its admission limits, raises `xoff`, flushes an output and injects memory errors, passes on the five tile unit netlists beside `on_off_mixed_pnr`, on the RTL before the marking logic was merged |
 | `make test-top-large` | all 72 cases on the current RTL (the runner's cases split over three runner processes to use the machine, each case on the model of `make topdv-large`; five cases whose runner was stopped to hand its list on were judged from their logs with `dv/known.py`): 67 passed, `target_share124_large`, `target_lossless_reset_large` and `mark_random_large` failed with exactly their listed messages, and `registers_large` and `flush_tx_stalled_large` failed. `registers_large` tested `MARK_CFG[0]` as an unlisted address, and passes with the testbench corrected. `flush_tx_stalled_large` is listed (Known issues). The three 1:2:4 share cases ran on the model before its per-class egress slack, and their figures equal the release's. Every large-build target figure of Measured results was taken again and is unchanged |
+
+Two checks of the input tile have not run on the current RTL. `make
+synth-tile` and `make synth-crossing` last ran on the RTL of commit
+cb18328, whose tile RTL is that of the congestion-marking merge, before the
+ingress and admission units took the discard path: the tile met timing at
++3.4 ps worst (a weight lane's oldest-wait pick), 534,354 cells, 375,100
+um2, and every crossing step met with the scheduler side at +275.2 ps. That
+synthesis top has no `xbar_mark` output, so the input-side mark logic was
+left out of the netlist (see Known issues). `make pnr-gate-tile`, with
+`load_paths_pnr` (a case that fills a buffer past its admission limits,
+raises `xoff`, flushes an output and injects memory errors) beside
+`on_off_mixed_pnr`, passed on the five tile unit netlists of the RTL before
+congestion marking. The ingress and admission netlists of the current RTL
+pass both cases (`make pnr-gate`, table above).
 
 ## Measured results
 
