@@ -194,16 +194,18 @@ the other outputs keeping ``mv_egress_rtl``. The tile netlists, mapped for
 row 0, run ``on_off_mixed_pnr`` (``on_off_mixed_small`` in the layout build)
 in all four tiles, except that input 0 alone runs the ingress netlist and
 the others keep the RTL and look up on its peer ports. Every unit passes
-with 4,000 slots, 4,063 cells and no drop, as on the RTL. The tile netlists
-also run ``load_paths_pnr``, which drives one input past its admission
-limits (a lossy class dropped at its limit, a lossless class raising
-``xoff`` and filling its headroom, a full buffer refusing a class below its
-reserved minimum), flushes an output under load and injects single-bit
-errors into every protected memory and then a double-bit free-list error
-that fences the input. ``make
+with 4,000 slots, 4,063 cells and no drop, as on the RTL. ``make
 pnr-gate-rtl`` runs the case on the RTL first (case 13.2 / 4.3 s, target
 290 / 116 s), and a replicator copy that dropped one copy of output 0 from
 multicast cells failed it there.
+
+The tile netlists also run ``load_paths_pnr``, and ``make pnr-gate-rtl``
+runs it on the RTL beside ``on_off_mixed_pnr``. The case drives one input
+past its admission limits (a lossy class dropped at its limit, a lossless
+class raising ``xoff`` and filling its headroom, a full buffer refusing a
+class below its reserved minimum), flushes an output under load and injects
+single-bit errors into every protected memory and then a double-bit
+free-list error that fences the input.
 
 The gate rows give wall / CPU seconds of the case and the whole target of
 ``pnr-gate-test-<block>`` and of ``pnr-gate-reset-<block>``, the case of
@@ -452,10 +454,15 @@ Not run
   commits whose RTL of those blocks is the release's, so the crossbar,
   egress, queue manager and cell read columns do not include the marking
   logic.
-* ``make synth``, ``make synth-egress``, ``make synth-xbar`` and ``make
-  synth-group`` ran on earlier commits whose RTL of those blocks is the
-  release's. ``make synth-crossing`` was not re-run on the current RTL, and
-  no figures of ``make synth-arb`` are recorded.
+* ``make synth`` and ``make synth-group`` ran on earlier commits whose RTL
+  of those blocks is the release's and the current one. The figures of
+  ``make synth-egress``, ``make synth-xbar``, ``make synth-tile`` and
+  ``make synth-crossing`` given here are of the release RTL. The egress
+  unit and the crossbar were synthesized again on their current RTL, and
+  the tile and the crossing on the RTL of commit cb18328, before the
+  ingress and admission units took the discard path. Only the summary
+  figures of those runs were kept, and the README gives them. No figures of
+  ``make synth-arb`` are recorded.
 * The whole switch, the register block and the large build's units were not
   laid out, so no path between units was placed and routed.
 * The gate-level checks run on the synthesized netlists, not on the routed
