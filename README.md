@@ -162,14 +162,14 @@ Not run on the release RTL:
 
 Congestion marking has been added to the RTL, the register map and
 `sw/mv_regs.h`. It is not a release yet: the layouts of the queue manager,
-the egress unit, the crossbar and the cell read with marking and the
-two-core CI time have not been measured on it. Since then an admitted cell
+the egress unit, the crossbar and the cell read have not been made with
+marking, and CI on two cores is over its budget. Since then an admitted cell
 found malformed gives its buffer cell back from its end (Features) instead
 of from its enqueue slot. These checks ran on the current RTL:
 
 | check | result on the current RTL |
 |---|---|
-| `.ci/run` | passed on a clean clone with empty `HOME` and `TMPDIR` (commit f6b5bd2, whose later commits change documents, the known-issues runner's handling of a missing list and the ingress gate reset bench), in 71.8 minutes on the eight-core machine while two layouts and large-build cases ran beside it (not under `taskset -c 0,1`): lint, every bench, 85 small cases (84 passed, `target_lossless_reset_small` failed with exactly its two listed messages), `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of 2,259 lines and 806 branches, 54 cover points) and `mutants` (78 rows: 59 killed, 17 proved equivalent, 2 waived) |
+| `.ci/run` | passed on a clean clone of commit 2e54839 (later commits change documents only) under `taskset -c 0,1` with empty `HOME` and `TMPDIR`, on the eight-core machine otherwise idle, in 4,846 s (80.8 minutes): lint, every bench, 85 small cases (84 passed, `target_lossless_reset_small` failed with exactly its two listed messages), `test-top-large-short`, `elab`, `formal`, `coverage` (100.0% of lines and branches, 54 cover points) and `mutants` (78 rows: 59 killed, 17 proved equivalent, 2 waived) |
 | malformed-cell release | `malformed_release_small` and the sweeps `malformed_release_{keep,user,early,late}_small` (every kind, next first beat from one, or two after an early end, to 21 cycles after the last beat, `BUF_USED` read on both sides of the release cycle) pass in `make test-top` and fail on the RTL before the change. `malformed_release_large` and `malformed_release_sweep_large` pass. `test-ingress` and `test-admission` check the discard cycle of every kind and its meeting with a release |
 | `make mutants` (discard) | M76 to M83 drawn from the changed lines: seven killed, M83 proved equivalent |
 | `make pnr-layout`, `make pnr-check`, `make pnr-gate` (ingress, admission) | both blocks pass at both corners (table above and `doc/synthesis.rst`), and both netlists pass `on_off_mixed_pnr`, `load_paths_pnr` and the reset check |
@@ -253,10 +253,12 @@ fail on the fault each is meant to catch.
 
 ## Known issues
 
-- The two-core CI time has not been measured with congestion marking. The
-  new small cases, bench checks and mutant rows add CPU time to a run that
-  took 58.2 minutes on two cores at release 1.0, so it may exceed 60
-  minutes.
+- CI on two cores is over its budget of 60 minutes. `.ci/run` of the
+  current RTL passed in 80.8 minutes under `taskset -c 0,1` (clean clone,
+  empty `HOME` and `TMPDIR`, machine otherwise idle), against 58.2 minutes
+  at release 1.0. The marking and malformed-release cases, bench checks
+  and mutant rows were added between the two runs, and no work has been
+  taken out of the run since.
 - The layouts of the queue manager and the egress unit have not been redone
   with marking. The queue manager's run was ended by the kernel in detailed
   routing when the machine ran out of memory, so it is no attempt.
