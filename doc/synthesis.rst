@@ -199,13 +199,10 @@ pnr-gate-rtl`` runs the case on the RTL first (case 13.2 / 4.3 s, target
 290 / 116 s), and a replicator copy that dropped one copy of output 0 from
 multicast cells failed it there.
 
-The tile netlists also run ``load_paths_pnr``, and ``make pnr-gate-rtl``
-runs it on the RTL beside ``on_off_mixed_pnr``. The case drives one input
-past its admission limits (a lossy class dropped at its limit, a lossless
-class raising ``xoff`` and filling its headroom, a full buffer refusing a
-class below its reserved minimum), flushes an output under load and injects
-single-bit errors into every protected memory and then a double-bit
-free-list error that fences the input.
+The tile netlists also run ``load_paths_pnr`` (``doc/verification.rst``, Tests),
+which reaches the admission limits, ``xoff``, a full buffer, a flush and the
+memory-error paths that ``on_off_mixed_pnr`` never does, and ``make
+pnr-gate-rtl`` runs it on the RTL beside ``on_off_mixed_pnr``.
 
 The gate rows give wall / CPU seconds of the case and the whole target of
 ``pnr-gate-test-<block>`` and of ``pnr-gate-reset-<block>``, the case of

@@ -190,11 +190,9 @@ ingress and admission units took the discard path: the tile met timing at
 um2, and every crossing step met with the scheduler side at +275.2 ps. That
 synthesis top has no `xbar_mark` output, so the input-side mark logic was
 left out of the netlist (see Known issues). `make pnr-gate-tile`, with
-`load_paths_pnr` (a case that fills a buffer past its admission limits,
-raises `xoff`, flushes an output and injects memory errors) beside
-`on_off_mixed_pnr`, passed on the five tile unit netlists of the RTL before
-congestion marking. The ingress and admission netlists of the current RTL
-pass both cases (`make pnr-gate`, table above).
+`load_paths_pnr` beside `on_off_mixed_pnr`, passed on the five tile unit
+netlists of the RTL before congestion marking. The ingress and admission
+netlists of the current RTL pass both cases (`make pnr-gate`, table above).
 
 ## Measured results
 
