@@ -454,12 +454,10 @@ Not run
 * ``make synth`` and ``make synth-group`` ran on earlier commits whose RTL
   of those blocks is the release's and the current one. The figures of
   ``make synth-egress``, ``make synth-xbar``, ``make synth-tile`` and
-  ``make synth-crossing`` given here are of the release RTL. The egress
-  unit and the crossbar were synthesized again on their current RTL, and
-  the tile and the crossing on the RTL of commit cb18328, before the
-  ingress and admission units took the discard path. Only the summary
-  figures of those runs were kept, and the README gives them. No figures of
-  ``make synth-arb`` are recorded.
+  ``make synth-crossing`` given here are of the release RTL. All four ran
+  again with congestion marking, and only their summary figures were kept.
+  The README gives them with the RTL each ran on. No figures of ``make
+  synth-arb`` are recorded.
 * The whole switch, the register block and the large build's units were not
   laid out, so no path between units was placed and routed.
 * The gate-level checks run on the synthesized netlists, not on the routed
